@@ -1,0 +1,277 @@
+Arverne-SD interface specification
+==================================
+
+Arverne-SD is a soft-output MIMO sphere detector. It takes one to four
+spatial layers over two to eight receive ports, QPSK to 256-QAM per layer,
+and writes one word of max-log LLRs per resource element (RE). Every output
+word is written on a cycle that is fixed when the symbol strobe arrives. The
+search between rotation and output is the only part with a variable length,
+and its node budget is cut so that it always ends before the RE's output
+slot.
+
+This document is what is seen at the ports and registers. The reference
+model and the top-level tests are written from it and from the sections it
+includes. The algorithmic source is the dissertation "Energy-Efficient VLSI
+Signal Processing for Multi-Band MIMO Systems" (chapter 4 for slicing,
+enumeration, Gray-domain products and data interleaving, section 4.2.5 for
+the R storage, section 6.2.2 for the max-log LLR and the three-multiplier
+complex product).
+
+Clock, reset and build parameters
+---------------------------------
+
+The block has one clock, ``clk`` (333 MHz), and one active-low asynchronous
+reset, ``rst_n``. The release of ``rst_n`` is synchronized inside the block
+with a two-flop synchronizer, so the logic leaves reset on the second rising
+edge of ``clk`` after ``rst_n`` rises. APB runs on ``clk``. While ``rst_n``
+is low, and until the synchronized reset is released, no port accepts a
+transfer: ``s_axis_re_tready`` and ``s_apb_pready`` are low,
+``m_axi_ch_arvalid`` and ``m_axis_llr_tvalid`` are low. RAM contents are
+never reset, and every RAM entry that can be read has a valid bit or a
+generation tag held in reset flops.
+
+.. list-table:: Build parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``NUM_PE``
+     - 24
+     - search PEs, four contexts each
+   * - ``MAX_LAYERS``
+     - 4
+     - layers per RE
+   * - ``MAX_PORTS``
+     - 8
+     - receive ports per RE
+   * - ``MAX_GROUPS``
+     - 819
+     - channel groups per load
+   * - ``KBEST_MAX``
+     - 8
+     - survivors per level in K-best mode
+
+Ports
+-----
+
+.. list-table:: Ports of ``asd_top``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``s_apb_paddr``
+     - in
+     - 12
+     - APB4 byte address, bits 1:0 ignored
+   * - ``s_apb_psel``
+     - in
+     - 1
+     - APB4 select
+   * - ``s_apb_penable``
+     - in
+     - 1
+     - APB4 enable
+   * - ``s_apb_pwrite``
+     - in
+     - 1
+     - APB4 write
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - APB4 byte strobes
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - APB4 ready
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - APB4 error
+   * - ``irq``
+     - out
+     - 1
+     - interrupt, level, active high
+   * - ``sym_strobe``
+     - in
+     - 1
+     - symbol strobe, one cycle
+   * - ``sym_slot``
+     - in
+     - 8
+     - slot number of the strobed symbol
+   * - ``sym_index``
+     - in
+     - 4
+     - symbol index within the slot, 0 to 13
+   * - ``s_axis_re_tvalid``
+     - in
+     - 1
+     - RE stream valid
+   * - ``s_axis_re_tready``
+     - out
+     - 1
+     - RE stream ready
+   * - ``s_axis_re_tdata``
+     - in
+     - 256
+     - eight ports of 16-bit I and Q
+   * - ``s_axis_re_tuser``
+     - in
+     - 16
+     - symbol index (15:12) and subcarrier index (11:0)
+   * - ``m_axi_ch_arvalid``
+     - out
+     - 1
+     - channel read address valid
+   * - ``m_axi_ch_arready``
+     - in
+     - 1
+     - channel read address ready
+   * - ``m_axi_ch_araddr``
+     - out
+     - 32
+     - byte address
+   * - ``m_axi_ch_arlen``
+     - out
+     - 8
+     - burst length less one
+   * - ``m_axi_ch_arsize``
+     - out
+     - 3
+     - always 5 (32 bytes)
+   * - ``m_axi_ch_arburst``
+     - out
+     - 2
+     - always INCR
+   * - ``m_axi_ch_arid``
+     - out
+     - 3
+     - read ID
+   * - ``m_axi_ch_arcache``
+     - out
+     - 4
+     - always 0011
+   * - ``m_axi_ch_arprot``
+     - out
+     - 3
+     - always 000
+   * - ``m_axi_ch_rvalid``
+     - in
+     - 1
+     - read data valid
+   * - ``m_axi_ch_rready``
+     - out
+     - 1
+     - read data ready
+   * - ``m_axi_ch_rdata``
+     - in
+     - 256
+     - read data
+   * - ``m_axi_ch_rresp``
+     - in
+     - 2
+     - read response
+   * - ``m_axi_ch_rlast``
+     - in
+     - 1
+     - last beat of a burst
+   * - ``m_axi_ch_rid``
+     - in
+     - 3
+     - read ID
+   * - ``m_axis_llr_tvalid``
+     - out
+     - 1
+     - LLR word valid
+   * - ``m_axis_llr_tready``
+     - in
+     - 1
+     - LLR word ready
+   * - ``m_axis_llr_tdata``
+     - out
+     - 256
+     - 32 LLRs of 8 bits
+   * - ``m_axis_llr_tkeep``
+     - out
+     - 32
+     - used bytes
+   * - ``m_axis_llr_tuser``
+     - out
+     - 17
+     - erasure (16), symbol index (15:12), subcarrier index (11:0)
+   * - ``m_axis_llr_tlast``
+     - out
+     - 1
+     - last RE of the symbol
+
+A beat of ``s_axis_re_tdata`` carries port p in bits ``32p+31:32p``, with I
+in the lower and Q in the upper 16 bits, both signed Q2.13. Ports at or above
+the symbol's port count are ignored. A beat is accepted on a cycle with
+``tvalid`` and ``tready`` both high.
+
+Timeline
+--------
+
+Let T be the cycle on which ``sym_strobe`` is sampled high and accepted, L
+and P the latency and pacing of the symbol's configuration, and F the static
+input lead. For RE k of the symbol:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - rotation slot
+     - R_k = T + F + floor(k * P)
+   * - latest ingest acceptance
+     - R_k - X_ING
+   * - search must have ended
+     - D_k = O_k - E_TAIL
+   * - output word valid
+     - O_k = T + L + floor(k * P)
+
+P is unsigned 16.16, so floor(k * P) is ``(k * P) >> 16``. X_ING is 8 and
+E_TAIL is 128. With an empty output FIFO and ``m_axis_llr_tready`` high,
+``m_axis_llr_tvalid`` rises on exactly O_k for every RE, including erasures.
+The default P is 3.625 (``0x0003_A000``). Its output span,
+floor(3275 * 3.625) = 11,871 cycles, fits the short NR symbols at 333 MHz
+(13 symbols of a half-millisecond last 11,880 or 11,881 cycles and one lasts
+12,054), and it still averages 91.7 M RE/s over a slot.
+
+The rules checked at a strobe, the symbol table and the consumers of each
+slot are given in the timing section below.
+
+.. include:: spec/timing.rst
+
+.. include:: spec/registers.rst
+
+.. include:: spec/channel.rst
+
+.. include:: spec/qr.rst
+
+.. include:: spec/search.rst
+
+.. include:: spec/results.rst
