@@ -1,0 +1,152 @@
+import argparse
+import random
+import sys
+
+import numpy as np
+
+import asd_pack
+import float_ref
+
+
+class Checks:
+    def __init__(self, name):
+        self.name = name
+        self.count = 0
+        self.failures = 0
+
+    def check(self, condition, message):
+        self.count += 1
+        if not condition:
+            self.failures += 1
+            if self.failures <= 20:
+                print(f"FAIL {self.name}: {message}")
+
+    def finish(self):
+        if self.failures or self.count == 0:
+            print(f"{self.name}: {self.failures} of {self.count} checks failed")
+            sys.exit(1)
+        print(f"TEST PASSED ({self.count} checks)")
+
+
+# PACKERS
+
+def random_value(t, rng):
+    if isinstance(t, asd_pack.Scalar):
+        if t.signed:
+            return rng.randint(-(1 << (t.width - 1)), (1 << (t.width - 1)) - 1)
+        return rng.getrandbits(t.width)
+    if isinstance(t, asd_pack.Array):
+        return [random_value(t.elem, rng) for _ in range(t.count)]
+    return {name: random_value(field, rng) for name, field in t.fields}
+
+
+def test_pack(args):
+    checks = Checks("model-pack")
+    package = asd_pack.package()
+    rng = random.Random(args.seed)
+
+    # Round trip
+    for record in asd_pack.RECORDS:
+        t = package[record]
+        for _ in range(200):
+            value = random_value(t, rng)
+            text = asd_pack.to_hex(t, value)
+            checks.check(len(text) == (t.width + 3) // 4, f"{record} hex length")
+            checks.check(asd_pack.from_hex(t, text) == value, f"{record} round trip")
+            bits = rng.getrandbits(t.width)
+            checks.check(asd_pack.pack(t, asd_pack.unpack(t, bits)) == bits, f"{record} bit round trip")
+
+    # Record widths worked out by hand from the package
+    widths = {"qr_in_t": 1060, "chan_group_t": 1332, "erasure_t": 32,
+              "chan_desc_t": 96, "llr_word_t": 320, "re_slot_t": 31}
+    for record, width in widths.items():
+        checks.check(package[record].width == width, f"{record} width {package[record].width}")
+
+    # Layout: first member at the MSB, highest array index at the MSB
+    qr_in = package["qr_in_t"]
+    value = qr_in.zero()
+    value["h"][0][0]["i"] = 1
+    checks.check(asd_pack.pack(qr_in, value) == 1, "h[0][0].i at bit 0")
+    value = qr_in.zero()
+    value["h"][0][0]["q"] = 1
+    checks.check(asd_pack.pack(qr_in, value) == 1 << 16, "h[0][0].q at bit 16")
+    value = qr_in.zero()
+    value["h"][0][1]["i"] = 1
+    checks.check(asd_pack.pack(qr_in, value) == 1 << 32, "h[0][1] above h[0][0]")
+    value = qr_in.zero()
+    value["h"][1][0]["i"] = 1
+    checks.check(asd_pack.pack(qr_in, value) == 1 << 128, "h[1][0] above the whole of h[0]")
+    value = qr_in.zero()
+    value["bank"] = 1
+    checks.check(asd_pack.pack(qr_in, value) == 1 << (qr_in.width - 1), "bank at the MSB")
+    value = qr_in.zero()
+    value["h"][7][3]["q"] = -1
+    checks.check(asd_pack.pack(qr_in, value) == 0xffff << 1008, "signed field masked")
+    checks.check(asd_pack.unpack(qr_in, 0xffff << 1008)["h"][7][3]["q"] == -1, "signed field extended")
+
+    result = package["result_t"]
+    value = result.zero()
+    value["x_ml"][3][1] = 8
+    checks.check(asd_pack.pack(result, value) >> result.offset("x_ml") == 1 << 31, "x_ml[3][1] bit 3 at the top of x_ml")
+    checks.finish()
+
+
+# FLOATING-POINT REFERENCE
+
+def test_maxlog(args):
+    checks = Checks("model-maxlog")
+    rng = np.random.default_rng(args.seed)
+    for case in range(300):
+        layers = int(rng.integers(1, 4))
+        ports = int(rng.integers(layers, 5))
+        mods = [int(rng.integers(0, 2)) for _ in range(layers)]
+        if layers == 1:
+            mods = [int(rng.integers(0, 4))]
+        h = float_ref.random_channel(rng, ports, layers)
+        indices = float_ref.random_indices(rng, mods)
+        s = np.array([float_ref.constellation(m)[0][i] for m, i in zip(mods, indices)])
+        snr = float(rng.uniform(-5, 25))
+        sigma = np.sqrt(float_ref.noise_variance(snr, layers) / 2)
+        y = h @ s + sigma * (rng.standard_normal(ports) + 1j * rng.standard_normal(ports))
+
+        x_brute, diff_brute, metrics = float_ref.maxlog_brute(h, y, mods)
+        x_sts, diff_sts = float_ref.single_tree_search(h, y, mods)
+        x_sd, metric_sd, _ = float_ref.sphere_decode(h, y, mods)
+        checks.check(np.array_equal(x_brute, x_sts), f"case {case} STS hard decision")
+        checks.check(np.allclose(diff_brute, diff_sts, rtol=1e-9, atol=1e-9), f"case {case} STS max-log")
+        checks.check(np.array_equal(x_brute, x_sd), f"case {case} sphere decoder")
+        q, _ = np.linalg.qr(h)
+        outside = np.sum(np.abs(y) ** 2) - np.sum(np.abs(q.conj().T @ y) ** 2)
+        checks.check(abs(metric_sd + outside - np.min(metrics)) < 1e-9, f"case {case} sphere decoder metric")
+
+        clip = float(rng.uniform(0.1, 2.0))
+        _, diff_clip = float_ref.single_tree_search(h, y, mods, clip)
+        checks.check(np.allclose(np.minimum(diff_brute, clip), diff_clip, atol=1e-9), f"case {case} clipped max-log")
+
+        x_batch, flat = float_ref.exhaustive_ml_batch(h[None], y[None], mods)
+        checks.check(np.array_equal(x_batch[0], x_brute), f"case {case} batched ML")
+        llr = float_ref.maxlog_from_metrics(flat, mods, 1.0)[0]
+        sign = np.where(float_ref.candidate_bits(mods)[np.argmin(flat[0])] == 1, 1.0, -1.0)
+        checks.check(np.allclose(llr, sign * diff_brute, atol=1e-9), f"case {case} batched max-log")
+    checks.finish()
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("test", choices=["pack", "maxlog", "qr", "search"])
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    if args.test == "pack":
+        test_pack(args)
+    elif args.test == "maxlog":
+        test_maxlog(args)
+    elif args.test == "qr":
+        import selftest_fixed
+        selftest_fixed.test_qr(args, Checks)
+    else:
+        import selftest_fixed
+        selftest_fixed.test_search(args, Checks)
+
+
+if __name__ == "__main__":
+    main()
