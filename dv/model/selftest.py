@@ -1,6 +1,9 @@
 import argparse
 import random
+import re
+import subprocess
 import sys
+from pathlib import Path
 
 import numpy as np
 
@@ -91,6 +94,58 @@ def test_pack(args):
     checks.finish()
 
 
+# LAYOUT AGAINST VERILATOR
+
+PROBES = {
+    "qr_in_t": [("bank", 1), ("group", 613), ("inv_noise", 0x1234), ("h[5][2].i", -3),
+                ("h[0][3].q", 77), ("h[7][0].i", 4096)],
+    "chan_group_t": [("group", 5), ("r.upper[4].q", -9), ("r.diag[1]", 300),
+                     ("qh[2][6].i", 1000), ("noise", 0xBEEF), ("perm[2]", 3)],
+    "job_t": [("seq", 0xCAFE), ("k", 3275), ("level_mods[3]", 2), ("y[1].q", -5),
+              ("r.diag[2]", 1234), ("r.upper[0].i", 17), ("bias[3]", 0x80001), ("perm[0]", 2)],
+    "pe_start_t": [("job.deadline", 0x80000003), ("job.widen", 0x1555555), ("budget", 256),
+                   ("kbest_k", 8)],
+    "result_t": [("erasure", 1), ("level_mods[0]", 1), ("x_ml[3][1]", 9), ("x_ml[0][0]", 6),
+                 ("diff[31]", 0x800001), ("diff[8]", 0xF00), ("nodes", 100)],
+    "llr_word_t": [("last", 1), ("keep", 0xFF), ("data", 0x81 << 8)],
+    "erasure_t": [("k", 7), ("reason", 2)],
+    "sym_cfg_t": [("layers", 4), ("mods[1]", 3), ("pacing", 0x3A000), ("llr_clip", 127),
+                  ("bit_order", 2)],
+    "chan_desc_t": [("slot", 19), ("h_base", 0x40000000), ("group_size", 2), ("regularize", 1)],
+}
+
+
+def assign(value, path, item):
+    keys = re.findall(r"\w+|\[\d+\]", path)
+    keys = [int(key[1:-1]) if key.startswith("[") else key for key in keys]
+    for key in keys[:-1]:
+        value = value[key]
+    value[keys[-1]] = item
+
+
+def test_layout(args):
+    checks = Checks("model-layout")
+    root = Path(__file__).resolve().parents[2]
+    build = root / "build" / "model" / "layout"
+    command = ["verilator", "--binary", "--timing", "--assert", "-Wall", "--top-module", "tb_model",
+               "-f", "dv/unit/model/files.f", "-Mdir", str(build)]
+    subprocess.run(command, cwd=root, check=True, stdout=subprocess.DEVNULL)
+    output = subprocess.run([str(build / "Vtb_model")], cwd=root, check=True,
+                            capture_output=True, text=True).stdout
+    printed = dict(line.split() for line in output.splitlines() if line.split()[0] in PROBES)
+    package = asd_pack.package()
+    for record, assignments in PROBES.items():
+        value = package[record].zero()
+        for path, item in assignments:
+            assign(value, path, item)
+        checks.check(record in printed, f"{record} not printed by the probe")
+        checks.check(int(printed.get(record, "0"), 16) == asd_pack.pack(package[record], value),
+                     f"{record} layout differs from SystemVerilog")
+        checks.check(asd_pack.from_hex(package[record], printed.get(record, "0")) == value,
+                     f"{record} unpack differs from SystemVerilog")
+    checks.finish()
+
+
 # FLOATING-POINT REFERENCE
 
 def test_maxlog(args):
@@ -133,11 +188,13 @@ def test_maxlog(args):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("test", choices=["pack", "maxlog", "qr", "search"])
+    parser.add_argument("test", choices=["pack", "layout", "maxlog", "qr", "search"])
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     if args.test == "pack":
         test_pack(args)
+    elif args.test == "layout":
+        test_layout(args)
     elif args.test == "maxlog":
         test_maxlog(args)
     elif args.test == "qr":

@@ -1,0 +1,2 @@
+rtl/asd_pkg.sv
+dv/unit/model/tb_model.sv
