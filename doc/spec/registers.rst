@@ -1,0 +1,503 @@
+Registers
+---------
+
+The register unit (``asd_regs``) is an APB4 slave with a 12-bit byte
+address and 32-bit registers. It holds the staged and active symbol
+configuration, the static input lead, the channel descriptor queue, the
+control and status bits, the event counters and the interrupt logic.
+
+APB access
+~~~~~~~~~~
+
+Every access takes exactly two cycles, a setup cycle (``psel`` high,
+``penable`` low) and an access cycle, with no wait state. ``pready`` is
+driven from a flop and is high on the access cycle only, so back-to-back
+accesses run at one access per two cycles. Address bits 1:0 are ignored and
+``pprot`` is not used.
+
+- A read returns the register value on the setup cycle. An update on that
+  cycle is seen by the next read.
+- A write takes effect on the edge that ends the access cycle, and the
+  register holds the new value from the next cycle.
+- ``pstrb`` selects the bytes a write changes. A bit with a side effect
+  (ARM, ABORT, PUSH, a W1C bit) acts only if its byte is strobed. A write to
+  a counter clears it if any strobe bit is set. A write with ``pstrb`` of 0
+  changes no byte, but it still counts as a staged write (it clears ARM).
+- An unmapped address gives ``pslverr`` high with ``pready`` on the access
+  cycle, a read of 0 and no write. Writes to read-only registers are ignored
+  without an error.
+- While the synchronized reset is asserted ``pready`` is low. An access
+  under way when reset is asserted is lost, and the master must start it
+  again. If a master holds ``psel`` and ``penable`` through the release of
+  reset, ``pready`` rises on the second cycle after release and completes
+  that access with one wait state.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+   * - 0x000
+     - ID
+     - RO
+     - 0x4153_4401
+   * - 0x004
+     - CTRL
+     - RW
+     - 0x0000_0000
+   * - 0x008
+     - STATUS
+     - RO
+     - see below
+   * - 0x00C
+     - INPUT_LEAD
+     - RW
+     - 0x0000_0080
+   * - 0x010
+     - IRQ_RAW
+     - W1C
+     - 0x0000_0000
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - 0x0000_0000
+   * - 0x018
+     - IRQ_STATUS
+     - RO
+     - 0x0000_0000
+   * - 0x040
+     - CFG_LAYOUT
+     - RW, staged
+     - 0x0020_FF84
+   * - 0x044
+     - CFG_RE_COUNT
+     - RW, staged
+     - 0x0000_0CCC
+   * - 0x048
+     - CFG_LATENCY
+     - RW, staged
+     - 0x0000_0400
+   * - 0x04C
+     - CFG_PACING
+     - RW, staged
+     - 0x0003_A000
+   * - 0x050
+     - CFG_SEARCH
+     - RW, staged
+     - 0x0000_8040
+   * - 0x054
+     - CFG_BUDGET
+     - RW, staged
+     - 0x0010_0054
+   * - 0x058
+     - CFG_POOL
+     - RW, staged
+     - 0x8320_0100
+   * - 0x05C
+     - CFG_LLR
+     - RW, staged
+     - 0x0000_7F10
+   * - 0x060
+     - CFG_ARM
+     - RW
+     - 0x0000_0000
+   * - 0x080 to 0x09C
+     - ACT_LAYOUT to ACT_LLR
+     - RO
+     - as the staged set
+   * - 0x0C0
+     - DESC_ID
+     - RW
+     - 0x0000_0000
+   * - 0x0C4
+     - DESC_H_BASE
+     - RW
+     - 0x0000_0000
+   * - 0x0C8
+     - DESC_NOISE_BASE
+     - RW
+     - 0x0000_0000
+   * - 0x0CC
+     - DESC_SHAPE
+     - RW
+     - 0x0000_0000
+   * - 0x0D0
+     - DESC_PUSH
+     - W, reads count
+     - 0x0000_0000
+   * - 0x100 to 0x140
+     - counters
+     - RO, write clears
+     - 0x0000_0000
+
+Every other offset is unmapped. Unused bits read 0.
+
+Control, status and input lead
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: CTRL, STATUS and INPUT_LEAD fields
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - CTRL
+     - 0
+     - ENABLE
+     - strobes are sampled while set
+   * - CTRL
+     - 1
+     - ABORT
+     - write 1 to abort every in-flight symbol, reads 0
+   * - STATUS
+     - 0
+     - ENABLED
+     - copy of CTRL.ENABLE
+   * - STATUS
+     - 1
+     - IDLE
+     - no valid symbol table entry and no strobe check running
+   * - STATUS
+     - 2
+     - ARMED
+     - the staged set is armed
+   * - STATUS
+     - 5:4
+     - DESC_COUNT
+     - descriptors in the queue, 0 to 2
+   * - STATUS
+     - 11:8
+     - LIVE
+     - valid symbol table entries, one bit per tag
+   * - INPUT_LEAD
+     - 15:0
+     - F
+     - static input lead in cycles
+
+Clearing ENABLE stops the sampling of strobes and nothing else. Symbols in
+flight run to their end. INPUT_LEAD can be written only while ENABLE is
+clear. A write while ENABLE is set is ignored and sets ``LEAD_WRITE``.
+
+An abort written on the access cycle W is sampled by the timing unit on
+W + 1. A write that sets ENABLE and ABORT together does both.
+
+Staged and active configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Software writes the staged set (0x040 to 0x05C) and then writes CFG_ARM bit
+0 with 1. An accepted strobe (see the timing section) on a cycle on which
+ARM is set copies the whole staged set into the active set on the edge that
+ends the strobe cycle, and clears ARM. A strobe while ARM is clear leaves
+the active set as it is. Any write to a staged register clears ARM. The
+active set can be read back at the staged offset plus 0x40. Writing CFG_ARM
+bit 0 with 0 disarms.
+
+.. list-table:: Staged configuration fields (``sym_cfg_t``)
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Default
+   * - CFG_LAYOUT
+     - 2:0
+     - layers
+     - 4
+   * - CFG_LAYOUT
+     - 7:4
+     - ports
+     - 8
+   * - CFG_LAYOUT
+     - 9:8, 11:10, 13:12, 15:14
+     - mods of layers 0 to 3 (0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM)
+     - 3, 3, 3, 3
+   * - CFG_LAYOUT
+     - 16
+     - per_slot (channel granularity, 0 per symbol)
+     - 0
+   * - CFG_LAYOUT
+     - 21:20
+     - group_size (0 for 4, 1 for 6, 2 for 12)
+     - 2
+   * - CFG_RE_COUNT
+     - 12:0
+     - re_count
+     - 3,276
+   * - CFG_LATENCY
+     - 15:0
+     - latency L
+     - 1,024
+   * - CFG_PACING
+     - 31:0
+     - pacing P, unsigned 16.16
+     - 0x0003_A000 (3.625)
+   * - CFG_SEARCH
+     - 0
+     - search_mode (0 DF, 1 K-best)
+     - 0
+   * - CFG_SEARCH
+     - 7:4
+     - kbest_k
+     - 4
+   * - CFG_SEARCH
+     - 15:8
+     - search_clip, UQ4.4
+     - 0x80 (8.0)
+   * - CFG_BUDGET
+     - 8:0
+     - allowance A
+     - 84
+   * - CFG_BUDGET
+     - 24:16
+     - floor_nodes
+     - 16
+   * - CFG_POOL
+     - 8:0
+     - cap_nodes
+     - 256
+   * - CFG_POOL
+     - 23:16
+     - window N
+     - 32
+   * - CFG_POOL
+     - 27:24
+     - share_shift s
+     - 3
+   * - CFG_POOL
+     - 31
+     - carry_over
+     - 1
+   * - CFG_LLR
+     - 7:0
+     - llr_scale, UQ4.4
+     - 0x10 (1.0)
+   * - CFG_LLR
+     - 14:8
+     - llr_clip
+     - 127
+   * - CFG_LLR
+     - 17:16
+     - bit_order
+     - 0
+
+The default allowance of 84 nodes is 24 PEs times P = 3.625 (87 node visits
+per RE) less three nodes of context overhead per RE. The defaults pass every
+strobe check, in DF and in K-best with K = 4.
+
+Channel descriptor queue
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Software writes the four descriptor registers and then writes DESC_PUSH bit
+0 with 1, which appends the descriptor to a two-entry queue. The descriptor
+registers keep their values, so a second push of the same fields needs only
+the fields that change. The channel fetch unit sees the head entry and pops
+it.
+
+.. list-table:: Descriptor fields (``chan_desc_t``)
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+   * - DESC_ID
+     - 7:0
+     - slot
+   * - DESC_ID
+     - 11:8
+     - symbol
+   * - DESC_H_BASE
+     - 31:0
+     - h_base, byte address
+   * - DESC_NOISE_BASE
+     - 31:0
+     - noise_base, byte address
+   * - DESC_SHAPE
+     - 2:0
+     - layers
+   * - DESC_SHAPE
+     - 7:4
+     - ports
+   * - DESC_SHAPE
+     - 8
+     - regularize
+   * - DESC_SHAPE
+     - 13:12
+     - group_size (0 for 4, 1 for 6, 2 for 12)
+   * - DESC_SHAPE
+     - 25:16
+     - group_count
+   * - DESC_PUSH
+     - 0
+     - write 1 to push
+   * - DESC_PUSH
+     - 1:0 (read)
+     - entries in the queue
+
+A push is accepted when the queue holds fewer than two entries, or when the
+fetch unit pops on the same cycle. A push to a full queue with no pop is
+refused: the queue is unchanged, the push has no other effect and
+``DESC_FULL`` is set. The access still completes without ``pslverr``.
+
+Interrupts
+~~~~~~~~~~
+
+IRQ_RAW holds one sticky bit per event, set by the event and cleared by
+writing 1. ``irq`` is high while any bit of IRQ_RAW AND IRQ_ENABLE is set,
+and IRQ_STATUS reads that AND.
+
+.. list-table:: Interrupt bits
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set by
+   * - 0
+     - CFG_ERROR
+     - a strobe ignored for an invalid configuration
+   * - 1
+     - STROBE_REFUSED
+     - a strobe refused by the timing unit
+   * - 2
+     - DESC_MISS
+     - a reload strobe without a matching descriptor
+   * - 3
+     - DESC_DISCARD
+     - an older descriptor discarded at a reload strobe
+   * - 4
+     - DESC_FULL
+     - a push to a full descriptor queue
+   * - 5
+     - LEAD_WRITE
+     - a write to INPUT_LEAD while enabled
+   * - 6
+     - ABORT
+     - a software abort or a fatal error
+   * - 7
+     - FATAL
+     - a reorder-buffer entry missing or stale at read
+   * - 8
+     - AXI_ERROR
+     - an AXI error response on a channel read
+   * - 9
+     - OVERFLOW
+     - an output word dropped at a full egress FIFO
+   * - 10
+     - FLUSH
+     - an overlap flush
+   * - 11
+     - ERASURE
+     - an erasure word written to the egress FIFO
+   * - 12
+     - DEADLINE_MISS
+     - a search deadline miss
+
+Counters
+~~~~~~~~
+
+Every counter is 32 bits wide, saturates at 0xFFFF_FFFF and is cleared by a
+write with any strobe bit set. NODES adds the node count of each result, the
+others add one per event.
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x100
+     - LATE_SAMPLE
+     - beats accepted after their ingest deadline
+   * - 0x104
+     - LATE_CHANNEL
+     - REs turned into erasures for a missing channel group
+   * - 0x108
+     - DESC_MISS
+     - reload strobes without a matching descriptor
+   * - 0x10C
+     - DUPLICATE
+     - duplicate beats
+   * - 0x110
+     - SEQUENCE
+     - beats out of subcarrier order
+   * - 0x114
+     - PAST_LIMIT
+     - beats dropped at or past their symbol's live limit
+   * - 0x118
+     - DEADLINE_MISS
+     - REs without a context in time for a leaf
+   * - 0x11C
+     - ERASURES
+     - erasure words written to the egress FIFO
+   * - 0x120
+     - FLUSHES
+     - symbols cut by an overlap flush
+   * - 0x124
+     - EGRESS_DROPS
+     - words dropped at a full egress FIFO
+   * - 0x128
+     - AXI_ERRORS
+     - channel read bursts with an error response
+   * - 0x12C
+     - SYMBOLS
+     - accepted symbols that were not ignored
+   * - 0x130
+     - RES_OUT
+     - output words taken by the sink
+   * - 0x134
+     - NODES
+     - node visits of finished searches
+   * - 0x138
+     - CFG_ERRORS
+     - strobes ignored for an invalid configuration
+   * - 0x13C
+     - REFUSED
+     - strobes refused by the timing unit
+   * - 0x140
+     - DESC_DISCARDS
+     - descriptors discarded at a reload strobe
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - commit and a staged write on the same cycle
+     - the commit copies the staged set as it was before the write, the
+       write then lands in the staged set, and ARM is clear afterwards
+   * - commit and a CFG_ARM write of 1 on the same cycle
+     - the commit copies the staged set and ARM is set afterwards
+   * - strobe on the access cycle of an ARM write
+     - ARM is sampled before the write, so an unarmed set is not committed
+       by that strobe
+   * - strobe on the access cycle of a CTRL write
+     - the strobe sees ENABLE as it was before the write
+   * - push to a full queue on a cycle the fetch unit pops
+     - the push is accepted, the pop removes the head and the new entry
+       becomes the tail
+   * - push to a full queue without a pop
+     - refused, ``DESC_FULL`` set
+   * - counter read on an increment cycle
+     - the read returns the value before the increment, and the increment
+       is kept
+   * - counter clear on an increment cycle
+     - the counter reads 1 (or the node count) afterwards, so no event is
+       lost
+   * - W1C on the cycle the same bit is set
+     - the bit stays set
+   * - abort and strobe on the same cycle
+     - the strobe is processed in full (see the timing section)
+
+Software header
+~~~~~~~~~~~~~~~
+
+``sw/asd_regs.h`` gives every offset, field mask and shift of this map for C
+software.

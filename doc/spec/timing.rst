@@ -1,0 +1,348 @@
+Timing and error control
+------------------------
+
+The timing unit (``asd_timing``) turns each symbol strobe into a symbol
+table entry and then, cycle by cycle, into the slot pulses that pace the
+rest of the block. It checks the configuration of every strobe, binds the
+symbol to a channel bank, cuts older symbols that the new timeline would
+overlap, and carries out aborts. All of it is integer arithmetic on the
+free-running cycle counter ``tim_now``.
+
+Cycle counter and strobe time
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tim_now`` is a 32-bit counter. It is 0 on the first cycle after the
+synchronized reset is released and increments by one every cycle, wrapping
+at 2^32. All cycle arithmetic below is modulo 2^32, and a difference is read
+as a signed 32-bit number.
+
+T is the value of ``tim_now`` on the cycle on which ``sym_strobe`` is
+sampled high while ``ENABLE`` is set. A strobe while the block is in reset
+or while ``ENABLE`` is clear has no effect at all. It takes no tag, commits
+no configuration and moves no counter.
+
+A strobe sampled while enabled is either refused or accepted. It is refused
+when one of these holds:
+
+- the previous accepted strobe was sampled less than 49 cycles earlier
+  (T - T_prev <= 48, the check of the previous strobe is still running);
+- no symbol table entry is free.
+
+A refused strobe creates no entry and commits no configuration. It sets
+``STROBE_REFUSED`` and increments the refused-strobe counter. Every other
+strobe is accepted. An accepted strobe commits the staged configuration if
+it is armed (see the register section) and takes a tag.
+
+Symbol table
+~~~~~~~~~~~~
+
+The table has four entries (``sym_entry_t``), one per two-bit symbol tag,
+and is broadcast to every unit as ``tim_sym_table``.
+
+- Tag allocation. Tags are scanned in the order last+1, last+2, last+3,
+  last (modulo 4), where last is the tag of the previous accepted strobe,
+  and the first free one is taken. After reset, last is 3, so the first
+  strobe takes tag 0. An entry is free when it is not valid and not
+  reserved by a running check.
+- Visibility. The entry of a strobe sampled at T is written on the edge
+  that ends cycle T + 48 and is visible from T + 49 (``STROBE_CHECK_CYCLES``
+  is 48). Until then no unit can attribute a beat to the symbol.
+- Contents. ``strobe_time`` is T, ``slot`` and ``symbol`` are ``sym_slot``
+  and ``sym_index`` at T, ``cfg`` is the active configuration on cycle T + 1
+  (so it already holds a commit made by this strobe), and ``input_lead`` is
+  the INPUT_LEAD register on cycle T + 1.
+- Sequence base. ``seq_base`` is a running 16-bit RE sequence number. The
+  first accepted symbol after reset has base 0. Each accepted symbol that is
+  not ignored advances the next base by its RE count (``cfg.re_count``),
+  whether or not it is later flushed or aborted. An ignored symbol gets the
+  current base and does not advance it.
+- Live limit. ``live_limit`` is the number of REs that can still leave: the
+  RE count for a normal symbol, the first flushed k after an overlap flush,
+  and 0 for an ignored symbol or after an abort. It only decreases.
+- Release. An accepted symbol's entry is released (``valid`` falls) on
+  cycle T + L + floor((re_count - 1) * P) + 1, the cycle after the output
+  slot of its last RE as scheduled at the strobe. A flush or an abort does
+  not bring the release forward, so every unit has dropped the tag's items
+  long before the tag is reused. An ignored entry is released on
+  T + 16,384 (``IGNORED_HOLD``), which outlasts the beats of any symbol.
+
+A unit that holds items tagged with a symbol must discard every item whose
+k is at or past that tag's live limit, and must have done so before the
+entry is released.
+
+Strobe checks
+~~~~~~~~~~~~~
+
+The checks run on the snapshot ``cfg`` and F = ``input_lead``. L, F and P
+below are the snapshot's ``latency``, ``input_lead`` and ``pacing``, and
+W = L - F as a signed 17-bit number. A strobe that fails any check in this
+table is ignored (invalid configuration).
+
+.. list-table:: Configuration checks at a strobe
+   :header-rows: 1
+
+   * - Check
+     - Passes when
+   * - layers
+     - 1 <= layers <= 4
+   * - ports
+     - 2 <= ports <= 8 and layers <= ports
+   * - group size
+     - group_size is 4, 6 or 12 (code 3 fails)
+   * - RE count
+     - 1 <= re_count <= 3,276
+   * - pacing
+     - P >= 0x0002_0000
+   * - input lead
+     - F >= 64 (``F_MIN``)
+   * - search window
+     - W >= 192 (``W_MIN``)
+   * - ready queue
+     - (W + 96) * 65,536 <= (READY_QUEUE_DEPTH - 2) * P
+   * - reorder buffer
+     - (W + 96) * 65,536 <= (ROB_DEPTH - 2) * P
+   * - K-best size
+     - search_mode is DF, or 1 <= kbest_k <= 8
+   * - floor
+     - floor_nodes >= need, with need = layers in DF and kbest_k * layers
+       in K-best
+   * - cap
+     - cap_nodes <= 256 and cap_nodes >= floor_nodes
+   * - LLR clip
+     - llr_clip >= 1
+   * - bank counts
+     - the bound load is a descriptor miss, or its layer and port counts
+       equal layers and ports
+
+The constant 96 is the worst-case result-collection delay, one result a
+cycle over NUM_PE * 4 contexts, for the default build of 24 PEs. Both depths
+are 512, so the capacity checks read (W + 96) * 65,536 <= 510 * P, and the
+hardware forms 510 * P as (P << 9) - (P << 1). At the default settings
+(W = 896, P = 3.625) the largest legal W is 1,752. At P = 2.0 it is 924.
+
+F_MIN covers the 48-cycle check, the bind and the rotation unit's read of
+group 0 ahead of R_0. W_MIN keeps the output slot of every RE behind its
+rotation slot by more than E_TAIL, so an erasure written at R_k always
+reaches the reorder buffer before O_k - EGRESS_LEAD.
+
+Overlap check and flush
+~~~~~~~~~~~~~~~~~~~~~~~
+
+An accepted, not ignored strobe is also checked against every older entry e
+that is valid, not ignored and has a live limit above 0 on cycle T + 48.
+With the new symbol's first slots R_0 = T + F and O_0 = T + L, and e's first
+slots e.R_0 = e.T + e.F and e.O_0 = e.T + e.L:
+
+.. code-block:: text
+
+   dR = R_0 - e.R_0 - 2                      (signed 32-bit)
+   dO = O_0 - e.O_0 - 2                      (signed 32-bit)
+   d  = min(dR, dO)
+   if d < 0:
+       kf = 0
+   else:
+       m = 0
+       for b in 12 downto 0:                 # 13 steps, one per 3 cycles
+           c = m + 2^b
+           if (c * e.P) >> 16 <= d:
+               m = c
+       kf = m + 1
+   kf = min(kf, e.live_limit)
+
+RE k of e is kept exactly when both of its slots are at least two cycles
+before the new symbol's first slots (R_k <= R_0 - 2 and O_k <= O_0 - 2), so
+kf is the first flushed k. If kf is below e's live limit, e's live limit
+becomes kf, a flush of (e's tag, kf) is issued, ``FLUSH`` is set and the
+flush counter is incremented by one. A symbol that is cut this way keeps its
+REs 0 to kf - 1, and they leave on their normal cycles. An RE at or past kf
+gets no further slot pulse and never leaves.
+
+P >= 2 keeps the slots of one symbol at least two cycles apart, and this
+rule keeps consecutive symbols apart, so at most one rotation slot and one
+egress slot are pulsed on any cycle.
+
+The default pacing never flushes at NR strobe spacing. With RE count 3,276
+and P = 3.625 the last slot of a symbol is 11,871 cycles after its first, so
+a strobe 11,880, 11,881 or 12,054 cycles later gives d = 11,878, 11,879 or
+12,052, which is above 11,871, and kf equals the RE count.
+
+Strobe pipeline
+~~~~~~~~~~~~~~~
+
+The check takes a fixed 48 cycles after the strobe. Every product in it is
+split into 13 x 16-bit partial products and at most one 45-bit add per
+cycle.
+
+.. list-table:: Strobe pipeline
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - T
+     - strobe sampled, refusal decided, tag reserved, commit of an armed
+       staged set
+   * - T + 1
+     - snapshot of the active configuration and F
+   * - T + 2 to T + 6
+     - configuration checks, span floor((re_count - 1) * P), overlap
+       distances
+   * - T + 4 to T + 45
+     - overlap search, one engine per older entry
+   * - T + 8
+     - bind request (reload strobes that passed the checks so far)
+   * - T + 48
+     - decision: entry written, older live limits lowered, slot generators
+       started
+   * - T + 49 + j
+     - flush pulse for the entry of tag j, if it was cut
+
+The new symbol's first ingest deadline is T + F - 8 >= T + 56, after its
+entry appears. Every flushed slot of an older symbol lies at or after
+R_0 - 1 - X_ING >= T + 55 (ingest) or R_0 - 1 (rotation) or
+O_0 - 1 - EGRESS_LEAD (egress), all after T + 49, so no flushed RE has been
+given a slot when the limit drops.
+
+Slot generation
+~~~~~~~~~~~~~~~
+
+Each tag has three generators: rotation, egress and ingest deadline. Each
+holds the next k, the next slot cycle and a 16-bit fraction. At the decision
+they start with k = 0, fraction 0 and next cycle T + F (rotation),
+T + L - EGRESS_LEAD (egress) or T + F - X_ING (ingest deadline). A generator
+fires on the cycle ``tim_now`` equals its next cycle while k < live limit.
+On a fire the fraction gets P[15:0] added, and the next cycle gets P[31:16]
+plus the carry, so the n-th fire is on base + floor(n * P) exactly.
+
+.. list-table:: Slot outputs
+   :header-rows: 1
+
+   * - Output
+     - Pulse for RE k of tag t
+   * - ``tim_rot_slot_valid`` and ``tim_rot_slot``
+     - on R_k
+   * - ``tim_egr_slot_valid`` and ``tim_egr_slot``
+     - on O_k - EGRESS_LEAD (O_k - 8)
+   * - ``tim_ing_expired[t]``
+     - becomes k + 1 on R_k - X_ING + 1
+
+A slot record (``re_slot_t``) holds the tag, k, the sequence number
+(``seq_base + k`` modulo 2^16) and ``last``, which is set when k + 1 equals
+the live limit on the cycle of the pulse. ``tim_ing_expired[t]`` is the
+number of REs of tag t whose ingest deadline has passed. A beat for RE k of
+tag t is late if it is accepted on a cycle on which k <
+``tim_ing_expired[t]``. The count is 0 after the decision and never passes
+the live limit.
+
+Channel binding
+~~~~~~~~~~~~~~~
+
+A symbol is bound to a channel bank at its decision. A strobe reloads when:
+
+- its configuration is per symbol (``per_slot`` clear), or
+- it is per slot and no slot load is held for its ``sym_slot``.
+
+A strobe that passed every check except bank counts and reloads sends one
+bind request on T + 8 with its tag, slot and symbol. In per-slot mode the
+request names symbol 0 whatever ``sym_index`` is, because the slot's
+descriptor names symbol 0. The channel fetch unit answers once within 32
+cycles with the bank and either a hit (with the load's layer and port
+counts) or a descriptor miss. A request without an answer by T + 40 counts
+as a miss and fails an assertion.
+
+.. list-table:: Bind handshake
+   :header-rows: 1
+
+   * - Signal
+     - Dir at timing
+     - Meaning
+   * - ``tim_bind_valid``
+     - out
+     - one-cycle request
+   * - ``tim_bind_tag``
+     - out
+     - tag of the new symbol
+   * - ``tim_bind_slot``
+     - out
+     - slot number
+   * - ``tim_bind_symbol``
+     - out
+     - symbol index, 0 in per-slot mode
+   * - ``fetch_tim_bind_valid``
+     - in
+     - one-cycle answer
+   * - ``fetch_tim_bind_hit``
+     - in
+     - a descriptor matched
+   * - ``fetch_tim_bind_bank``
+     - in
+     - bank of the load
+   * - ``fetch_tim_bind_layers``
+     - in
+     - layer count of the load
+   * - ``fetch_tim_bind_ports``
+     - in
+     - port count of the load
+
+A per-slot strobe that does not reload takes the held load (bank, miss flag
+and counts) without a request. The held load starts at the decision of the
+first per-slot strobe of a slot that reloads, even if that strobe is then
+ignored for its bank counts. It is kept through ignored strobes and aborts
+and ends at the decision of a strobe that reloads for another slot or of a
+per-symbol strobe that passed its checks. ``tim_hold_valid`` and
+``tim_hold_bank`` show it, so the channel store keeps that bank.
+
+On a miss the entry has ``channel_miss`` set, every group of the symbol is
+treated as invalid and its REs leave as late-channel erasures. The miss
+raises ``DESC_MISS`` and the descriptor-miss counter, for the reloading
+strobe only. A bank whose only symbols are ignored or have live limit 0 is
+free for the writer once no held load names it.
+
+Abort
+~~~~~
+
+An abort comes from a write of CTRL.ABORT or from a fatal error
+(``egr_tim_fatal``, a reorder-buffer entry missing or stale at read). Let A
+be the cycle on which the timing unit samples it. A software abort is
+sampled on the cycle after the APB access phase of the write.
+
+- Every entry valid on A, and every symbol whose strobe was sampled before A
+  and is still in its check, gets live limit 0 (flushed from k = 0).
+- ``tim_abort`` is pulsed on A + 1, and the limits read 0 from A + 1.
+- ``ABORT`` is set, and ``FATAL`` as well for a fatal error.
+- Every unit must drop the items of the flushed tags within 1,024 cycles
+  (``ABORT_DRAIN_CYCLES``) and must have killed its search contexts by then.
+- A strobe sampled on A or later is processed in full. It takes a free tag,
+  and it is not touched by the abort.
+
+Entries keep their release time, so after an abort the tags come free on
+their usual cycles. Because NR symbols overlap by one at most, a strobe
+that follows an abort finds a free tag.
+
+Errors recorded by the timing unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Action
+     - Recorded as
+   * - invalid configuration at a strobe
+     - entry with ``ignored`` set and live limit 0, previous symbols
+       continue, no flush
+     - ``CFG_ERROR`` status, config-error counter
+   * - strobe during a check or with no free tag
+     - strobe refused
+     - ``STROBE_REFUSED`` status, refused counter
+   * - new timeline overlaps an older one
+     - older REs from kf on flushed
+     - ``FLUSH`` status, flush counter (one per cut symbol)
+   * - reload strobe with no matching descriptor
+     - ``channel_miss``, every RE a late-channel erasure
+     - ``DESC_MISS`` status, descriptor-miss counter
+   * - software abort or fatal error
+     - every in-flight symbol flushed
+     - ``ABORT`` status, ``FATAL`` status for a fatal error
+
+Every accepted symbol that is not ignored increments the symbol counter on
+its decision cycle, whether or not it is flushed later.
