@@ -29,6 +29,7 @@ package asd_pkg;
   localparam int E_TAIL = 128;  // search end to output slot
   localparam int MEM_LATENCY_MAX = 256;  // quiet time before the first read after reset
   localparam int EGRESS_LEAD = 8;  // reorder-buffer read ahead of the output slot
+  localparam int SEARCH_FIXED_LAT = 16;  // dispatch to result slot, plus four cycles a node
   localparam int L_DEFAULT = 1024;
   localparam int F_DEFAULT = 128;
   localparam logic [31:0] P_DEFAULT = 32'h0003_A000;  // 3.625
@@ -74,9 +75,9 @@ package asd_pkg;
 
   // MODULATION
   typedef enum logic [1:0] {
-    MOD_QPSK  = 2'd0,
-    MOD_QAM16 = 2'd1,
-    MOD_QAM64 = 2'd2,
+    MOD_QPSK   = 2'd0,
+    MOD_QAM16  = 2'd1,
+    MOD_QAM64  = 2'd2,
     MOD_QAM256 = 2'd3
   } mod_e;
 
@@ -91,8 +92,8 @@ package asd_pkg;
   } search_mode_e;
 
   typedef enum logic [1:0] {
-    GROUP_4 = 2'd0,
-    GROUP_6 = 2'd1,
+    GROUP_4  = 2'd0,
+    GROUP_6  = 2'd1,
     GROUP_12 = 2'd2
   } group_size_e;
 

@@ -1,0 +1,528 @@
+Dispatcher, LLR unit and timed egress
+-------------------------------------
+
+These three units carry an RE from the end of rotation to the output port.
+The dispatcher queues search jobs, gives each one a node budget and hands it
+to a free search context. The LLR unit turns each search result into a word
+of 8-bit LLRs. The timed egress keeps every word in a reorder buffer until
+its output slot and writes it to ``m_axis_llr`` on exactly that cycle.
+
+Cycles are counted as in the verification plan: a signal is "on cycle n"
+when it has that value at rising edge n.
+
+Dispatcher
+~~~~~~~~~~
+
+Ready queue
+^^^^^^^^^^^
+
+The rotation unit presents a job (``job_t``) on ``rot_disp_job_valid`` with
+no ready signal. The job enters the ready queue on that cycle. The queue
+holds ``READY_QUEUE_DEPTH`` (512) jobs in a two-port RAM with a small
+prefetch buffer and a head register in front of it, so an enqueue never
+blocks a dequeue and the queue behaves as an ideal first-in first-out list.
+
+Let c_J be the cycle on which job J was presented. Jobs leave in the order
+they arrived, at most one per cycle. J can leave on cycle t only when
+
+- t >= c_J + 2, and
+- the job ahead of J left on a cycle before t.
+
+The first cycle that meets both is J's first turn. On each turn the
+dispatcher applies the rules below in order, and J either leaves on that
+cycle or waits for the next one.
+
+The configuration values A (``allowance``), FLOOR (``floor_nodes``), CAP
+(``cap_nodes``), N (``window``), s (``share_shift``), carry-over
+(``carry_over``), the search mode and K (``kbest_k``) are taken from
+``tim_sym_table[J.tag].cfg``. The number of node steps that reach a leaf is
+
+.. code-block:: text
+
+   need = J.layers                      depth-first mode
+   need = kbest_k * J.layers            K-best mode
+
+Dispatch rule
+^^^^^^^^^^^^^
+
+On a turn t of job J:
+
+1. Drop. Let E be ``tim_sym_table[J.tag]`` on cycle t - 1. If E.valid is 0,
+   or J.k >= E.live_limit, or J.seq differs from (E.seq_base + J.k) mod
+   2^16, J leaves on cycle t with no output and no change to the pool. This
+   is how jobs of a flushed or aborted symbol are dropped, and the sequence
+   test catches a job whose tag has since been given to a newer symbol.
+
+2. Time limit. With D = J.deadline,
+
+   .. code-block:: text
+
+      slack = D - t - SEARCH_FIXED_LAT       signed, modulo 2^32
+      TL(t) = 0                      if slack < 0
+              min(511, slack >> 2)   otherwise
+
+   A search dispatched on cycle t with budget B has its result in its
+   context's result slot by cycle t + SEARCH_FIXED_LAT + 4 * B (the search
+   section defines the context timing that gives this), so TL(t) is the
+   largest budget that ends by D.
+
+3. Erasure. If TL(t) < need, J leaves on cycle t as an erasure. The
+   dispatcher drives ``disp_egr_erase_valid`` on cycle t with {J.seq, J.tag,
+   J.k, ``ERASE_SEARCH``} and pulses ``disp_regs_miss_pulse``. The RE
+   counts as a search deadline miss. The pool change is delta = A.
+
+4. Dispatch. Otherwise, let phase = t mod 4 (``tim_now[1:0]`` on cycle t).
+   The candidate contexts are c = pe * 4 + phase for pe = 0 to NUM_PE - 1,
+   and c is free when ``pe_disp_ctx_free[c]`` is high on cycle t - 1. If a
+   candidate is free, J is dispatched on cycle t to the free candidate with
+   the lowest index. ``disp_pe_start_valid`` is high on cycle t with
+   ``disp_pe_start_ctx`` = c and ``disp_pe_start`` = {J, B, search mode,
+   K}. The pool change is delta = A - B, which is negative when the share
+   raised B above A.
+
+5. Wait. Otherwise J stays at the head, and cycle t + 1 is its next turn.
+
+A dispatched context must show ``pe_disp_ctx_free`` low from cycle t + 1
+until its search has ended and its result slot is empty.
+
+Budget
+^^^^^^
+
+The surplus pool S holds nodes that earlier REs left unused. S_t is its
+value for a turn on cycle t. The budget of a job dispatched on cycle t is
+
+.. code-block:: text
+
+   share = carry_over ? (S_t >> s) : 0
+   want  = max(FLOOR, A + share)
+   B     = min(CAP, TL(t), want)
+
+Each PE reports the end of a search on ``pe_disp_end_valid[pe]`` with the
+unused part of the budget, B minus the nodes visited, on
+``pe_disp_end_unused[pe]``. At most one context of a PE ends on a cycle, and
+a search killed by a flush or an abort reports nothing. Let C_e be the sum
+of the unused counts reported on cycle e. The pool is updated on every
+cycle:
+
+.. code-block:: text
+
+   delta_t = A - B         J dispatched on cycle t
+             A             J erased on cycle t (the whole allowance is unused)
+             0             no job left on cycle t, or J was dropped
+   M_(t+1) = (carry_over ? A * N : 0)    a job was dispatched or erased on t
+             M_t                         otherwise
+   S_(t+1) = min(M_(t+1), max(0, S_t + delta_t + C_(t-2)))
+
+So a credit reported on cycle e is first seen by a turn on cycle e + 3.
+Nodes cut by the time limit reach the pool through delta, because B < A
+then gives a positive delta. With carry-over disabled M is 0, so S stays 0.
+After a job of a carry-over symbol, S never exceeds that symbol's A times
+N. S and M reset to 0. S is 17 bits and never wraps.
+
+An abort (``tim_abort`` on cycle a) empties the ready queue on cycle a,
+including a job presented on cycle a, so no job leaves on cycle a + 1 or
+later unless it was presented after a. It also sets S_(a+1) = 0 and
+M_(a+1) = 0, so the credits reported on cycle a - 2 and earlier are lost,
+and later credits are added as usual.
+
+Queue bound
+^^^^^^^^^^^
+
+A job leaves at the latest on the first turn where TL(t) < need, which is
+before D - SEARCH_FIXED_LAT. Deadlines rise by at least two cycles from one
+job to the next, so a job that waits for a context never holds back a later
+job past that job's own erasure point. The jobs in the queue on any cycle
+therefore have rotation slots within the last W - E_TAIL - SEARCH_FIXED_LAT
+cycles, with W = L - F, and the occupancy is at most
+
+.. code-block:: text
+
+   Q(W, P) = floor((W - E_TAIL - SEARCH_FIXED_LAT) / P) + 3
+
+The strobe check keeps Q within the queue by requiring
+
+.. code-block:: text
+
+   (W - E_TAIL - SEARCH_FIXED_LAT) * 2^16 < (READY_QUEUE_DEPTH - 2) * P
+
+with P in its 16.16 register form. At the default L, F and P, Q is 210 of
+512. An assertion checks that the queue is never full when a job arrives.
+
+Result collection and E_TAIL
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+E_TAIL (128 cycles) is the time from D_k to O_k. It covers:
+
+- the result collection, at most NUM_PE * 4 = 96 cycles from the cycle the
+  result is in its slot to the cycle it is presented to the LLR unit (one
+  result per cycle over all contexts),
+- the LLR unit, 4 cycles,
+- one cycle before the reorder-buffer read, and
+- the read lead, EGRESS_LEAD = 8 cycles.
+
+That is 109 cycles, which leaves 19 cycles of margin.
+
+Ports
+^^^^^
+
+.. list-table:: Ports of ``asd_dispatch``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock and synchronized reset
+   * - ``tim_now``
+     - in
+     - ``cycle_t``
+     - free-running cycle count
+   * - ``tim_sym_table``
+     - in
+     - ``sym_entry_t [NUM_SYM_TAGS]``
+     - symbol table
+   * - ``tim_abort``
+     - in
+     - 1
+     - abort pulse
+   * - ``rot_disp_job_valid``
+     - in
+     - 1
+     - job valid
+   * - ``rot_disp_job``
+     - in
+     - ``job_t``
+     - job
+   * - ``pe_disp_ctx_free``
+     - in
+     - NUM_PE * 4
+     - context free status
+   * - ``pe_disp_end_valid``
+     - in
+     - NUM_PE
+     - a search of this PE ended
+   * - ``pe_disp_end_unused``
+     - in
+     - NUM_PE x ``BUDGET_W``
+     - unused budget of that search
+   * - ``disp_pe_start_valid``
+     - out
+     - 1
+     - dispatch
+   * - ``disp_pe_start_ctx``
+     - out
+     - ``$clog2(NUM_PE * 4)``
+     - context index, pe * 4 + phase
+   * - ``disp_pe_start``
+     - out
+     - ``pe_start_t``
+     - job, budget, mode and K
+   * - ``disp_egr_erase_valid``
+     - out
+     - 1
+     - search deadline miss
+   * - ``disp_egr_erase``
+     - out
+     - ``erasure_t``
+     - its erasure record
+   * - ``disp_regs_miss_pulse``
+     - out
+     - 1
+     - deadline-miss counter increment
+   * - ``disp_regs_queue_level``
+     - out
+     - 10
+     - jobs in the queue, for status
+
+LLR unit
+~~~~~~~~
+
+The collector in the PE array presents at most one result per cycle on
+``pe_llr_result_valid`` and ``pe_llr_result`` (``result_t``). The LLR unit
+takes every result without back-pressure and presents its word
+``llr_egr_word`` on ``llr_egr_word_valid`` exactly 4 cycles later. The
+scale, clip, bit order and RE count come from
+``tim_sym_table[result.tag].cfg`` on the cycle the result is presented.
+
+Arithmetic
+^^^^^^^^^^
+
+For every sorted level l below ``result.layers``, every axis a (0 for I, 1
+for Q) and every label bit b below m = bits_per_axis(level_mods[l]), with
+label bit 0 the most significant:
+
+.. code-block:: text
+
+   d     = diff[l*8 + a*4 + b]                  24-bit unsigned, LSB 2^-16
+   g     = inv_noise * llr_scale                16 x 8 -> 24 bits, LSB 2^-8
+   p     = d * g                                24 x 24 -> 48 bits, LSB 2^-24
+   mag   = (p + 2^23) >> 24                     round half up, 25 bits
+   mag   = min(mag, llr_clip)                   7 bits, 0 .. 127
+   label = x_ml[l][a] ^ (x_ml[l][a] >> 1)       binary-reflected Gray, m bits
+   bit   = (label >> (m - 1 - b)) & 1           hard decision of this bit
+   llr   = bit ? +mag : -mag                    8-bit two's complement
+
+A positive LLR favours bit 1. Because the rounding is applied to the
+magnitude before the sign, it rounds half away from zero in the signed
+result. No intermediate value overflows, and ``llr_clip`` of 0 gives all
+zero LLRs. When ``result.erasure`` is set, every LLR is 0.
+
+The difference d is lambda of the best leaf with the bit flipped less
+lambda_ML, as in the max-log soft output of "Energy-Efficient VLSI Signal
+Processing for Multi-Band MIMO Systems", section 6.2.2.
+
+Labeling and packing
+^^^^^^^^^^^^^^^^^^^^
+
+The permutation is undone before packing. Sorted level l holds original
+layer perm[l], and the word holds the original layers in ascending order.
+Layer o has 2m bits, where m is bits_per_axis of the modulation of the level
+that holds it, and its first LLR goes to byte off(o), the sum of 2m over the
+original layers below o. Label bit b of axis a goes to bit position j of the
+layer, and byte off(o) + j holds its LLR. ``llr_egr_word.data`` byte n is
+bits 8n+7 to 8n.
+
+.. list-table:: Bit orders (``cfg.bit_order``)
+   :header-rows: 1
+
+   * - Code
+     - Order within a layer
+     - Position j of label bit b, axis a
+   * - 0
+     - I bits, then Q bits, each most significant first
+     - a * m + b
+   * - 1
+     - interleaved, I before Q
+     - 2 * b + a
+   * - 2
+     - Q bits, then I bits, each most significant first
+     - (1 - a) * m + b
+   * - 3
+     - interleaved, Q before I
+     - 2 * b + (1 - a)
+
+``keep`` has bit n set for every byte below the sum of 2m over all layers
+below ``result.layers``, and data bytes at or above that sum are 0. For
+four layers of 256-QAM every byte is used. The other fields of the word are
+``seq``, ``tag``, ``k`` and ``erasure`` of the result, and ``last`` is set
+when k equals ``re_count`` - 1.
+
+Ports
+^^^^^
+
+.. list-table:: Ports of ``asd_llr``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock and synchronized reset
+   * - ``tim_sym_table``
+     - in
+     - ``sym_entry_t [NUM_SYM_TAGS]``
+     - symbol table
+   * - ``pe_llr_result_valid``
+     - in
+     - 1
+     - result valid
+   * - ``pe_llr_result``
+     - in
+     - ``result_t``
+     - result
+   * - ``llr_egr_word_valid``
+     - out
+     - 1
+     - word valid, 4 cycles after the result
+   * - ``llr_egr_word``
+     - out
+     - ``llr_word_t``
+     - packed word
+
+Timed egress
+~~~~~~~~~~~~
+
+Reorder buffer
+^^^^^^^^^^^^^^
+
+The reorder buffer has ``ROB_DEPTH`` (512) entries. RE sequence number seq
+uses entry seq mod 512. The LLR data and keep of an entry sit in two
+one-port RAM banks chosen by bit 0 of seq, and each bank has an eight-entry
+write buffer in front of it. The entry's state (valid, erasure and seq bits
+15 to 9) is held in flops, so an erasure record never needs a RAM port.
+
+Three sources write the buffer, and each can write on every cycle:
+
+- ``llr_egr_word_valid`` with ``llr_egr_word``,
+- ``rot_egr_erase_valid`` with ``rot_egr_erase`` (late sample or channel),
+- ``disp_egr_erase_valid`` with ``disp_egr_erase`` (search deadline miss).
+
+A write on cycle c sets the entry valid, stores its seq and erasure flag,
+and is seen by a read on cycle c + 1 or later. Writes from different
+sources on one cycle always name different REs. An LLR word's data and keep
+go to its bank's write buffer on cycle c and on to the RAM on a later cycle
+on which the bank is not read. An erasure record writes no data.
+
+Read and output timing
+^^^^^^^^^^^^^^^^^^^^^^
+
+The timing unit pulses ``tim_egr_slot_valid`` with ``tim_egr_slot`` (tag,
+k, seq, last) on cycle O_k - EGRESS_LEAD for every RE that is not flushed.
+On that cycle the egress reads entry seq mod 512. The read always takes the
+bank's port, and a word still in the write buffer is served from there.
+
+- Hit: the entry is valid and holds exactly seq. The word is the entry's
+  data and keep, or an erasure word if the erasure flag is set. The entry's
+  valid flag is cleared.
+- Miss: the entry is not valid or holds another seq. The word is an erasure
+  word, and the egress pulses ``egr_regs_fatal_pulse`` and
+  ``egr_tim_abort_req`` on cycle O_k - EGRESS_LEAD + 1.
+
+An erasure word has all-zero data, the erasure flag, and ``keep`` formed
+from the symbol's configuration (``cfg.layers`` and ``cfg.mods``, one byte
+per label bit) as in the LLR unit. Every word carries ``tuser`` =
+{erasure, ``tim_sym_table[tag].symbol``, k} and ``tlast`` = last of the
+slot.
+
+The word is offered to the output FIFO on cycle O_k - 1. The FIFO holds up
+to ``EGRESS_FIFO_DEPTH`` (64) words, counting the one presented on
+``m_axis_llr``. A word offered on cycle c is held from cycle c + 1 on, and a
+word taken on cycle c (``tvalid`` and ``tready`` high) is no longer held on
+cycle c + 1.
+
+- If the FIFO holds no word on cycle O_k - 1, ``m_axis_llr_tvalid`` is high
+  with this word on exactly O_k.
+- If it holds fewer than 64 words, the word leaves after those ahead of it.
+- If it holds 64 words, the word is dropped and ``egr_regs_drop_pulse`` is
+  high on cycle O_k - 1. The registers keep the sticky overflow error and
+  raise the interrupt.
+
+Aborts and flushes
+^^^^^^^^^^^^^^^^^^
+
+A flushed RE gets no slot pulse and therefore never leaves. An abort
+(``tim_abort`` on cycle a) clears every entry's valid flag and empties the
+write buffers on cycle a, so a read on cycle a + 1 or later finds only
+writes made after a. Words already read, and words in the FIFO, still
+leave. A miss asks for an abort but its own erasure word still leaves on
+O_k.
+
+Counters
+^^^^^^^^
+
+.. list-table:: Egress pulses to the registers
+   :header-rows: 1
+
+   * - Port
+     - High on the cycle
+   * - ``egr_regs_out_pulse``
+     - a word is taken on ``m_axis_llr``
+   * - ``egr_regs_erasure_pulse``
+     - an erasure word is taken on ``m_axis_llr``
+   * - ``egr_regs_drop_pulse``
+     - a word finds the FIFO full
+   * - ``egr_regs_fatal_pulse``
+     - after a read that missed
+
+Ports
+^^^^^
+
+.. list-table:: Ports of ``asd_egress``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type or width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock and synchronized reset
+   * - ``tim_sym_table``
+     - in
+     - ``sym_entry_t [NUM_SYM_TAGS]``
+     - symbol table
+   * - ``tim_abort``
+     - in
+     - 1
+     - abort pulse
+   * - ``tim_egr_slot_valid``
+     - in
+     - 1
+     - read pulse, O_k - EGRESS_LEAD
+   * - ``tim_egr_slot``
+     - in
+     - ``re_slot_t``
+     - RE to read
+   * - ``llr_egr_word_valid``
+     - in
+     - 1
+     - LLR word valid
+   * - ``llr_egr_word``
+     - in
+     - ``llr_word_t``
+     - LLR word
+   * - ``rot_egr_erase_valid``
+     - in
+     - 1
+     - rotation erasure valid
+   * - ``rot_egr_erase``
+     - in
+     - ``erasure_t``
+     - rotation erasure
+   * - ``disp_egr_erase_valid``
+     - in
+     - 1
+     - dispatcher erasure valid
+   * - ``disp_egr_erase``
+     - in
+     - ``erasure_t``
+     - dispatcher erasure
+   * - ``m_axis_llr_tvalid``
+     - out
+     - 1
+     - output word valid
+   * - ``m_axis_llr_tready``
+     - in
+     - 1
+     - output word ready
+   * - ``m_axis_llr_tdata``
+     - out
+     - 256
+     - 32 LLRs
+   * - ``m_axis_llr_tkeep``
+     - out
+     - 32
+     - used bytes
+   * - ``m_axis_llr_tuser``
+     - out
+     - 17
+     - erasure, symbol index, k
+   * - ``m_axis_llr_tlast``
+     - out
+     - 1
+     - last RE of the symbol
+   * - ``egr_tim_abort_req``
+     - out
+     - 1
+     - abort request after a miss
+   * - ``egr_regs_*_pulse``
+     - out
+     - 1 each
+     - counter pulses above
+
+Limits
+^^^^^^
+
+The write buffer of a bank grows only on a cycle where the bank is read
+while a word for it arrives, and a bank is read at most once every four
+cycles. It can therefore only fill when words for one bank arrive on
+nearly every cycle for about 32 cycles. A word that finds its write buffer
+full is lost, and its read misses. A bound checker asserts that this never
+happens.
