@@ -61,14 +61,14 @@ On a turn t of job J:
       TL(t) = 0                      if slack < 0
               min(511, slack >> 2)   otherwise
 
-   A search dispatched on cycle t with budget B has its result in its
-   context's result slot by cycle t + SEARCH_FIXED_LAT + 4 * B (the search
-   section defines the context timing that gives this), so TL(t) is the
-   largest budget that ends by D.
+   SEARCH_FIXED_LAT is 9. A search dispatched on cycle t with budget B has
+   its result in its context's result slot by cycle t + 9 + 4 * B (the
+   context timing of the search section), so TL(t) is the largest budget
+   whose result is in its slot by D.
 
 3. Erasure. If TL(t) < need, J leaves on cycle t as an erasure. The
    dispatcher drives ``disp_egr_erase_valid`` on cycle t with {J.seq, J.tag,
-   J.k, ``ERASE_SEARCH``} and pulses ``disp_regs_miss_pulse``. The RE
+   J.k, ``ERASE_SEARCH``} and pulses ``disp_regs_deadline_miss``. The RE
    counts as a search deadline miss. The pool change is delta = A.
 
 4. Dispatch. Otherwise, let phase = t mod 4 (``tim_now[1:0]`` on cycle t).
@@ -76,7 +76,7 @@ On a turn t of job J:
    and c is free when ``pe_disp_ctx_free[c]`` is high on cycle t - 1. If a
    candidate is free, J is dispatched on cycle t to the free candidate with
    the lowest index. ``disp_pe_start_valid`` is high on cycle t with
-   ``disp_pe_start_ctx`` = c and ``disp_pe_start`` = {J, B, search mode,
+   ``disp_pe_ctx`` = c and ``disp_pe_start`` = {J, B, search mode,
    K}. The pool change is delta = A - B, which is negative when the share
    raised B above A.
 
@@ -97,12 +97,13 @@ value for a turn on cycle t. The budget of a job dispatched on cycle t is
    want  = max(FLOOR, A + share)
    B     = min(CAP, TL(t), want)
 
-Each PE reports the end of a search on ``pe_disp_end_valid[pe]`` with the
-unused part of the budget, B minus the nodes visited, on
-``pe_disp_end_unused[pe]``. At most one context of a PE ends on a cycle, and
-a search killed by a flush or an abort reports nothing. Let C_e be the sum
-of the unused counts reported on cycle e. The pool is updated on every
-cycle:
+The unused part of a budget returns to the pool when the search's result
+is taken by the LLR unit. The dispatcher keeps B of every dispatched job in
+a 512-entry table addressed by seq mod 512 and watches the collector's
+output (``pe_llr_result_valid`` with the result's ``seq`` and ``nodes``).
+For a result taken on cycle e, C_e = B - nodes of its job, and C_e = 0 on a
+cycle without a result. A search killed by a flush or an abort returns
+nothing. The pool is updated on every cycle:
 
 .. code-block:: text
 
@@ -111,9 +112,10 @@ cycle:
              0             no job left on cycle t, or J was dropped
    M_(t+1) = (carry_over ? A * N : 0)    a job was dispatched or erased on t
              M_t                         otherwise
-   S_(t+1) = min(M_(t+1), max(0, S_t + delta_t + C_(t-2)))
+   S_(t+1) = min(M_(t+1), max(0, S_t + delta_t + C_(t-3)))
 
-So a credit reported on cycle e is first seen by a turn on cycle e + 3.
+So the credit of a result taken on cycle e is first seen by a turn on cycle
+e + 4.
 Nodes cut by the time limit reach the pool through delta, because B < A
 then gives a positive delta. With carry-over disabled M is 0, so S stays 0.
 After a job of a carry-over symbol, S never exceeds that symbol's A times
@@ -122,8 +124,8 @@ N. S and M reset to 0. S is 17 bits and never wraps.
 An abort (``tim_abort`` on cycle a) empties the ready queue on cycle a,
 including a job presented on cycle a, so no job leaves on cycle a + 1 or
 later unless it was presented after a. It also sets S_(a+1) = 0 and
-M_(a+1) = 0, so the credits reported on cycle a - 2 and earlier are lost,
-and later credits are added as usual.
+M_(a+1) = 0, and results taken on cycle a or earlier return no credit
+after that.
 
 Queue bound
 ^^^^^^^^^^^
@@ -145,8 +147,15 @@ The strobe check keeps Q within the queue by requiring
 
    (W - E_TAIL - SEARCH_FIXED_LAT) * 2^16 < (READY_QUEUE_DEPTH - 2) * P
 
-with P in its 16.16 register form. At the default L, F and P, Q is 210 of
-512. An assertion checks that the queue is never full when a job arrives.
+with P in its 16.16 register form. The ready-queue check of the timing
+section, (W + 96) * 2^16 <= (READY_QUEUE_DEPTH - 2) * P, is stricter than
+this. At the default L, F and P, Q is 210 of 512. An assertion checks that
+the queue is never full when a job arrives.
+
+The budget table entry of seq is written at dispatch and read when the
+result is taken. The entry of seq + 512 cannot be written before that,
+because the reorder-buffer check of the timing section keeps every RE's
+result collection ahead of the rotation slot of the RE 512 places later.
 
 Result collection and E_TAIL
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -154,8 +163,8 @@ Result collection and E_TAIL
 E_TAIL (128 cycles) is the time from D_k to O_k. It covers:
 
 - the result collection, at most NUM_PE * 4 = 96 cycles from the cycle the
-  result is in its slot to the cycle it is presented to the LLR unit (one
-  result per cycle over all contexts),
+  result is in its slot to the cycle the LLR unit takes it (one result per
+  cycle over all contexts),
 - the LLR unit, 4 cycles,
 - one cycle before the reorder-buffer read, and
 - the read lead, EGRESS_LEAD = 8 cycles.
@@ -200,19 +209,23 @@ Ports
      - in
      - NUM_PE * 4
      - context free status
-   * - ``pe_disp_end_valid``
+   * - ``pe_llr_result_valid``
      - in
-     - NUM_PE
-     - a search of this PE ended
-   * - ``pe_disp_end_unused``
+     - 1
+     - a result is taken by the LLR unit
+   * - ``pe_llr_result_seq``
      - in
-     - NUM_PE x ``BUDGET_W``
-     - unused budget of that search
+     - ``re_seq_t``
+     - its seq
+   * - ``pe_llr_result_nodes``
+     - in
+     - ``BUDGET_W``
+     - its node count
    * - ``disp_pe_start_valid``
      - out
      - 1
      - dispatch
-   * - ``disp_pe_start_ctx``
+   * - ``disp_pe_ctx``
      - out
      - ``$clog2(NUM_PE * 4)``
      - context index, pe * 4 + phase
@@ -228,22 +241,21 @@ Ports
      - out
      - ``erasure_t``
      - its erasure record
-   * - ``disp_regs_miss_pulse``
+   * - ``disp_regs_deadline_miss``
      - out
      - 1
      - deadline-miss counter increment
-   * - ``disp_regs_queue_level``
-     - out
-     - 10
-     - jobs in the queue, for status
 
 LLR unit
 ~~~~~~~~
 
 The collector in the PE array presents at most one result per cycle on
 ``pe_llr_result_valid`` and ``pe_llr_result`` (``result_t``). The LLR unit
-takes every result without back-pressure and presents its word
-``llr_egr_word`` on ``llr_egr_word_valid`` exactly 4 cycles later. The
+holds ``pe_llr_result_ready`` high on every cycle after reset, so a result
+is taken on the cycle it is presented. Its word ``llr_egr_word`` is on
+``llr_egr_word_valid`` exactly 4 cycles later, and ``llr_regs_nodes_valid``
+with ``llr_regs_nodes`` passes the node count to the NODES counter on the
+cycle the result is taken. The
 scale, clip, bit order and RE count come from
 ``tim_sym_table[result.tag].cfg`` on the cycle the result is presented.
 
@@ -336,6 +348,18 @@ Ports
      - in
      - ``result_t``
      - result
+   * - ``pe_llr_result_ready``
+     - out
+     - 1
+     - high after reset
+   * - ``llr_regs_nodes_valid``
+     - out
+     - 1
+     - a result was taken
+   * - ``llr_regs_nodes``
+     - out
+     - ``BUDGET_W``
+     - its node count
    * - ``llr_egr_word_valid``
      - out
      - 1
@@ -381,8 +405,8 @@ bank's port, and a word still in the write buffer is served from there.
   data and keep, or an erasure word if the erasure flag is set. The entry's
   valid flag is cleared.
 - Miss: the entry is not valid or holds another seq. The word is an erasure
-  word, and the egress pulses ``egr_regs_fatal_pulse`` and
-  ``egr_tim_abort_req`` on cycle O_k - EGRESS_LEAD + 1.
+  word, and the egress pulses ``egr_regs_fatal`` and ``egr_tim_fatal`` on
+  cycle O_k - EGRESS_LEAD + 1.
 
 An erasure word has all-zero data, the erasure flag, and ``keep`` formed
 from the symbol's configuration (``cfg.layers`` and ``cfg.mods``, one byte
@@ -399,8 +423,8 @@ cycle c + 1.
 - If the FIFO holds no word on cycle O_k - 1, ``m_axis_llr_tvalid`` is high
   with this word on exactly O_k.
 - If it holds fewer than 64 words, the word leaves after those ahead of it.
-- If it holds 64 words, the word is dropped and ``egr_regs_drop_pulse`` is
-  high on cycle O_k - 1. The registers keep the sticky overflow error and
+- If it holds 64 words, the word is dropped and ``egr_regs_drop`` is high
+  on cycle O_k - 1. The registers keep the sticky overflow error and
   raise the interrupt.
 
 Aborts and flushes
@@ -421,13 +445,13 @@ Counters
 
    * - Port
      - High on the cycle
-   * - ``egr_regs_out_pulse``
+   * - ``egr_regs_word``
      - a word is taken on ``m_axis_llr``
-   * - ``egr_regs_erasure_pulse``
-     - an erasure word is taken on ``m_axis_llr``
-   * - ``egr_regs_drop_pulse``
-     - a word finds the FIFO full
-   * - ``egr_regs_fatal_pulse``
+   * - ``egr_regs_erasure``
+     - an erasure word enters the FIFO (O_k - 1)
+   * - ``egr_regs_drop``
+     - a word finds the FIFO full (O_k - 1)
+   * - ``egr_regs_fatal``
      - after a read that missed
 
 Ports
@@ -508,11 +532,12 @@ Ports
      - out
      - 1
      - last RE of the symbol
-   * - ``egr_tim_abort_req``
+   * - ``egr_tim_fatal``
      - out
      - 1
      - abort request after a miss
-   * - ``egr_regs_*_pulse``
+   * - ``egr_regs_word``, ``egr_regs_erasure``, ``egr_regs_drop``,
+       ``egr_regs_fatal``
      - out
      - 1 each
      - counter pulses above
