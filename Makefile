@@ -1,0 +1,134 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+BUILD_JOBS ?= 4
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+VERIBLE_FORMAT ?= verible-verilog-format
+
+TOP_FILES := rtl/asd_top.f
+LINT_UNITS := rtl/lint_units.list
+SHIPPED_NUM_PE := 24 1
+SV_SOURCES = $(shell find rtl dv -name '*.sv' | sort)
+
+.PHONY: help lint elab test format format-check syn-unit
+
+help:
+	@echo "targets: lint elab test unit-<name> format format-check syn-unit UNIT=<module> FILES=<list>"
+
+# LINT
+# Each line of the units list is '<top> <file list> [PARAMETER=value ...]'.
+lint:
+	@failed=0; linted=0; \
+	lint_one() { \
+	  local label="$$1" top="$$2" files="$$3"; shift 3; \
+	  local verilator_params=() slang_params=(); \
+	  for assignment in "$$@"; do \
+	    verilator_params+=("-G$$assignment"); slang_params+=(-G "$$assignment"); \
+	  done; \
+	  if [ ! -f "$$files" ]; then echo "lint $$label: file list $$files missing FAIL"; return 1; fi; \
+	  if $(VERILATOR) --lint-only -Wall --top-module "$$top" -f "$$files" \
+	      "$${verilator_params[@]}" > $(BUILD)/lint/verilator.log 2>&1; then \
+	    echo "lint $$label: verilator PASS"; \
+	  else \
+	    echo "lint $$label: verilator FAIL"; grep -E '^%' $(BUILD)/lint/verilator.log || true; return 1; \
+	  fi; \
+	  if $(SLANG) --top "$$top" -f "$$files" "$${slang_params[@]}" > $(BUILD)/lint/slang.log 2>&1 \
+	      && ! grep -q 'warning:' $(BUILD)/lint/slang.log; then \
+	    echo "lint $$label: slang PASS"; \
+	  else \
+	    echo "lint $$label: slang FAIL"; grep -E 'error|warning' $(BUILD)/lint/slang.log || true; return 1; \
+	  fi; \
+	}; \
+	mkdir -p $(BUILD)/lint; \
+	if [ -f rtl/asd_top.sv ]; then \
+	  for pes in $(SHIPPED_NUM_PE); do \
+	    lint_one "asd_top NUM_PE=$$pes" asd_top $(TOP_FILES) NUM_PE=$$pes || failed=$$((failed + 1)); \
+	    linted=$$((linted + 1)); \
+	  done; \
+	else \
+	  echo "lint: rtl/asd_top.sv does not exist yet, linting the units only"; \
+	fi; \
+	while read -r top files params; do \
+	  case "$$top" in ''|\#*) continue ;; esac; \
+	  lint_one "$$top $$files$${params:+ $$params}" "$$top" "$$files" $$params || failed=$$((failed + 1)); \
+	  linted=$$((linted + 1)); \
+	done < $(LINT_UNITS); \
+	if [ $$linted -eq 0 ]; then echo "lint: nothing to lint FAIL"; exit 1; fi; \
+	echo "lint: $$linted builds, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# ELABORATION CHECKS
+# Checkers and binds are left out because Yosys does not take concurrent assertions.
+elab:
+	@failed=0; count=0; \
+	elab_one() { \
+	  local dir=$(BUILD)/elab/$$1 top="$$2" files="$$3"; shift 3; \
+	  if [ ! -f "$$files" ]; then echo "elab $$top: file list $$files missing FAIL"; return 1; fi; \
+	  mkdir -p $$dir; \
+	  grep -v -E '^\s*(rtl/chk/|dv/bind/)' "$$files" > $$dir/files.f; \
+	  ELAB_TOP="$$top" ELAB_FILES=$$dir/files.f ELAB_PARAMS="$$*" ELAB_LOG_DIR=$$dir \
+	    $(YOSYS) -q -l $$dir/yosys.log -c syn/elab.tcl || { echo "elab $$top: FAIL, see $$dir/yosys.log"; return 1; }; \
+	}; \
+	if [ -f rtl/asd_top.sv ]; then \
+	  elab_one asd_top asd_top $(TOP_FILES) || failed=1; count=1; \
+	else \
+	  echo "elab: rtl/asd_top.sv does not exist yet, elaborating the units"; \
+	  while read -r top files params; do \
+	    case "$$top" in ''|\#*) continue ;; esac; \
+	    count=$$((count + 1)); \
+	    elab_one "$$count-$$top" "$$top" "$$files" $$params || failed=$$((failed + 1)); \
+	  done < $(LINT_UNITS); \
+	fi; \
+	if [ $$count -eq 0 ]; then echo "elab: nothing to elaborate FAIL"; exit 1; fi; \
+	echo "elab: $$count designs, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# TESTS
+test:
+	$(PYTHON) dv/run_tests.py -j $(JOBS)
+
+# UNIT TESTS
+unit-%:
+	@dir=$(BUILD)/unit/$*; mkdir -p $$dir; \
+	test -f dv/unit/$*/files.f || { echo "unit-$*: dv/unit/$*/files.f missing"; exit 1; }; \
+	$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique \
+	  -f dv/unit/$*/files.f --top-module tb_$* -Mdir $$dir -j $(BUILD_JOBS) \
+	  > $$dir/build.log 2>&1 || { grep -E '^%' $$dir/build.log | head -40; echo "unit-$*: build FAIL"; exit 1; }; \
+	plusargs=""; \
+	if [ -f dv/unit/$*/plusargs ]; then plusargs=$$(grep -v '^#' dv/unit/$*/plusargs | tr '\n' ' '); fi; \
+	status=0; \
+	$$dir/Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 $$plusargs > $$dir/sim.log 2>&1 || status=$$?; \
+	tail -20 $$dir/sim.log; \
+	last=$$(grep -v -E '^- |^\s*$$' $$dir/sim.log | tail -1); \
+	if [ $$status -ne 0 ]; then echo "unit-$*: simulation exit $$status FAIL"; exit 1; fi; \
+	if grep -q -E '%Error|%Fatal|%Warning|Assertion failed|^Error|ERROR' $$dir/sim.log; then \
+	  echo "unit-$*: error line in log FAIL"; exit 1; fi; \
+	if ! [[ "$$last" =~ ^TEST\ PASSED\ \(([0-9]+)\ checks\)$$ ]] || [ "$${BASH_REMATCH[1]}" -eq 0 ]; then \
+	  echo "unit-$*: no closing TEST PASSED line FAIL"; exit 1; fi; \
+	echo "unit-$*: PASS"
+
+# FORMATTING
+format:
+	$(VERIBLE_FORMAT) --inplace $(SV_SOURCES)
+
+format-check:
+	$(VERIBLE_FORMAT) --verify --inplace $(SV_SOURCES)
+
+# UNIT SYNTHESIS
+# make syn-unit UNIT=<module> FILES=<file list>
+SYN_WORK = $(abspath $(BUILD))/syn/$(UNIT)
+syn-unit:
+	@test -n "$(UNIT)" -a -f "$(FILES)" || { echo "usage: make syn-unit UNIT=<module> FILES=<file list>"; exit 1; }
+	@test -n "$$FLOW_HOME" -a -d "$$FLOW_HOME" || { echo "syn-unit: FLOW_HOME is not set FAIL"; exit 1; }
+	@mkdir -p $(SYN_WORK)
+	@files=$$(grep -v -E '^\s*(#|$$|\+define|rtl/chk/|dv/bind/|rtl/sim_models/)' $(FILES) | sed 's#^#$(CURDIR)/#' | tr '\n' ' '); \
+	$(MAKE) --no-print-directory -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(SYN_WORK) SYN_UNIT=$(UNIT) SYN_DIR=$(CURDIR)/syn SYN_VERILOG_FILES="$$files" \
+	  NUM_CORES=$(JOBS) floorplan > $(SYN_WORK)/flow.log 2>&1 || { tail -30 $(SYN_WORK)/flow.log; echo "syn-unit $(UNIT): flow FAIL"; exit 1; }
+	@$(PYTHON) syn/report.py $(SYN_WORK) $(UNIT)

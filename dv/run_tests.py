@@ -1,0 +1,116 @@
+#!/usr/bin/env python3
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TESTS_LIST = ROOT / "dv" / "tests.list"
+KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
+LOG_DIR = ROOT / "build" / "tests"
+KNOWN_LINE = re.compile(r"^\s*-\s+``([^`]+)``\s*:\s*(.+)$")
+
+
+def read_tests(path):
+    tests = []
+    seen = set()
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        parts = line.split(None, 1)
+        if len(parts) != 2:
+            sys.exit(f"{path.name}:{number}: expected '<name> <command>', got '{line}'")
+        name, command = parts
+        if name in seen:
+            sys.exit(f"{path.name}:{number}: test '{name}' is registered twice")
+        seen.add(name)
+        tests.append((name, command))
+    return tests
+
+
+def read_known(path):
+    known = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            match = KNOWN_LINE.match(line)
+            if match:
+                known[match.group(1)] = match.group(2).strip()
+    return known
+
+
+def run_one(name, command, timeout):
+    log_path = LOG_DIR / f"{name}.log"
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        log.write(f"$ {command}\n")
+        log.flush()
+        try:
+            process = subprocess.run(command, shell=True, cwd=ROOT, stdout=log,
+                                     stderr=subprocess.STDOUT, timeout=timeout,
+                                     stdin=subprocess.DEVNULL)
+            status = "ok" if process.returncode == 0 else f"exit {process.returncode}"
+        except subprocess.TimeoutExpired:
+            status = f"time-out after {timeout} s"
+    return name, status, time.monotonic() - start, log_path
+
+
+def tail(path, lines=15):
+    text = path.read_text(errors="replace").splitlines()
+    return "\n".join("    " + line for line in text[-lines:])
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the tests in dv/tests.list.")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("-t", "--timeout", type=int, default=1200, help="seconds per test")
+    parser.add_argument("names", nargs="*", help="run only these tests")
+    args = parser.parse_args()
+
+    tests = read_tests(TESTS_LIST)
+    if args.names:
+        missing = set(args.names) - {name for name, _ in tests}
+        if missing:
+            sys.exit(f"not in {TESTS_LIST.name}: {', '.join(sorted(missing))}")
+        tests = [test for test in tests if test[0] in args.names]
+    if not tests:
+        print("no tests registered")
+        print("0 passed, 0 failed")
+        return 1
+
+    known = read_known(KNOWN_ISSUES)
+    LOG_DIR.mkdir(parents=True, exist_ok=True)
+    passed = failed = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_one, name, command, args.timeout) for name, command in tests]
+        for future in concurrent.futures.as_completed(futures):
+            name, status, seconds, log_path = future.result()
+            if status == "ok":
+                passed += 1
+                print(f"PASS  {name} ({seconds:.0f} s)")
+                if name in known:
+                    print(f"      NOTE: {name} is listed as a known failure but passed; "
+                          "remove it from doc/known_issues.rst")
+            elif name in known:
+                known_failed += 1
+                print(f"KNOWN {name} ({status}): {known[name]}")
+            else:
+                failed += 1
+                print(f"FAIL  {name} ({status}), log {log_path.relative_to(ROOT)}")
+                print(tail(log_path))
+            sys.stdout.flush()
+
+    summary = f"{passed} passed, {failed} failed"
+    if known_failed:
+        summary += f", {known_failed} known"
+    print(summary)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

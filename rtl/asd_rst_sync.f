@@ -1,0 +1,1 @@
+rtl/asd_rst_sync.sv

@@ -1,0 +1,80 @@
+yosys -import
+
+set top $::env(ELAB_TOP)
+set files $::env(ELAB_FILES)
+set params {}
+if {[info exists ::env(ELAB_PARAMS)]} {
+  foreach assignment $::env(ELAB_PARAMS) {
+    lappend params -G $assignment
+  }
+}
+set log_dir $::env(ELAB_LOG_DIR)
+file mkdir $log_dir
+
+# UNDRIVEN SIGNALS
+# read_slang drives a never-assigned variable with X, so undriven signals are taken from the
+# slang analysis before the netlist hides them.
+set read_log "$log_dir/slang.log"
+catch {exec slang --top $top -f $files {*}$params -Wunassigned-variable -Wundriven-net \
+  > $read_log 2>@1}
+set handle [open $read_log r]
+set undriven [regexp -all -line -- {never assigned a value|is never driven} [read $handle]]
+close $handle
+
+# ELABORATE
+read_slang -f $files --top $top {*}$params
+hierarchy -check -top $top
+yosys proc
+flatten
+opt_clean
+
+# LATCHES
+set failures 0
+set latch_log "$log_dir/latches.log"
+tee -q -o $latch_log select -list t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$_DLATCH_* t:\$_DLATCHSR_*
+set handle [open $latch_log r]
+set latches [regexp -all -line -- {^\S+/\S+} [read $handle]]
+close $handle
+if {$latches > 0} {
+  puts "elab $top: latches FAIL ($latches, see $latch_log)"
+  incr failures
+} else {
+  puts "elab $top: latches PASS"
+}
+
+# NET CHECKS
+set check_log "$log_dir/check.log"
+tee -q -o $check_log check
+set handle [open $check_log r]
+set report [read $handle]
+close $handle
+
+set matched 0
+set categories {
+  "combinational loops" {found logic loop}
+  "undriven nets" {is used but has no driver}
+  "multiply driven nets" {multiple conflicting drivers}
+}
+foreach {label pattern} $categories {
+  set hits [regexp -all -line -- "$pattern" $report]
+  incr matched $hits
+  if {$label eq "undriven nets"} {
+    incr hits $undriven
+  }
+  if {$hits > 0} {
+    puts "elab $top: $label FAIL ($hits, see $check_log and $read_log)"
+    incr failures
+  } else {
+    puts "elab $top: $label PASS"
+  }
+}
+
+set warnings [expr {[regexp -all -line -- {^Warning:} $report] - $matched}]
+if {$warnings > 0} {
+  puts "elab $top: other check warnings FAIL ($warnings, see $check_log)"
+  incr failures
+}
+
+if {$failures > 0} {
+  exit 1
+}

@@ -1,0 +1,7 @@
+# Arverne-SD
+
+## Running the tests
+
+```
+make lint test elab
+```
