@@ -1,0 +1,298 @@
+Sorted QR
+---------
+
+The sorted QR engine (``asd_qr``) turns one channel group from the fetch
+unit into the record that the channel store keeps. It excludes the layers
+and ports beyond the descriptor's counts, orders the columns of H by norm,
+and computes the MMSE-regularized QR decomposition of [H; sigma I] with a
+triangular systolic array of CORDIC cells. One group is taken every 8 cycles
+and one group leaves every 8 cycles, with a fixed latency.
+
+Everything below is integer arithmetic. ``>>`` is an arithmetic right shift
+(floor), ``&`` is bitwise and, and ``wrap(v, W)`` reduces v to a signed W-bit
+two's complement value. A wrap is written wherever the hardware has a width
+limit, but the bounds given at the end of this section show that none of
+them is ever reached, so an implementation with unbounded integers gives the
+same results.
+
+Ports
+~~~~~
+
+.. list-table:: Ports of ``asd_qr``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``fetch_qr_valid``
+     - in
+     - 1
+     - a group is offered
+   * - ``qr_fetch_ready``
+     - out
+     - 1
+     - the group is taken on a cycle with valid and ready high
+   * - ``fetch_qr_group``
+     - in
+     - ``qr_in_t``
+     - H, 1/sigma^2, counts, flags, bank and group index
+   * - ``qr_store_valid``
+     - out
+     - 1
+     - one-cycle pulse per finished group, at least 8 cycles apart
+   * - ``qr_store_group``
+     - out
+     - ``chan_group_t``
+     - R triangle, Q^H rows by sorted level, noise values, permutation
+
+The output has no backpressure. ``bank``, ``group``, ``error`` and
+``inv_noise`` are passed through unchanged. ``qr_fetch_ready`` is low in
+reset.
+
+Input masking
+~~~~~~~~~~~~~
+
+We write L = min(``layers``, 4) and P = min(``ports``, 8). Every entry
+``h[r][c]`` with r >= P or c >= L is replaced by zero before any use, so
+stale memory contents beyond the counts never reach the result.
+
+Column sort
+~~~~~~~~~~~
+
+The sort key of column c is a 24-bit value built from the top 10 bits of
+each component (``hr``, ``hi`` are the signed 16-bit ``i`` and ``q`` of the
+masked entry):
+
+.. code-block:: text
+
+   norm[c] = sum over r = 0..7 of (hr[r][c] >> 6)^2 + (hi[r][c] >> 6)^2   # 23 bits
+   key[c]  = (c >= L) * 2^23 + norm[c]
+
+Columns are ranked by a stable ascending sort (ties to the lower column), so
+the inactive columns come last in their own order. ``perm[l]`` is the
+original column at sorted level l, and the strongest active column is at
+level L - 1, the root of the search tree.
+
+.. code-block:: text
+
+   rank[c] = count of j with key[j] < key[c] or (key[j] == key[c] and j < c)
+   perm[rank[c]] = c
+
+Noise values
+~~~~~~~~~~~~
+
+sigma is derived from v = ``inv_noise`` (1/sigma^2 in UQ12.4, so sigma =
+4 / sqrt(v)) through a 256-entry inverse square root table. The table is a
+constant of the RTL, computed from this formula at elaboration:
+
+.. code-block:: text
+
+   for idx in 0..255:
+       p = idx >> 7;  f = idx & 127
+       a = (257 + 2*f) << p            # segment midpoint times 256
+       TABLE[idx] = (isqrt((2^34 * 256) // a) + 1) >> 1
+
+``isqrt`` is the integer square root (floor) and ``//`` the floor division,
+so ``TABLE[idx]`` is 2^16 / sqrt(a / 256) rounded to nearest. Entries lie
+between 32,800 and 65,408.
+
+.. code-block:: text
+
+   if v == 0: v = 1
+   e   = floor(log2(v))                # 0..15
+   n   = v << (15 - e)                 # leading one at bit 15
+   idx = (e & 1) * 128 + ((n >> 8) & 127)
+   t   = TABLE[idx]
+   h   = e >> 1                        # 0..7
+   sigma = t << (4 - h)                          if h <= 4
+         = (t + 2^(h - 5)) >> (h - 4)            if h >= 5
+   noise = min(65535, (t*t + 2^(15 + 2h)) >> (16 + 2h))
+
+sigma has 18 fraction bits (the internal format below). ``noise`` is sigma^2
+in UQ4.12 and goes to ``chan_group_t.noise`` whatever the ``regularize``
+flag is, because the search clip needs it in both cases. The R of the array
+is initialized with s0 = sigma when ``regularize`` is 1 and with s0 = 0 when
+it is 0 (plain QR).
+
+.. list-table:: Noise values at the ends of the input range
+   :header-rows: 1
+
+   * - ``inv_noise``
+     - sigma (2^-18)
+     - ``noise``
+   * - 0 or 1
+     - 1,046,528 (3.992)
+     - 65,280 (15.94)
+   * - 16
+     - 261,632 (0.998)
+     - 4,080 (0.996)
+   * - 65,535
+     - 4,100 (0.0156)
+     - 1 (0.00024)
+
+CORDIC operations
+~~~~~~~~~~~~~~~~~
+
+Every CORDIC runs N = 16 iterations, k = 0..15, on W-bit values. The R part
+of the array uses W = 24 and the Q part W = 20, both with 18 fraction bits.
+The gain of 16 iterations is compensated after every CORDIC by the constant
+KINV = 39797, which is round(2^16 / K) for K = prod over k of
+sqrt(1 + 2^(-2k)).
+
+.. code-block:: text
+
+   comp(v, W) = wrap((v * 39797 + 32768) >> 16, W)
+
+   vector(x, y, W):                    # drives y to zero, returns x and the rotation
+       flip = (x < 0)
+       if flip: x = wrap(-x, W); y = wrap(-y, W)
+       for k in 0..15:
+           d[k] = (y < 0)                      # y == 0 counts as positive
+           if d[k] == 0: x, y = x + (y >> k), y - (x >> k)
+           else:         x, y = x - (y >> k), y + (x >> k)
+           x = wrap(x, W); y = wrap(y, W)
+       return x, (flip, d)
+
+   rotate(a, b, (flip, d), W):         # the same rotation applied to (a, b)
+       if flip: a = wrap(-a, W); b = wrap(-b, W)
+       for k in 0..15:
+           if d[k] == 0: a, b = a + (b >> k), b - (a >> k)
+           else:         a, b = a - (b >> k), b + (a >> k)
+           a = wrap(a, W); b = wrap(b, W)
+       return a, b
+
+Both right-hand sides of an iteration use the values from before the
+iteration. The Givens CORDICs below never flip, because their x input is a
+diagonal entry that is never negative.
+
+Array
+~~~~~
+
+The array is triangular. Level i (0 to 3) has a diagonal cell that holds the
+real R_ii, rotation cells that hold the complex R_ij for j > i, and eight
+rotation cells that hold the complex Q_ic (c = 0..7). The Q cells become row
+i of Q1^H. A matrix is fed as eight rows. Row r carries the sorted, masked H
+row and the unit row e_r, and rows r >= P are all zero. A level that sees a
+zero diagonal input leaves its cells unchanged and passes the row on
+unchanged, so a zero row is a no-op. The internal value of an input sample
+is ``h << 5`` (Q2.13 to 18 fraction bits), and the internal 1.0 is 2^18.
+
+.. code-block:: text
+
+   Rd[i] = s0;  Ru[i][j] = 0;  Q[i][c] = 0           # for every i, j > i, c
+   for r in 0..7:
+       x[j]  = (hr[r][perm[j]] << 5, hi[r][perm[j]] << 5)   for j in 0..3
+       xq[c] = (2^18 if (c == r and r < P) else 0, 0)        for c in 0..7
+       for i in 0..3:
+           if x[i] == (0, 0): continue              # cells unchanged, row passes on
+
+           # phase: make the diagonal input real
+           mx, rp = vector(x[i].re, x[i].im, 24)
+           m = comp(mx, 24)
+           for j in i+1..3:
+               a, b = rotate(x[j].re, x[j].im, rp, 24)
+               x[j] = (comp(a, 24), comp(b, 24))
+           for c in 0..7:
+               a, b = rotate(xq[c].re, xq[c].im, rp, 20)
+               xq[c] = (comp(a, 20), comp(b, 20))
+
+           # Givens: rotate the real m into the diagonal
+           rd, rg = vector(Rd[i], m, 24)
+           Rd[i] = comp(rd, 24)
+           for j in i+1..3:
+               for part in (re, im):
+                   a, b = rotate(Ru[i][j].part, x[j].part, rg, 24)
+                   Ru[i][j].part = comp(a, 24);  x[j].part = comp(b, 24)
+           for c in 0..7:
+               for part in (re, im):
+                   a, b = rotate(Q[i][c].part, xq[c].part, rg, 20)
+                   Q[i][c].part = comp(a, 20);  xq[c].part = comp(b, 20)
+
+A nonzero x[i] always gives m >= 1, because the x of ``vector`` never
+decreases, so the skip rule is the only special case. The rotation of a
+phase CORDIC multiplies the incoming row by e^(-j phi),
+with phi the angle of x[i], and the Givens CORDIC then rotates the real pair
+(R_ii, |x[i]|). Both are unitary on the pair (array row, incoming row), so
+after the last row the array holds R of [H_sorted; s0 I] and Q1^H, the part
+of Q^H that multiplies the H rows, with y~ = Q1^H y.
+
+Output formatting
+~~~~~~~~~~~~~~~~~
+
+.. code-block:: text
+
+   rnd(v, s, lo, hi) = min(hi, max(lo, (v + 2^(s-1)) >> s))
+
+   diag[i]        = rnd(Rd[i], 8, 0, 32767)            if i < L else 0   # Q5.10
+   upper(i, j).re = rnd(Ru[i][j].re, 8, -32768, 32767) if j < L else 0
+   upper(i, j).im = rnd(Ru[i][j].im, 8, -32768, 32767) if j < L else 0
+   qh[i][c].re    = rnd(Q[i][c].re, 4, -32768, 32767)  if i < L and c < P else 0  # Q1.14
+   qh[i][c].im    = rnd(Q[i][c].im, 4, -32768, 32767)  if i < L and c < P else 0
+
+``upper`` is packed in the order (0,1) (0,2) (1,2) (0,3) (1,3) (2,3), that is
+``r.upper[j*(j-1)/2 + i]``, with ``i`` the real and ``q`` the imaginary
+field. ``qh[i][c]`` is ``chan_group_t.qh[i][c]`` and ``perm`` is packed as
+``perm[l]`` in bits 2l+1:2l.
+
+Rank-deficient and special inputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rules above give a defined output for every input. The useful cases
+are:
+
+- A zero column sorts to level 0 (or to the lowest levels, in column order).
+  With ``regularize`` = 0 its level sees only zero diagonal inputs, so
+  ``diag`` and the whole row i of ``upper`` and ``qh`` stay zero, and the
+  levels above it see the other columns as if it were absent. With
+  ``regularize`` = 1 its R_ii is s0 rounded, its upper row is zero, and its
+  ``qh`` row is zero.
+- Dependent columns with ``regularize`` = 0 give a small or zero R_ii. Zero
+  is exact only when every diagonal input of that level is exactly zero.
+- The diagonal is never negative, because the Givens vector never flips and
+  the output clamps at 0.
+- ``layers`` = 0 gives an all-zero R and Q^H with ``perm[l]`` = l (0xE4),
+  and ``ports`` below 2 is processed as it stands.
+- ``inv_noise`` at 0 and at 65,535 is covered by the table above. Noise never
+  saturates for nonzero v, and ``min`` only guards the formula.
+
+Timing
+~~~~~~
+
+The unit keeps a 3-bit cycle counter that is 0 in the first cycle after
+reset and counts every cycle. Groups are started in the order they were
+taken, at most one on each cycle where the counter is 0. A group taken on
+cycle a starts on the first such cycle g >= a + 4 that no earlier group
+has used, and ``qr_store_valid`` pulses on cycle g + 146 with its result.
+Because starts are at least 8 cycles apart, so are the output pulses.
+
+Row r of the group started on g enters the array on cycle g + 9r + 1. The
+CORDIC loop of every cell is 9 cycles long, and the rows of one group are 9
+cycles apart, so the array holds nine groups at once in interleaved slots.
+Two groups started on the 8-cycle grid never feed a row on the same cycle,
+because 8(a - b) = 9(r - r') has no solution with |r - r'| <= 7.
+
+The unit holds ten groups in its input buffer, from the cycle a group is
+taken until its last row is fed. With a group offered every 8 cycles,
+``qr_fetch_ready`` stays high. Faster offers are held off once the ten
+entries are full.
+
+Value bounds
+~~~~~~~~~~~~
+
+Every column of [H; s0 I] has a norm below sqrt(8 * 32 + 16) < 16.5, and the
+vectors on which an R-part CORDIC acts are parts of such a column, so no
+R-part value exceeds 16.5 * K < 27.2 in magnitude, inside the 24-bit range of
++-32. The Q-part vectors are parts of columns of a unitary matrix, so they
+stay below K < 1.65, inside the 20-bit range of +-2. The compensation
+product fits 40 bits. Measured against a floating-point QR of the same
+sorted, regularized matrix, the outputs are within about 1 LSB of R and 2
+LSB of Q^H.
