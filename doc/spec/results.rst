@@ -122,10 +122,9 @@ After a job of a carry-over symbol, S never exceeds that symbol's A times
 N. S and M reset to 0. S is 17 bits and never wraps.
 
 An abort (``tim_abort`` on cycle a) empties the ready queue on cycle a,
-including a job presented on cycle a, so no job leaves on cycle a + 1 or
-later unless it was presented after a. It also sets S_(a+1) = 0 and
-M_(a+1) = 0, and results taken on cycle a or earlier return no credit
-after that.
+including a job presented on cycle a, so no job leaves on cycle a + 1, and
+later only jobs presented after a leave. It also sets S_(a+2) = 0 and
+M_(a+2) = 0, and results taken on cycle a or earlier return no credit.
 
 Queue bound
 ^^^^^^^^^^^
