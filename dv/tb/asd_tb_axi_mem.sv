@@ -1,0 +1,240 @@
+module asd_tb_axi_mem
+  import asd_tb_pkg::*;
+#(
+    parameter int MAX_OUTSTANDING = 8,
+    parameter int ID_W = 3,
+    parameter logic [31:0] SEED = 32'h0bad_5eed
+) (
+    input  logic                 clk,
+    input  logic                 rst_n,    // own reset, never the block's
+    input  tb_cycle_t            cycle,
+    input  logic                 arvalid,
+    output logic                 arready,
+    input  logic      [    31:0] araddr,
+    input  logic      [     7:0] arlen,
+    input  logic      [     2:0] arsize,
+    input  logic      [     1:0] arburst,
+    input  logic      [ID_W-1:0] arid,
+    output logic                 rvalid,
+    input  logic                 rready,
+    output logic      [   255:0] rdata,
+    output logic      [     1:0] rresp,
+    output logic                 rlast,
+    output logic      [ID_W-1:0] rid
+);
+
+  localparam int BEAT_BYTES = 32;
+
+  typedef struct {
+    logic [31:0]     addr;
+    logic [7:0]      len;
+    logic [2:0]      size;
+    logic [ID_W-1:0] id;
+    logic            fixed;
+    tb_cycle_t       accepted;
+    tb_cycle_t       eligible;
+  } burst_t;
+
+  typedef struct {
+    logic [31:0] first;
+    logic [31:0] last;
+    logic [1:0]  resp;
+  } error_range_t;
+
+  logic [255:0] image[logic [31:0]];
+  error_range_t error_ranges[$];
+  int unsigned latency_min;
+  int unsigned latency_max;
+  logic [31:0] random_state;
+
+  // Bursts accepted and not yet fully returned, in acceptance order
+  burst_t pending[$];
+
+  // Statistics read by the self-test
+  int unsigned ar_count;
+  int unsigned r_beats;
+  int unsigned max_pending;
+  int unsigned reordered;
+  int unsigned error_beats;
+  int unsigned fill_beats;
+
+  // LOADING
+  task automatic load(string path);
+    int fd = open_or_die(path);
+    string line;
+    string kind;
+    logic [31:0] addr;
+    logic [255:0] data;
+    error_range_t range;
+    latency_min = 1;
+    latency_max = 256;
+    while (next_record(
+        fd, line, kind
+    )) begin
+      if (kind == "m") begin
+        if ($sscanf(line, "%s %h %h", kind, addr, data) != 3) bad_record(path, line);
+        if (addr % BEAT_BYTES != 0) $fatal(1, "%s: unaligned beat: %s", path, line);
+        image[addr] = data;
+      end else if (kind == "err") begin
+        if ($sscanf(line, "%s %h %h %d", kind, range.first, range.last, range.resp) != 4)
+          bad_record(path, line);
+        error_ranges.push_back(range);
+      end else if (kind == "lat") begin
+        if ($sscanf(line, "%s %d %d", kind, latency_min, latency_max) != 3) bad_record(path, line);
+        if (latency_min < 1 || latency_max < latency_min) bad_record(path, line);
+      end else begin
+        bad_record(path, line);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic add_error_range(logic [31:0] first, logic [31:0] last, logic [1:0] resp);
+    error_range_t range;
+    range.first = first;
+    range.last  = last;
+    range.resp  = resp;
+    error_ranges.push_back(range);
+  endtask
+
+  function automatic logic [255:0] fill_pattern(logic [31:0] addr);
+    logic [255:0] data;
+    for (int lane = 0; lane < 8; lane++) data[32*lane+:32] = addr ^ (32'h9e37_79b9 * (lane + 1));
+    return data;
+  endfunction
+
+  function automatic logic [255:0] read_beat(logic [31:0] addr);
+    if (image.exists(addr)) return image[addr];
+    fill_beats++;
+    return fill_pattern(addr);
+  endfunction
+
+  function automatic logic [1:0] beat_resp(logic [31:0] addr);
+    foreach (error_ranges[i]) begin
+      if (addr >= error_ranges[i].first && addr <= error_ranges[i].last)
+        return error_ranges[i].resp;
+    end
+    return 2'b00;
+  endfunction
+
+  function automatic logic [31:0] beat_addr(burst_t burst, int unsigned beat);
+    logic [31:0] addr = burst.fixed ? burst.addr : burst.addr + (beat << burst.size);
+    return addr & ~32'(BEAT_BYTES - 1);
+  endfunction
+
+  // ADDRESS CHANNEL
+  // +mem_seed=<n> overrides the latency seed.
+  initial begin
+    random_state = SEED;
+    void'($value$plusargs("mem_seed=%d", random_state));
+    ar_count = 0;
+    max_pending = 0;
+    forever begin
+      @(posedge clk);
+      if (rst_n && arvalid && arready) begin
+        burst_t burst;
+        int unsigned latency;
+        random_state = xorshift32(random_state);
+        burst.addr = araddr;
+        burst.len = arlen;
+        burst.size = arsize;
+        burst.id = arid;
+        burst.fixed = arburst == 2'b00;
+        burst.accepted = cycle;
+        latency = latency_min + random_state % (latency_max - latency_min + 1);
+        burst.eligible = cycle + tb_cycle_t'(latency);
+        pending.push_back(burst);
+        ar_count++;
+        if (pending.size() > max_pending) max_pending = pending.size();
+      end
+    end
+  end
+
+  // DATA CHANNEL
+  // The burst being returned is moved to the front of the pending queue when it is chosen, so
+  // index 0 is always the active burst while a response is under way.
+  bit r_taken;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      r_taken <= rvalid && rready;
+    end
+  end
+
+  initial begin
+    bit active;
+    int unsigned beat;
+    active = 1'b0;
+    beat = 0;
+    r_beats = 0;
+    reordered = 0;
+    error_beats = 0;
+    fill_beats = 0;
+    arready = 1'b0;
+    rvalid = 1'b0;
+    rdata = '0;
+    rresp = '0;
+    rlast = 1'b0;
+    rid = '0;
+    forever begin
+      @(negedge clk or negedge rst_n);
+      if (!rst_n) begin
+        pending.delete();
+        active = 1'b0;
+        beat = 0;
+        arready = 1'b0;
+        rvalid = 1'b0;
+        rlast = 1'b0;
+        @(posedge rst_n);
+        continue;
+      end
+
+      // retire the beat taken at the last edge
+      if (rvalid && r_taken) begin
+        r_beats++;
+        if (rlast) begin
+          void'(pending.pop_front());
+          active = 1'b0;
+          beat   = 0;
+        end else begin
+          beat++;
+        end
+        rvalid = 1'b0;
+      end
+
+      // choose the oldest eligible burst whose ID has no older burst pending
+      if (!active) begin
+        for (int i = 0; i < pending.size(); i++) begin
+          bit blocked;
+          blocked = 1'b0;
+          for (int j = 0; j < i; j++) if (pending[j].id == pending[i].id) blocked = 1'b1;
+          if (!blocked && pending[i].eligible <= cycle) begin
+            burst_t chosen;
+            chosen = pending[i];
+            if (i != 0) reordered++;
+            pending.delete(i);
+            pending.push_front(chosen);
+            active = 1'b1;
+            beat   = 0;
+            break;
+          end
+        end
+      end
+
+      if (active && !rvalid) begin
+        logic [31:0] addr;
+        addr  = beat_addr(pending[0], beat);
+        rdata = read_beat(addr);
+        rresp = beat_resp(addr);
+        if (rresp != 2'b00) error_beats++;
+        rid = pending[0].id;
+        rlast = (beat == int'(pending[0].len));
+        rvalid = 1'b1;
+      end
+
+      arready = pending.size() < MAX_OUTSTANDING;
+    end
+  end
+
+endmodule

@@ -1,0 +1,261 @@
+module asd_tb_top_chk
+  import asd_tb_pkg::*;
+(
+    input logic         clk,
+    input logic         rst_n,
+    input logic [ 11:0] s_apb_paddr,
+    input logic         s_apb_psel,
+    input logic         s_apb_penable,
+    input logic         s_apb_pwrite,
+    input logic [ 31:0] s_apb_pwdata,
+    input logic [  3:0] s_apb_pstrb,
+    input logic         s_apb_pready,
+    input logic         s_apb_pslverr,
+    input logic         s_axis_re_tvalid,
+    input logic         s_axis_re_tready,
+    input logic [255:0] s_axis_re_tdata,
+    input logic [ 15:0] s_axis_re_tuser,
+    input logic         m_axi_ch_arvalid,
+    input logic         m_axi_ch_arready,
+    input logic [ 31:0] m_axi_ch_araddr,
+    input logic [  7:0] m_axi_ch_arlen,
+    input logic [  2:0] m_axi_ch_arsize,
+    input logic [  1:0] m_axi_ch_arburst,
+    input logic [  2:0] m_axi_ch_arid,
+    input logic [  3:0] m_axi_ch_arcache,
+    input logic [  2:0] m_axi_ch_arprot,
+    input logic         m_axi_ch_rvalid,
+    input logic         m_axi_ch_rready,
+    input logic [255:0] m_axi_ch_rdata,
+    input logic [  1:0] m_axi_ch_rresp,
+    input logic         m_axi_ch_rlast,
+    input logic [  2:0] m_axi_ch_rid,
+    input logic         m_axis_llr_tvalid,
+    input logic         m_axis_llr_tready,
+    input logic [255:0] m_axis_llr_tdata,
+    input logic [ 31:0] m_axis_llr_tkeep,
+    input logic [ 16:0] m_axis_llr_tuser,
+    input logic         m_axis_llr_tlast
+);
+
+  localparam int AXI_BEAT_BYTES = 32;
+  localparam int AXI_BOUNDARY = 4096;
+  localparam int AXI_MAX_BEATS = 16;
+
+  // RESET STATE
+  // The block leaves reset on the second rising edge after rst_n rises, so a port may accept
+  // a transfer only when rst_n has been high at this edge and the two before it.
+  logic [1:0] high_edges_q;
+  logic ports_live;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) high_edges_q <= '0;
+    else if (high_edges_q != 2'd2) high_edges_q <= high_edges_q + 2'd1;
+  end
+
+  assign ports_live = high_edges_q == 2'd2;
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !ports_live |->
+      !s_axis_re_tready && !s_apb_pready && !m_axi_ch_arvalid && !m_axis_llr_tvalid);
+
+  // RE STREAM IN
+  a_re_valid_held :
+  assert property (@(posedge clk) s_axis_re_tvalid && !s_axis_re_tready |=> s_axis_re_tvalid);
+
+  a_re_payload_stable :
+  assert property (@(posedge clk) s_axis_re_tvalid && !s_axis_re_tready |=> $stable(
+      s_axis_re_tdata
+  ) && $stable(
+      s_axis_re_tuser
+  ));
+
+  // APB
+  a_apb_access_follows_setup :
+  assert property (@(posedge clk) s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable);
+
+  a_apb_enable_needs_select :
+  assert property (@(posedge clk) s_apb_penable |-> s_apb_psel);
+
+  a_apb_held_until_ready :
+  assert property (@(posedge clk) s_apb_psel && s_apb_penable && !s_apb_pready |=>
+      s_apb_psel && s_apb_penable && $stable(
+      s_apb_paddr
+  ) && $stable(
+      s_apb_pwrite
+  ) && $stable(
+      s_apb_pwdata
+  ) && $stable(
+      s_apb_pstrb
+  ));
+
+  a_apb_setup_stable :
+  assert property (@(posedge clk) s_apb_psel && !s_apb_penable |=> $stable(
+      s_apb_paddr
+  ) && $stable(
+      s_apb_pwrite
+  ) && $stable(
+      s_apb_pwdata
+  ) && $stable(
+      s_apb_pstrb
+  ));
+
+  a_apb_slverr_with_ready :
+  assert property (@(posedge clk) s_apb_pslverr && s_apb_psel && s_apb_penable |-> s_apb_pready);
+
+  // CHANNEL READ ADDRESS
+  a_ar_valid_held :
+  assert property (@(posedge clk) disable iff (!ports_live)
+      m_axi_ch_arvalid && !m_axi_ch_arready |=> m_axi_ch_arvalid);
+
+  a_ar_payload_stable :
+  assert property (@(posedge clk) disable iff (!ports_live)
+      m_axi_ch_arvalid && !m_axi_ch_arready |=>
+      $stable(
+      m_axi_ch_araddr
+  ) && $stable(
+      m_axi_ch_arlen
+  ) && $stable(
+      m_axi_ch_arid
+  ));
+
+  a_ar_fixed_fields :
+  assert property (@(posedge clk) m_axi_ch_arvalid |->
+      m_axi_ch_arsize == 3'd5 && m_axi_ch_arburst == 2'b01 && m_axi_ch_arcache == 4'b0011 &&
+      m_axi_ch_arprot == 3'b000);
+
+  a_ar_burst_length :
+  assert property (@(posedge clk) m_axi_ch_arvalid |-> 32'(m_axi_ch_arlen) < AXI_MAX_BEATS);
+
+  a_ar_aligned :
+  assert property (@(posedge clk) m_axi_ch_arvalid |-> m_axi_ch_araddr % AXI_BEAT_BYTES == 0);
+
+  a_ar_no_4k_crossing :
+  assert property (@(posedge clk) m_axi_ch_arvalid |->
+      32'(m_axi_ch_araddr[11:0]) + (32'(m_axi_ch_arlen) + 1) * AXI_BEAT_BYTES <= AXI_BOUNDARY);
+
+  // CHANNEL READ DATA
+  a_r_valid_held :
+  assert property (@(posedge clk) m_axi_ch_rvalid && !m_axi_ch_rready |=> m_axi_ch_rvalid);
+
+  a_r_payload_stable :
+  assert property (@(posedge clk) m_axi_ch_rvalid && !m_axi_ch_rready |=> $stable(
+      m_axi_ch_rdata
+  ) && $stable(
+      m_axi_ch_rresp
+  ) && $stable(
+      m_axi_ch_rlast
+  ) && $stable(
+      m_axi_ch_rid
+  ));
+
+  // LLR STREAM OUT
+  logic [255:0] keep_mask;
+
+  always_comb begin
+    for (int lane = 0; lane < 32; lane++) keep_mask[8*lane+:8] = {8{m_axis_llr_tkeep[lane]}};
+  end
+
+  a_llr_valid_held :
+  assert property (@(posedge clk) disable iff (!ports_live)
+      m_axis_llr_tvalid && !m_axis_llr_tready |=> m_axis_llr_tvalid);
+
+  a_llr_payload_stable :
+  assert property (@(posedge clk) disable iff (!ports_live)
+      m_axis_llr_tvalid && !m_axis_llr_tready |=>
+      $stable(
+      m_axis_llr_tdata
+  ) && $stable(
+      m_axis_llr_tkeep
+  ) && $stable(
+      m_axis_llr_tuser
+  ) && $stable(
+      m_axis_llr_tlast
+  ));
+
+  a_llr_unused_bytes_zero :
+  assert property (@(posedge clk) m_axis_llr_tvalid |-> (m_axis_llr_tdata & ~keep_mask) == '0);
+
+  // OUTPUT INVARIANT
+  // Every RE of the expected stream leaves once, in the stream's order, and first becomes valid
+  // on its expected cycle, or on the cycle after the previous word was taken when that is later.
+  tb_cycle_t expected_cycle[$];
+  logic [15:0] expected_re[$];
+
+  tb_cycle_t check_cycle_q;
+  int unsigned word_index_q;
+  logic word_started_q;
+  logic word_pending_q;
+  tb_cycle_t word_due_q;
+  logic [15:0] word_re_q;
+
+  function automatic tb_cycle_t due_after(int unsigned index, tb_cycle_t taken_cycle);
+    tb_cycle_t due = expected_cycle[index];
+    if (taken_cycle + 1 > due) due = taken_cycle + 1;
+    return due;
+  endfunction
+
+  // This tracker runs from the start of simulation without a reset because the expected
+  // stream spans every reset of the block.
+  initial begin
+    string path;
+    int fd;
+    string line;
+    string kind;
+    tb_cycle_t at;
+    logic [15:0] user;
+    if (!$value$plusargs("expected=%s", path)) $fatal(1, "top checker: +expected=<file> missing");
+    fd = open_or_die(path);
+    while (next_record(
+        fd, line, kind
+    )) begin
+      if (kind != "llr" || $sscanf(line, "%s %d %h", kind, at, user) != 3) bad_record(path, line);
+      expected_cycle.push_back(at);
+      expected_re.push_back(user);
+    end
+    $fclose(fd);
+
+    check_cycle_q = 0;
+    word_index_q = 0;
+    word_started_q = 1'b0;
+    word_pending_q = expected_cycle.size() != 0;
+    word_due_q = expected_cycle.size() != 0 ? expected_cycle[0] : 0;
+    word_re_q = expected_cycle.size() != 0 ? expected_re[0] : '0;
+
+    forever begin
+      @(posedge clk);
+      check_cycle_q <= check_cycle_q + 1;
+      if (m_axis_llr_tvalid && m_axis_llr_tready) begin
+        word_index_q   <= word_index_q + 1;
+        word_started_q <= 1'b0;
+        word_pending_q <= word_index_q + 1 < expected_cycle.size();
+        if (word_index_q + 1 < expected_cycle.size()) begin
+          word_due_q <= due_after(word_index_q + 1, check_cycle_q);
+          word_re_q  <= expected_re[word_index_q+1];
+        end
+      end else if (m_axis_llr_tvalid) begin
+        word_started_q <= 1'b1;
+      end
+    end
+  end
+
+  a_no_extra_word :
+  assert property (@(posedge clk) m_axis_llr_tvalid |-> word_pending_q);
+
+  a_word_in_order :
+  assert property (@(posedge clk) m_axis_llr_tvalid |-> m_axis_llr_tuser[15:0] == word_re_q);
+
+  a_word_not_early :
+  assert property (@(posedge clk) m_axis_llr_tvalid && !word_started_q |->
+      check_cycle_q >= word_due_q);
+
+  a_word_not_late :
+  assert property (@(posedge clk) word_pending_q && !word_started_q &&
+      check_cycle_q >= word_due_q |-> m_axis_llr_tvalid);
+
+  // Called once at the end of the run.
+  function automatic int unsigned words_missing();
+    return expected_cycle.size() - word_index_q;
+  endfunction
+
+endmodule
