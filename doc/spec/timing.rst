@@ -197,10 +197,12 @@ cycle.
      - flush pulse for the entry of tag j, if it was cut
 
 The new symbol's first ingest deadline is T + F - 8 >= T + 56, after its
-entry appears. Every flushed slot of an older symbol lies at or after
-R_0 - 1 - X_ING >= T + 55 (ingest) or R_0 - 1 (rotation) or
-O_0 - 1 - EGRESS_LEAD (egress), all after T + 49, so no flushed RE has been
-given a slot when the limit drops.
+entry appears. Lowered limits are visible from T + 49. An RE cut for the
+rotation timeline has its ingest deadline and rotation slot at or after
+R_0 - 9 >= T + 55, and an RE cut for the output timeline has its egress
+slot at or after O_0 - 1 - EGRESS_LEAD, so neither gets the slot that cut
+it. An RE cut for the output timeline alone may already have been rotated,
+and the units drop it by the live limit.
 
 Slot generation
 ~~~~~~~~~~~~~~~
