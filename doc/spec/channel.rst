@@ -185,15 +185,16 @@ flag of its load.
 Writes
 ^^^^^^
 
-The QR delivers ``chan_group_t`` on a valid/ready handshake
-(``qr_store_valid``, ``store_qr_ready``). An accepted group waits in a
-one-group write buffer, and ``store_qr_ready`` is low while the buffer is
-full. On the cycle after it is accepted, the group is written to every RAM
-of its bank unless the rotation unit reads the same bank on that cycle, in
-which case the read wins and the write waits one cycle. On the write cycle
-the group's valid bit is set, unless ``error`` is set, in which case nothing
-is written and the bit stays clear. Either way the store pulses
-``store_fetch_written_valid`` with the bank.
+The QR delivers ``chan_group_t`` with a one-cycle pulse
+(``qr_store_valid``) at least 8 cycles apart, with no backpressure. The
+group waits in a one-group write buffer. On the cycle after it arrives, it
+is written to every RAM of its bank unless the rotation unit reads the same
+bank on that cycle, in which case the read wins and the write waits one
+cycle. Reads are at least two cycles apart, so a write never waits more than
+one cycle. On the write cycle the group's valid bit is set, unless ``error``
+is set, in which case nothing is written and the bit stays clear. Either way
+the store pulses ``store_fetch_written_valid`` with the bank on the next
+cycle.
 
 A claim clears all valid bits of its bank on the claim cycle. The fetch unit
 never claims a bank with groups in flight, so a claim and a write to the
@@ -540,7 +541,7 @@ Ports
      - in
      - 1, 1
      - a group left the store's write buffer
-   * - ``fetch_qr_valid``, ``qr_fetch_ready``, ``fetch_qr_data``
+   * - ``fetch_qr_valid``, ``qr_fetch_ready``, ``fetch_qr_group``
      - out, in, out
      - 1, 1, ``qr_in_t``
      - group stream to the QR
@@ -563,9 +564,9 @@ Ports
      - in
      - 1
      - clock and reset
-   * - ``qr_store_valid``, ``store_qr_ready``, ``qr_store_group``
-     - in, out, in
-     - 1, 1, ``chan_group_t``
+   * - ``qr_store_valid``, ``qr_store_group``
+     - in
+     - 1, ``chan_group_t``
      - group from the QR
    * - ``fetch_store_claim_*``
      - in

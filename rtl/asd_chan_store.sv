@@ -1,0 +1,239 @@
+// Two-bank channel store with per-group valid bits and bank release tracking.
+module asd_chan_store
+  import asd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // QR
+    input logic        qr_store_valid,
+    input chan_group_t qr_store_group,
+
+    // Channel fetch
+    input  logic       fetch_store_claim_valid,
+    input  logic       fetch_store_claim_bank,
+    input  logic [2:0] fetch_store_claim_layers,
+    input  logic [3:0] fetch_store_claim_ports,
+    input  logic       fetch_store_claim_regularize,
+    output logic [1:0] store_fetch_bank_busy,
+    output logic       store_fetch_written_valid,
+    output logic       store_fetch_written_bank,
+
+    // Timing
+    input sym_entry_t [NUM_SYM_TAGS-1:0] tim_sym_table,
+    input logic                          tim_hold_valid,
+    input logic                          tim_hold_bank,
+
+    // Rotation
+    input  logic              rot_store_rd_valid,
+    input  logic              rot_store_rd_bank,
+    input  group_t            rot_store_rd_group,
+    output chan_group_t       store_rot_rd_data,
+    output logic              store_rot_rd_group_valid,
+    output logic              store_rot_rd_regularize,
+    output logic        [2:0] store_rot_rd_layers,
+    output logic        [3:0] store_rot_rd_ports,
+    input  logic              rot_store_done_valid,
+    input  sym_tag_t          rot_store_done_tag,
+    input  re_index_t         rot_store_done_k
+);
+
+  localparam int NUM_BANKS = 2;
+  localparam int WORD_W = AXI_DATA_W;
+  localparam int NOISE_WORD_W = INV_NOISE_W + NOISE_W + $bits(perm_t);
+  localparam int GROUP_ADDR_W = $clog2(MAX_GROUPS);
+
+  typedef logic [NUM_SYM_TAGS-1:0][K_W:0] tag_count_t;
+
+  // WRITE BUFFER
+  logic        write_buffer_valid_q;
+  chan_group_t write_buffer_q;
+  logic        write_conflict;
+  logic        write_drain;
+  logic        write_commit;
+
+  assign write_conflict = rot_store_rd_valid && (rot_store_rd_bank == write_buffer_q.bank);
+  assign write_drain = write_buffer_valid_q && (write_buffer_q.error || !write_conflict);
+  assign write_commit = write_drain && !write_buffer_q.error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_buffer_valid_q <= 1'b0;
+    end else if (qr_store_valid || write_drain) begin
+      write_buffer_valid_q <= qr_store_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (qr_store_valid) begin
+      write_buffer_q <= qr_store_group;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_fetch_written_valid <= 1'b0;
+      store_fetch_written_bank  <= 1'b0;
+    end else begin
+      store_fetch_written_valid <= write_drain;
+      if (write_drain) begin
+        store_fetch_written_bank <= write_buffer_q.bank;
+      end
+    end
+  end
+
+  // GROUP VALID BITS
+  logic [NUM_BANKS-1:0][MAX_GROUPS-1:0] group_valid_q;
+  logic read_in_range;
+  logic write_in_range;
+
+  assign read_in_range  = (int'(rot_store_rd_group) < MAX_GROUPS);
+  assign write_in_range = (int'(write_buffer_q.group) < MAX_GROUPS);
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_valid
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        group_valid_q[bank] <= '0;
+      end else if (fetch_store_claim_valid && (fetch_store_claim_bank == bank)) begin
+        group_valid_q[bank] <= '0;
+      end else if (write_commit && write_in_range && (write_buffer_q.bank == bank)) begin
+        group_valid_q[bank][write_buffer_q.group] <= 1'b1;
+      end
+    end
+  end
+
+  // LOAD SHAPE PER BANK
+  logic [NUM_BANKS-1:0]      bank_regularize_q;
+  logic [NUM_BANKS-1:0][2:0] bank_layers_q;
+  logic [NUM_BANKS-1:0][3:0] bank_ports_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_regularize_q <= '0;
+      bank_layers_q <= '0;
+      bank_ports_q <= '0;
+    end else if (fetch_store_claim_valid) begin
+      bank_regularize_q[fetch_store_claim_bank] <= fetch_store_claim_regularize;
+      bank_layers_q[fetch_store_claim_bank] <= fetch_store_claim_layers;
+      bank_ports_q[fetch_store_claim_bank] <= fetch_store_claim_ports;
+    end
+  end
+
+  // BANK RAMS
+  logic [NUM_BANKS-1:0][MAX_LAYERS-1:0][WORD_W-1:0] qh_rdata;
+  logic [NUM_BANKS-1:0][WORD_W-1:0] r_rdata;
+  logic [NUM_BANKS-1:0][NOISE_WORD_W-1:0] noise_rdata;
+  logic [NOISE_WORD_W-1:0] noise_wdata;
+
+  assign noise_wdata = {write_buffer_q.inv_noise, write_buffer_q.noise, write_buffer_q.perm};
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    logic bank_read;
+    logic bank_write;
+    logic ram_enable;
+    logic [GROUP_ADDR_W-1:0] ram_addr;
+
+    assign bank_read = rot_store_rd_valid && (rot_store_rd_bank == bank) && read_in_range;
+    assign bank_write = write_commit && write_in_range && (write_buffer_q.bank == bank);
+    assign ram_enable = bank_read || bank_write;
+    assign ram_addr = bank_read ? GROUP_ADDR_W'(rot_store_rd_group) : GROUP_ADDR_W'(write_buffer_q.group);
+
+    for (genvar level = 0; level < MAX_LAYERS; level++) begin : g_qh
+      asd_ram_1p #(
+          .DEPTH(MAX_GROUPS),
+          .WIDTH(WORD_W)
+      ) u_qh_ram (
+          .clk  (clk),
+          .ce   (ram_enable),
+          .we   (bank_write),
+          .addr (ram_addr),
+          .wdata(write_buffer_q.qh[level]),
+          .rdata(qh_rdata[bank][level])
+      );
+    end
+
+    asd_ram_1p #(
+        .DEPTH(MAX_GROUPS),
+        .WIDTH(WORD_W)
+    ) u_r_ram (
+        .clk  (clk),
+        .ce   (ram_enable),
+        .we   (bank_write),
+        .addr (ram_addr),
+        .wdata(write_buffer_q.r),
+        .rdata(r_rdata[bank])
+    );
+
+    asd_ram_1p #(
+        .DEPTH(MAX_GROUPS),
+        .WIDTH(NOISE_WORD_W)
+    ) u_noise_ram (
+        .clk  (clk),
+        .ce   (ram_enable),
+        .we   (bank_write),
+        .addr (ram_addr),
+        .wdata(noise_wdata),
+        .rdata(noise_rdata[bank])
+    );
+  end
+
+  // READ RESPONSE
+  logic read_bank_q;
+  logic read_group_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_bank_q <= 1'b0;
+      read_group_valid_q <= 1'b0;
+    end else if (rot_store_rd_valid) begin
+      read_bank_q <= rot_store_rd_bank;
+      read_group_valid_q <= read_in_range && group_valid_q[rot_store_rd_bank][rot_store_rd_group];
+    end
+  end
+
+  always_comb begin
+    store_rot_rd_data = '0;
+    store_rot_rd_data.qh = qh_rdata[read_bank_q];
+    store_rot_rd_data.r = r_rdata[read_bank_q];
+    {store_rot_rd_data.inv_noise, store_rot_rd_data.noise, store_rot_rd_data.perm} =
+        noise_rdata[read_bank_q];
+  end
+
+  assign store_rot_rd_group_valid = read_group_valid_q;
+  assign store_rot_rd_regularize = bank_regularize_q[read_bank_q];
+  assign store_rot_rd_layers = bank_layers_q[read_bank_q];
+  assign store_rot_rd_ports = bank_ports_q[read_bank_q];
+
+  // ROTATION PROGRESS PER TAG
+  tag_count_t next_k_q;
+
+  for (genvar tag = 0; tag < NUM_SYM_TAGS; tag++) begin : g_progress
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        next_k_q[tag] <= '0;
+      end else if (!tim_sym_table[tag].valid) begin
+        next_k_q[tag] <= '0;
+      end else if (rot_store_done_valid && (rot_store_done_tag == tag)) begin
+        next_k_q[tag] <= {1'b0, rot_store_done_k} + 1'b1;
+      end
+    end
+  end
+
+  // BANK BUSY
+  always_comb begin
+    store_fetch_bank_busy = '0;
+    for (int tag = 0; tag < NUM_SYM_TAGS; tag++) begin
+      if (tim_sym_table[tag].valid && !tim_sym_table[tag].ignored &&
+          !tim_sym_table[tag].channel_miss && (next_k_q[tag] < tim_sym_table[tag].live_limit)) begin
+        store_fetch_bank_busy[tim_sym_table[tag].bank] = 1'b1;
+      end
+    end
+    if (tim_hold_valid) begin
+      store_fetch_bank_busy[tim_hold_bank] = 1'b1;
+    end
+    if (write_buffer_valid_q) begin
+      store_fetch_bank_busy[write_buffer_q.bank] = 1'b1;
+    end
+  end
+
+endmodule
