@@ -550,3 +550,91 @@ cycles. It can therefore only fill when words for one bank arrive on
 nearly every cycle for about 32 cycles. A word that finds its write buffer
 full is lost, and its read misses. A bound checker asserts that this never
 happens.
+
+Test vectors
+~~~~~~~~~~~~
+
+The unit tests of the dispatcher and the LLR unit replay files that the
+reference model writes. Values are lowercase hexadecimal padded to the full
+width of their record, most significant digit first, or decimal where the
+table says so. Fields are separated by single spaces.
+
+``dv/model/gen_vectors.py llr --seed <s> --count <n> --out <file>`` writes
+one result per line:
+
+.. list-table:: LLR vector line
+   :header-rows: 1
+
+   * - Field
+     - Format
+   * - packed ``result_t``
+     - hexadecimal
+   * - ``llr_scale``
+     - hexadecimal, 2 digits
+   * - ``llr_clip``
+     - decimal
+   * - ``bit_order``
+     - decimal
+   * - ``re_count``
+     - decimal
+   * - expected packed ``llr_word_t``
+     - hexadecimal, 80 digits
+
+The lines cover every modulation on every level, mixed modulations, every
+bit order, one to four layers with random permutations, erasure results,
+differences of 0 and 2^24 - 1, and 1/sigma^2 of 0, 1 and 0xFFFF with scales
+of 0x01 and 0xFF, so both saturation and zero are reached.
+
+``dv/model/gen_vectors.py dispatch --seed <s> --case <name> --out <file>``
+writes a port-level run of the dispatcher with ``NUM_PE`` = 2 (eight
+contexts), so contexts are scarce. The search array is replaced by a
+stand-in. A job carries its own node count n (the visits its search would
+take without a limit). A start on cycle t with budget B visits
+min(n, B) nodes, and its result is ready on cycle t + 4 min(n, B) + 9. The
+stand-in hands over at most one result per cycle, the earliest ready first
+and the lowest context index among equals, and a context shows free again
+from the cycle after its result is handed over. Cycle numbers equal
+``tim_now``.
+
+.. list-table:: Dispatch vector lines, in cycle order
+   :header-rows: 1
+
+   * - Line
+     - Fields (decimal unless noted)
+     - Meaning
+   * - ``cfg``
+     - tag, allowance, floor, cap, window, shift, carry, mode, K
+     - configuration of a tag for the whole run
+   * - ``entry``
+     - cycle, tag, valid, seq_base, live_limit
+     - table entry state from the cycle on
+   * - ``job``
+     - cycle, seq, tag, k, deadline, layers, n
+     - ``rot_disp_job_valid`` on the cycle
+   * - ``free``
+     - cycle, mask (hexadecimal, 2 digits)
+     - ``pe_disp_ctx_free`` from the cycle on
+   * - ``result``
+     - cycle, seq, nodes
+     - ``pe_llr_result_valid`` on the cycle
+   * - ``abort``
+     - cycle
+     - ``tim_abort`` on the cycle
+   * - ``dispatch``
+     - cycle, seq, context, budget
+     - expected start
+   * - ``erase``
+     - cycle, seq
+     - expected erasure
+   * - ``end``
+     - cycle
+     - last cycle of the run
+
+Every start and erasure of the design must match a ``dispatch`` or
+``erase`` line exactly, and there must be no others. The cases are
+``random`` (mixed node counts, carry-over on), ``easy_hard`` (a run of
+REs with n of 20 followed by a run with n of 400, at one job every two
+cycles), ``tight`` (deadlines that leave time limits below the layer count
+for some jobs), ``flush`` (a live limit lowered while jobs of the tag are
+queued, and a tag reused with a new seq_base), ``abort`` (an abort with
+jobs queued and searches in flight) and ``nocarry`` (carry-over disabled).
