@@ -80,6 +80,8 @@ class Level:
         self.outer = Axis(*starts[self.outer_axis], points)
         self.inner = Axis(*starts[self.inner_axis], points)
         self.col = 0
+        self.row = 0
+        self.visits = []
 
     def child(self):
         symbol = [0, 0]
@@ -93,6 +95,13 @@ class Level:
             return PED_MAX
         return min(PED_MAX, (errors[0] ** 2 + errors[1] ** 2 + 128) >> 8)
 
+    def visit(self):
+        """Current child and its PED increment, recorded in visit order."""
+        symbol = self.child()
+        step = self.increment(symbol)
+        self.visits.append((self.row, self.col, symbol, step))
+        return symbol, step
+
     def advance(self):
         if self.inner.has_next():
             self.inner.next()
@@ -105,6 +114,7 @@ class Level:
             self.outer.next()
             self.inner = Axis(*self.starts[self.inner_axis], self.points)
             self.col = 0
+            self.row += 1
             return True
         return False
 
@@ -134,6 +144,7 @@ class Search:
         self.pending = None
         self.nodes = 0
         self.trace = []
+        self.entered = []
 
     # Channel access
 
@@ -151,7 +162,9 @@ class Search:
 
     def enter(self, level, path):
         b = self.interference_cancelled(level, path)
-        return Level(b, self.job["r"]["diag"][level], self.points[level])
+        node = Level(b, self.job["r"]["diag"][level], self.points[level])
+        self.entered.append(node)
+        return node
 
     # Soft-output state
 
@@ -220,10 +233,10 @@ class Search:
         levels = {level: self.enter(level, path)}
         while True:
             node = levels[level]
-            child = node.child()
+            child, step = node.visit()
             path[level] = child
             radius = self.radius(level, path)
-            ped = min(PED_MAX, path_ped[level + 1] + node.increment(child))
+            ped = min(PED_MAX, path_ped[level + 1] + step)
             inside = ped <= radius + widen
             self.nodes += 1
             self.trace.append((level, child, ped, inside))
@@ -267,9 +280,9 @@ class Search:
                         break
                     self.nodes += 1
                     first = False
-                    child = node.child()
+                    child, step = node.visit()
                     path[level] = child
-                    ped = min(PED_MAX, parent_ped + node.increment(child))
+                    ped = min(PED_MAX, parent_ped + step)
                     if level > 0:
                         inside = len(candidates) < k or ped < candidates[k - 1][0]
                         self.trace.append((level, child, ped, inside))

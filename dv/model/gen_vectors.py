@@ -1,0 +1,253 @@
+import argparse
+import sys
+
+import numpy as np
+
+import asd_pack
+import float_ref
+import llr
+import qr
+import rotate
+import search
+import stimulus
+
+PACKAGE = asd_pack.package()
+
+
+def hex_of(record, value):
+    return asd_pack.to_hex(PACKAGE[record], value)
+
+
+def random_mods(rng, count=4):
+    return [int(rng.integers(0, 4)) for _ in range(count)]
+
+
+def random_counts(rng):
+    layers = int(rng.integers(1, 5))
+    ports = int(rng.integers(max(2, layers), 9))
+    return layers, ports
+
+
+def snr_db(rng):
+    return float(rng.choice([5.0, 10.0, 15.0, 20.0, 25.0, 30.0, 35.0]))
+
+
+# QR CASES
+
+def qr_case(rng, index):
+    kind = index % 8
+    layers, ports = random_counts(rng)
+    garbage = stimulus.channel_matrix(rng, 8, 4) * 2
+    h = stimulus.channel_matrix(rng, ports, layers)
+    inv_noise = stimulus.inv_noise_code(stimulus.noise_power(snr_db(rng), layers))
+    regularize = int(rng.integers(0, 2))
+    if kind == 1:
+        h[:, int(rng.integers(0, layers))] = 0
+    elif kind == 2:
+        layers = max(layers, 2)
+        ports = max(ports, layers)
+        h = stimulus.channel_matrix(rng, ports, layers)
+        h[:, int(rng.integers(0, layers))] = 0
+        regularize = 0
+    elif kind == 3:
+        layers = max(layers, 2)
+        ports = max(ports, layers)
+        h = stimulus.channel_matrix(rng, ports, layers)
+        h[:, 1] = h[:, 0]
+        regularize = 0
+    elif kind == 4:
+        inv_noise = int(rng.choice([0, 1, 16, 65534, 65535]))
+    elif kind == 5:
+        h = (rng.choice([-1.0, 1.0], (ports, layers)) + 1j * rng.choice([-1.0, 1.0], (ports, layers))) * 3.9999
+    elif kind == 6:
+        layers = int(rng.choice([0, 5, 7]))
+        ports = int(rng.choice([0, 1, 9, 15]))
+        h = stimulus.channel_matrix(rng, min(ports, 8), min(layers, 4))
+    item = stimulus.qr_item(h, inv_noise, layers, ports, regularize, garbage,
+                            bank=int(rng.integers(0, 2)), group=int(rng.integers(0, 819)),
+                            error=int(rng.random() < 0.1))
+    return item
+
+
+def generate_qr(rng, count, out):
+    out.write("# written by dv/model/gen_vectors.py qr: qr_in_t chan_group_t\n")
+    for index in range(count):
+        item = qr_case(rng, index)
+        out.write(f"{hex_of('qr_in_t', item)} {hex_of('chan_group_t', qr.sorted_qr(item))}\n")
+
+
+# ROTATION CASES
+
+def stored_group(rng, layers, ports, mods):
+    """A channel-store word from the QR of a random channel, as the store returns it."""
+    h = stimulus.channel_matrix(rng, ports, layers)
+    inv_noise = stimulus.inv_noise_code(stimulus.noise_power(snr_db(rng), layers))
+    item = stimulus.qr_item(h, inv_noise, layers, ports, 1, stimulus.channel_matrix(rng, 8, 4))
+    group = qr.sorted_qr(item)
+    group.update(bank=0, group=0, error=0)
+    return group, h, inv_noise
+
+
+def random_group(rng):
+    group = PACKAGE["chan_group_t"].zero()
+    for level in range(4):
+        group["r"]["diag"][level] = int(rng.integers(0, 32768))
+        for port in range(8):
+            group["qh"][level][port] = {"i": int(rng.integers(-32768, 32768)), "q": int(rng.integers(-32768, 32768))}
+    for index in range(6):
+        group["r"]["upper"][index] = {"i": int(rng.integers(-32768, 32768)), "q": int(rng.integers(-32768, 32768))}
+    group["inv_noise"] = int(rng.integers(0, 65536))
+    group["noise"] = int(rng.choice([0, 65535, int(rng.integers(0, 65536))]))
+    group["perm"] = [int(p) for p in rng.permutation(4)]
+    return group
+
+
+def generate_rotate(rng, count, out):
+    out.write("# written by dv/model/gen_vectors.py rotate: rot layers ports mods search_clip regularize"
+              " group sample y r clip bias widen level_mods\n")
+    for index in range(count):
+        layers, ports = random_counts(rng)
+        mods = random_mods(rng)
+        search_clip = int(rng.integers(0, 256))
+        regularize = int(rng.integers(0, 2))
+        if index % 3 == 0:
+            group = random_group(rng)
+            sample = [{"i": int(rng.choice([-32768, 32767, int(rng.integers(-32768, 32768))])),
+                       "q": int(rng.choice([-32768, 32767, int(rng.integers(-32768, 32768))]))}
+                      for _ in range(8)]
+        else:
+            group, h, inv_noise = stored_group(rng, layers, ports, mods)
+            _, y = stimulus.transmit(rng, h[:, :layers], mods[:layers], 16.0 / max(inv_noise, 1))
+            sample = stimulus.sample_vector(y, stimulus.channel_matrix(rng, 8, 1)[:, 0] * 4)
+        cfg = {"layers": layers, "ports": ports, "mods": mods, "search_clip": search_clip}
+        job = rotate.form_job(group, sample, cfg, regularize, 0, 0, 0, 0)
+        fields = ["rot", str(layers), str(ports), mods_hex_of(mods), format(search_clip, "02x"), str(regularize),
+                  hex_of("chan_group_t", group),
+                  asd_pack.to_hex(asd_pack.Array(PACKAGE["iq_t"], 8), sample),
+                  asd_pack.to_hex(asd_pack.Array(PACKAGE["yt_t"], 4), job["y"]),
+                  hex_of("rs_tri_t", job["r"]),
+                  asd_pack.to_hex(asd_pack.Scalar(26), job["clip"]),
+                  asd_pack.to_hex(asd_pack.Array(asd_pack.Scalar(20), 4), job["bias"]),
+                  asd_pack.to_hex(asd_pack.Scalar(26), job["widen"]),
+                  mods_hex_of(job["level_mods"])]
+        out.write(" ".join(fields) + "\n")
+
+
+def mods_hex_of(mods):
+    return asd_pack.to_hex(asd_pack.Array(asd_pack.Scalar(2), 4), mods)
+
+
+# SEARCH CASES
+
+def realistic_job(rng, layers=None, ports=None, mods=None, snr=None, search_clip=None):
+    if layers is None:
+        layers, ports = random_counts(rng)
+    mods = mods if mods is not None else random_mods(rng)
+    snr = snr if snr is not None else snr_db(rng)
+    power = stimulus.noise_power(snr, layers)
+    inv_noise = stimulus.inv_noise_code(power)
+    h = stimulus.channel_matrix(rng, ports, layers)
+    item = stimulus.qr_item(h, inv_noise, layers, ports, 1)
+    group = qr.sorted_qr(item)
+    indices, y = stimulus.transmit(rng, h, mods[:layers], power)
+    sample = stimulus.sample_vector(y)
+    cfg = {"layers": layers, "ports": ports, "mods": mods,
+           "search_clip": search_clip if search_clip is not None else int(rng.choice([0x10, 0x40, 0x80, 0xff]))}
+    job = rotate.form_job(group, sample, cfg, 1, int(rng.integers(0, 65536)), int(rng.integers(0, 4)),
+                          int(rng.integers(0, 3276)), int(rng.integers(0, 1 << 32)))
+    return job, {"indices": indices, "group": group, "h": h, "y": y, "mods": mods[:layers]}
+
+
+def raw_job(rng):
+    job = PACKAGE["job_t"].zero()
+    layers = int(rng.integers(1, 5))
+    job.update(seq=int(rng.integers(0, 65536)), tag=int(rng.integers(0, 4)), k=int(rng.integers(0, 4096)),
+               deadline=int(rng.integers(0, 1 << 32)), layers=layers, inv_noise=int(rng.integers(0, 65536)))
+    job["level_mods"] = random_mods(rng)
+    scale = int(rng.choice([1 << 10, 1 << 14, 1 << 17]))
+    for level in range(4):
+        job["y"][level] = {"i": int(rng.integers(-scale, scale)), "q": int(rng.integers(-scale, scale))}
+        job["r"]["diag"][level] = int(rng.choice([0, -int(rng.integers(1, scale)), int(rng.integers(-scale, scale))]))
+    for index in range(6):
+        job["r"]["upper"][index] = {"i": int(rng.integers(-scale, scale)), "q": int(rng.integers(-scale, scale))}
+    job["clip"] = int(rng.integers(0, 1 << 26))
+    job["bias"] = [int(rng.integers(0, 1 << 12)) for _ in range(4)]
+    job["widen"] = int(rng.integers(0, 1 << 20))
+    job["perm"] = [int(p) for p in rng.permutation(4)]
+    return job
+
+
+def search_start(rng, job, mode=None):
+    mode = mode if mode is not None else int(rng.random() < 0.25)
+    kbest = int(rng.integers(1, 9))
+    layers = job["layers"]
+    need = kbest * layers if mode else layers
+    budget = int(rng.choice([1, need, min(256, need + 3), 16, 84, 160, 256]))
+    budget = max(1, min(256, budget))
+    return {"job": job, "budget": budget, "search_mode": mode, "kbest_k": kbest}
+
+
+def generate_search(rng, count, out):
+    out.write("# written by dv/model/gen_vectors.py search: pe_start_t result_t cycles\n")
+    for index in range(count):
+        if index % 4 == 3:
+            job = raw_job(rng)
+        else:
+            job, _ = realistic_job(rng)
+        start = search_start(rng, job)
+        result, cycles, _ = search.run_search(start)
+        out.write(f"{hex_of('pe_start_t', start)} {hex_of('result_t', result)} {cycles}\n")
+
+
+# LLR CASES
+
+def generate_llr(rng, count, out):
+    out.write("# written by dv/model/gen_vectors.py llr: result_t sym_cfg_t llr_word_t\n")
+    for index in range(count):
+        layers = int(rng.integers(1, 5))
+        result = PACKAGE["result_t"].zero()
+        result.update(seq=int(rng.integers(0, 65536)), tag=int(rng.integers(0, 4)),
+                      k=int(rng.integers(0, 3276)), erasure=int(rng.random() < 0.1), layers=layers,
+                      nodes=int(rng.integers(1, 257)),
+                      inv_noise=int(rng.choice([0, 1, 65535, int(rng.integers(0, 65536))])))
+        result["level_mods"] = [int(m) if level < layers else 0 for level, m in enumerate(random_mods(rng))]
+        active = [int(p) for p in rng.permutation(layers)]
+        result["perm"] = active + list(range(layers, 4))
+        for level in range(layers):
+            points = 1 << (result["level_mods"][level] + 1)
+            result["x_ml"][level] = [int(rng.integers(0, points)), int(rng.integers(0, points))]
+            for axis in (0, 1):
+                for bit in range(result["level_mods"][level] + 1):
+                    result["diff"][level * 8 + axis * 4 + bit] = int(rng.choice(
+                        [0, (1 << 24) - 1, int(rng.integers(0, 1 << 16)), int(rng.integers(0, 1 << 24))]))
+        cfg = PACKAGE["sym_cfg_t"].zero()
+        cfg.update(layers=layers, re_count=int(rng.choice([result["k"] + 1, 3276])),
+                   llr_scale=int(rng.choice([0x10, 0xff, int(rng.integers(0, 256))])),
+                   llr_clip=int(rng.choice([0, 1, 127, int(rng.integers(0, 128))])),
+                   bit_order=int(rng.integers(0, 4)))
+        word = llr.llr_word(result, cfg)
+        out.write(f"{hex_of('result_t', result)} {hex_of('sym_cfg_t', cfg)} {hex_of('llr_word_t', word)}\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("kind", choices=["qr", "rotate", "search", "llr", "dispatch"])
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--count", type=int, default=100)
+    parser.add_argument("--out")
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    out = open(args.out, "w") if args.out else sys.stdout
+    generators = {"qr": generate_qr, "rotate": generate_rotate, "search": generate_search,
+                  "llr": generate_llr}
+    if args.kind == "dispatch":
+        import schedule
+        schedule.generate_dispatch(rng, args.count, out)
+    else:
+        generators[args.kind](rng, args.count, out)
+    if args.out:
+        out.close()
+
+
+if __name__ == "__main__":
+    main()

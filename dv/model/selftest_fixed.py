@@ -1,0 +1,208 @@
+import itertools
+
+import numpy as np
+
+import float_ref
+import gen_vectors
+import qr
+import rotate
+import search
+import stimulus
+
+# Tolerances against a floating-point QR, in output LSBs. Each output carries half an LSB of
+# rounding. A 16-step CORDIC leaves an angle error of atan(2^-15) and the gain constant a
+# relative error of 2^-16, on values below 16.5 (R) or 1.65 (Q), repeated over eight row
+# updates. With the random signs of those errors that stays below 1.5 LSB of Q5.10 and 3.5 LSB
+# of Q1.14 on the channels used here.
+R_TOLERANCE = 2.0
+Q_TOLERANCE = 4.0
+
+
+def float_reference(item, out):
+    layers, ports = min(item["layers"], 4), min(item["ports"], 8)
+    h = np.zeros((8, 4), dtype=complex)
+    for row in range(ports):
+        for col in range(layers):
+            h[row, col] = (item["h"][row][col]["i"] + 1j * item["h"][row][col]["q"]) / 8192
+    sorted_h = h[:ports][:, [out["perm"][level] for level in range(layers)]]
+    sigma, _ = qr.noise_values(item["inv_noise"])
+    s0 = sigma / 2 ** 18 if item["regularize"] else 0.0
+    q, r = np.linalg.qr(np.vstack([sorted_h, s0 * np.eye(layers)]))
+    phase = np.diag(r) / np.abs(np.diag(r))
+    return np.conj(phase)[:, None] * r, (q * phase[None, :])[:ports], h
+
+
+def fixed_r(out, layers):
+    r = np.zeros((layers, layers), dtype=complex)
+    for i in range(layers):
+        r[i, i] = out["r"]["diag"][i] / 1024
+        for j in range(i + 1, layers):
+            entry = out["r"]["upper"][j * (j - 1) // 2 + i]
+            r[i, j] = (entry["i"] + 1j * entry["q"]) / 1024
+    return r
+
+
+def test_qr(args, Checks):
+    checks = Checks("model-qr")
+    rng = np.random.default_rng(args.seed)
+
+    # Constants
+    for mod in range(4):
+        points = 4 << (2 * mod)
+        checks.check(rotate.FACTOR[mod] == round(2 ** 16 / np.sqrt(2 * (points - 1) / 3)), f"c of mod {mod}")
+        checks.check(rotate.FACTOR_SQUARED[mod] == round(2 ** 16 * 3 / (2 * (points - 1))), f"c^2 of mod {mod}")
+    for v in range(1, 65536, 97):
+        sigma, noise = qr.noise_values(v)
+        exact = 4 / np.sqrt(v)
+        checks.check(abs(sigma / 2 ** 18 - exact) <= exact * 2 ** -8, f"sigma of {v}")
+        checks.check(abs(noise / 4096 - exact ** 2) <= exact ** 2 * 2 ** -7 + 2 ** -12, f"sigma^2 of {v}")
+
+    # Against a floating-point QR
+    for case in range(150):
+        layers, ports = gen_vectors.random_counts(rng)
+        h = stimulus.channel_matrix(rng, ports, layers)
+        inv_noise = stimulus.inv_noise_code(stimulus.noise_power(float(rng.uniform(0, 35)), layers))
+        regularize = int(case % 3 != 0)
+        item = stimulus.qr_item(h, inv_noise, layers, ports, regularize, stimulus.channel_matrix(rng, 8, 4))
+        out = qr.sorted_qr(item)
+        r_float, q_float, h_used = float_reference(item, out)
+        if not regularize and np.linalg.cond(r_float) > 20:
+            continue
+        r_error = np.max(np.abs(fixed_r(out, layers) - r_float)) * 1024
+        qh = np.array([[(out["qh"][i][c]["i"] + 1j * out["qh"][i][c]["q"]) / 16384 for c in range(ports)]
+                       for i in range(layers)])
+        q_error = np.max(np.abs(qh - q_float.conj().T)) * 16384
+        checks.check(r_error <= R_TOLERANCE, f"case {case} R off by {r_error:.2f} LSB")
+        checks.check(q_error <= Q_TOLERANCE, f"case {case} Q^H off by {q_error:.2f} LSB")
+
+        # The sort key drops six LSBs of every component, so near-equal norms may swap.
+        order = [out["perm"][level] for level in range(layers)]
+        norms = np.sum(np.abs(h_used) ** 2, axis=0)[order]
+        slack = np.sum(2 * (np.abs(h_used.real) + np.abs(h_used.imag)) * 2 ** -7 + 2 * 2 ** -14, axis=0)[order]
+        ordered = all(norms[level] <= norms[level + 1] + slack[level] + slack[level + 1]
+                      for level in range(layers - 1))
+        checks.check(ordered, f"case {case} columns not sorted by norm")
+        checks.check(sorted(out["perm"]) == [0, 1, 2, 3], f"case {case} permutation")
+
+        # Garbage beyond the counts never changes the result
+        clean = stimulus.qr_item(h, inv_noise, layers, ports, regularize)
+        checks.check(qr.sorted_qr(clean) == out, f"case {case} depends on masked entries")
+
+    # Zero column without regularization
+    for case in range(20):
+        layers, ports = 4, 8
+        h = stimulus.channel_matrix(rng, ports, layers)
+        zero = int(rng.integers(0, 4))
+        h[:, zero] = 0
+        out = qr.sorted_qr(stimulus.qr_item(h, 1000, layers, ports, 0))
+        checks.check(out["perm"][0] == zero, f"zero column {case} not at level 0")
+        checks.check(out["r"]["diag"][0] == 0, f"zero column {case} diagonal")
+        checks.check(all(out["r"]["upper"][j * (j - 1) // 2] == {"i": 0, "q": 0} for j in range(1, 4)),
+                     f"zero column {case} upper row")
+        checks.check(all(entry == {"i": 0, "q": 0} for entry in out["qh"][0]), f"zero column {case} Q^H row")
+        checks.check(all(out["r"]["diag"][level] > 0 for level in range(1, 4)), f"zero column {case} others")
+
+    # No layers
+    out = qr.sorted_qr(stimulus.qr_item(stimulus.channel_matrix(rng, 8, 4), 100, 0, 8, 1))
+    checks.check(out["perm"] == [0, 1, 2, 3] and not any(out["r"]["diag"]), "zero layers")
+    checks.finish()
+
+
+# SEARCH
+
+def exhaustive_integer(job):
+    """Every leaf of a job with the search's own integer metric; returns (lambda, symbols) sorted."""
+    layers = job["layers"]
+    points = [search.points_per_axis(job["level_mods"][level]) for level in range(layers)]
+    axes = [list(itertools.product(range(m), range(m))) for m in points]
+    probe = search.Search({"job": job, "budget": 1, "search_mode": 0, "kbest_k": 1})
+    leaves = []
+    for combo in itertools.product(*reversed(axes)):
+        path = [(0, 0)] * 4
+        for offset, symbol in enumerate(combo):
+            path[layers - 1 - offset] = symbol
+        ped = 0
+        for level in range(layers - 1, -1, -1):
+            node = probe.enter(level, path)
+            ped = min(search.PED_MAX, ped + node.increment(path[level]))
+        leaves.append((ped - probe.bias_sum(path), path[:layers]))
+    return leaves, probe
+
+
+def enumeration_ordered(node):
+    """Child order rules: the first two children, each row, and the first children of rows."""
+    if node.r == 0:
+        return True
+    steps = [step for _, _, _, step in node.visits]
+    if len(steps) >= 2 and steps[1] < steps[0]:
+        return False
+    if node.r > 0 and len(steps) >= 2:
+        others = [node.increment((n_re, n_im)) for n_re in range(node.points) for n_im in range(node.points)
+                  if (n_re, n_im) != node.visits[0][2]]
+        if steps[0] > min(others) or steps[1] != min(others):
+            return False
+    for before, after in zip(node.visits, node.visits[1:]):
+        if after[0] == before[0] and after[3] < before[3]:
+            return False
+    firsts = [step for _, col, _, step in node.visits if col == 0]
+    return all(later >= earlier for earlier, later in zip(firsts, firsts[1:]))
+
+
+def test_search(args, Checks):
+    checks = Checks("model-search")
+    rng = np.random.default_rng(args.seed)
+
+    # Hard decision against exhaustive ML at high SNR
+    for case in range(60):
+        layers = int(rng.integers(1, 5))
+        ports = int(rng.integers(max(2, layers), 9))
+        mods = [int(rng.integers(0, 2 if layers > 2 else 4)) for _ in range(4)]
+        job, info = gen_vectors.realistic_job(rng, layers, ports, mods, snr=float(rng.uniform(28, 35)))
+        ml, _, _ = float_ref.sphere_decode(info["h"], info["y"], info["mods"])
+        result, cycles, run = search.run_search({"job": job, "budget": 256, "search_mode": 0, "kbest_k": 1})
+        checks.check(cycles == 4 * result["nodes"] + 9, f"case {case} cycle count")
+        checks.check(not result["erasure"], f"case {case} erased")
+        level_mods = job["level_mods"][:layers]
+        sides = [search.points_per_axis(m) for m in level_mods]
+        decided = [result["x_ml"][level][0] * sides[level] + result["x_ml"][level][1] for level in range(layers)]
+        original = [0] * layers
+        for level in range(layers):
+            original[info["group"]["perm"][level]] = decided[level]
+        checks.check(original == [int(i) for i in ml], f"case {case} hard decision {original}, ML {list(ml)}")
+
+    # Max-log against an exhaustive search with the same integer metric
+    for case in range(60):
+        layers = int(rng.integers(1, 3))
+        ports = int(rng.integers(2, 9))
+        mods = [int(rng.integers(0, 2)) for _ in range(4)]
+        job, _ = gen_vectors.realistic_job(rng, layers, ports, mods, snr=float(rng.uniform(0, 25)),
+                                           search_clip=int(rng.choice([0x01, 0x08, 0x20, 0xFF])))
+        leaves, probe = exhaustive_integer(job)
+        result, _, run = search.run_search({"job": job, "budget": 511, "search_mode": 0, "kbest_k": 1})
+        best = min(leaves, key=lambda leaf: leaf[0])[0]
+        first_best = [leaf for leaf in leaves if leaf[0] == best]
+        checks.check(result["nodes"] < 511, f"maxlog case {case} ran out of budget")
+        checks.check(any(leaf[1] == [tuple(x) for x in result["x_ml"][:layers]] for leaf in first_best),
+                     f"maxlog case {case} hard decision not a minimum leaf")
+        x_ml = [tuple(x) for x in result["x_ml"][:layers]]
+        for b in probe.used:
+            level = b // 8
+            own = probe.label(level, x_ml[level], b)
+            others = [leaf[0] for leaf in leaves if probe.label(level, leaf[1][level], b) != own]
+            expected = min(min(others) - best, job["clip"]) if others else job["clip"]
+            checks.check(result["diff"][b] == min(expected, search.DIFF_MAX),
+                         f"maxlog case {case} bit {b}: {result['diff'][b]} expected {expected}")
+
+    # Invariants of every walk
+    for case in range(200):
+        job = gen_vectors.raw_job(rng) if case % 2 else gen_vectors.realistic_job(rng)[0]
+        start = gen_vectors.search_start(rng, job)
+        result, cycles, run = search.run_search(start)
+        checks.check(1 <= result["nodes"] <= start["budget"], f"walk {case} node count")
+        checks.check(sum(len(node.visits) for node in run.entered) == result["nodes"], f"walk {case} visits")
+        for node in run.entered:
+            checks.check(enumeration_ordered(node), f"walk {case} children out of distance order")
+        need = start["kbest_k"] * job["layers"] if start["search_mode"] else job["layers"]
+        if start["budget"] >= need:
+            checks.check(not result["erasure"], f"walk {case} no leaf with budget {start['budget']}")
+    checks.finish()
