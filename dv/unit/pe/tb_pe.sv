@@ -1,0 +1,213 @@
+// Unit testbench of one search PE against the reference model's search vectors.
+module tb_pe;
+  import asd_pkg::*;
+
+  localparam int MAX_JOBS = 4096;
+  localparam int WATCHDOG_CYCLES = 2_000_000;
+
+  logic clk;
+  logic rst_n;
+  cycle_t tim_now;
+
+  logic start_valid;
+  logic [1:0] start_ctx;
+  pe_start_t start;
+  logic [CTX_PER_PE-1:0] ctx_free;
+  logic tim_abort;
+  logic tim_flush_valid;
+  sym_tag_t tim_flush_tag;
+  logic [K_W-1:0] tim_flush_k;
+  logic [CTX_PER_PE-1:0] slot_valid;
+  result_t slot_result[CTX_PER_PE];
+  logic [CTX_PER_PE-1:0] slot_take;
+
+  asd_pe u_pe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phase(tim_now[1:0]),
+      .start_valid(start_valid),
+      .start_ctx(start_ctx),
+      .start(start),
+      .ctx_free(ctx_free),
+      .tim_abort(tim_abort),
+      .tim_flush_valid(tim_flush_valid),
+      .tim_flush_tag(tim_flush_tag),
+      .tim_flush_k(tim_flush_k),
+      .slot_valid(slot_valid),
+      .slot_result(slot_result),
+      .slot_take(slot_take)
+  );
+
+  // VECTORS
+  pe_start_t job_start[MAX_JOBS];
+  result_t job_expect[MAX_JOBS];
+  int job_cycles[MAX_JOBS];
+  int num_jobs;
+  int checks;
+  int errors;
+  int seed;
+
+  initial begin
+    string path;
+    int file;
+    int fields;
+    if (!$value$plusargs("vectors=%s", path)) begin
+      $fatal(1, "no +vectors=<file> given");
+    end
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      $fatal(1, "cannot open %s", path);
+    end
+    num_jobs = 0;
+    while (!$feof(
+        file
+    ) && num_jobs < MAX_JOBS) begin
+      fields = $fscanf(file, "%h %h %d\n", job_start[num_jobs], job_expect[num_jobs],
+                       job_cycles[num_jobs]);
+      if (fields == 3) begin
+        num_jobs++;
+      end else if (fields > 0 || !$feof(file)) begin
+        $fatal(1, "unparsed line %0d in %s", num_jobs + 1, path);
+      end
+    end
+    $fclose(file);
+    if (num_jobs == 0) begin
+      $fatal(1, "no jobs in %s", path);
+    end
+  end
+
+  // CLOCK AND RESET
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_now <= '0;
+    end else begin
+      tim_now <= tim_now + 1'b1;
+    end
+  end
+
+  // DISPATCH AND COLLECTION
+  int next_job;
+  int done_jobs;
+  int ctx_job[CTX_PER_PE];
+  cycle_t ctx_start[CTX_PER_PE];
+  logic [CTX_PER_PE-1:0] slot_checked;
+
+  initial begin
+    start_valid = 1'b0;
+    start_ctx = '0;
+    start = '0;
+    slot_take = '0;
+    tim_abort = 1'b0;
+    tim_flush_valid = 1'b0;
+    tim_flush_tag = '0;
+    tim_flush_k = '0;
+    next_job = 0;
+    done_jobs = 0;
+    checks = 0;
+    errors = 0;
+    slot_checked = '0;
+    void'($urandom(seed));
+    wait (rst_n);
+    forever begin
+      @(negedge clk);
+      start_valid = 1'b0;
+      slot_take   = '0;
+      for (int c = 0; c < CTX_PER_PE; c++) begin
+        if (slot_valid[c] && slot_checked[c] && ($urandom % 4 != 0)) begin
+          slot_take[c] = 1'b1;
+        end
+      end
+      if (next_job < num_jobs && ctx_free[tim_now[1:0]] && ($urandom % 8 != 0)) begin
+        start_valid = 1'b1;
+        start_ctx = tim_now[1:0];
+        start = job_start[next_job];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tim_now != '0) begin
+      if (start_valid) begin
+        ctx_job[start_ctx] <= next_job;
+        ctx_start[start_ctx] <= tim_now;
+        next_job <= next_job + 1;
+      end
+      for (int c = 0; c < CTX_PER_PE; c++) begin
+        if (slot_take[c]) begin
+          slot_checked[c] <= 1'b0;
+        end else if (slot_valid[c] && !slot_checked[c]) begin
+          check_result(2'(c));
+          slot_checked[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  task automatic check_result(logic [1:0] c);
+    int index;
+    int elapsed;
+    index   = ctx_job[c];
+    elapsed = int'(tim_now - ctx_start[c]);
+    checks += 2;
+    done_jobs++;
+    if (slot_result[c] !== job_expect[index]) begin
+      errors++;
+      $error("job %0d: result differs (nodes %0d expected %0d, erasure %0b expected %0b)", index,
+             slot_result[c].nodes, job_expect[index].nodes, slot_result[c].erasure,
+             job_expect[index].erasure);
+      for (int b = 0; b < MAX_BITS; b++) begin
+        if (slot_result[c].diff[b] !== job_expect[index].diff[b]) begin
+          $display("  diff[%0d] %0d expected %0d", b, slot_result[c].diff[b],
+                   job_expect[index].diff[b]);
+        end
+      end
+      if (slot_result[c].x_ml !== job_expect[index].x_ml) begin
+        $display("  x_ml %h expected %h", slot_result[c].x_ml, job_expect[index].x_ml);
+      end
+    end
+    if (elapsed != job_cycles[index]) begin
+      errors++;
+      $error("job %0d: result after %0d cycles, expected %0d", index, elapsed, job_cycles[index]);
+    end
+    if (errors > 10) begin
+      $fatal(1, "too many errors");
+    end
+  endtask
+
+  // END OF TEST
+  initial begin
+    wait (rst_n);
+    fork
+      begin
+        wait (num_jobs > 0 && done_jobs == num_jobs);
+      end
+      begin
+        repeat (WATCHDOG_CYCLES) @(posedge clk);
+        $fatal(1, "watchdog: %0d of %0d jobs done", done_jobs, num_jobs);
+      end
+    join_any
+    repeat (4) @(posedge clk);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED (%0d checks)", checks);
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED (%0d errors in %0d checks)", errors, checks);
+    end
+  end
+
+endmodule

@@ -1,0 +1,272 @@
+// Leaf-update side pipeline and the soft-output state of the four contexts.
+module asd_pe_leaf
+  import asd_pkg::*;
+  import asd_pe_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // CONTEXT START AND KILL
+    input logic                   init_valid,
+    input logic [CTX_LOCAL_W-1:0] init_ctx,
+    input logic [ CTX_PER_PE-1:0] kill_ctx,
+
+    // LEAF FROM S4
+    input logic  leaf_valid,
+    input leaf_t leaf,
+
+    // RADIUS READ IN S3
+    input  logic [CTX_LOCAL_W-1:0]                 radius_ctx,
+    output logic [ MAX_LAYERS-1:0][      1:0][3:0] radius_x_ml,
+    output logic [ MAX_LAYERS-1:0][MET_W-1:0]      radius_layer_max,
+
+    // RESULT READ
+    input  logic [CTX_LOCAL_W-1:0]                  result_ctx,
+    output logic [ MAX_LAYERS-1:0][       1:0][3:0] result_x_ml,
+    output logic [   MAX_BITS-1:0][DIFF_W-1:0]      result_diff,
+    output logic                                    result_erasure
+);
+
+  localparam int CLIP_W = MET_W + 1;
+  localparam logic signed [MET_W:0] DIFF_MAX = (MET_W + 1)'((1 << DIFF_W) - 1);
+
+  // SOFT STATE
+  logic signed [MET_W-1:0] lam_ml_q[CTX_PER_PE];
+  logic [MAX_LAYERS-1:0][1:0][3:0] x_ml_q[CTX_PER_PE];
+  logic [MAX_BITS-1:0] x_ml_bits_q[CTX_PER_PE];
+  logic signed [MET_W-1:0] lam_bar_q[CTX_PER_PE][MAX_BITS];
+  logic [MAX_LAYERS-1:0][MET_W-1:0] layer_max_q[CTX_PER_PE];
+
+  // STAGE REGISTERS
+  logic l1_valid_q;
+  leaf_t l1_leaf_q;
+
+  logic l2_valid_q;
+  logic [CTX_LOCAL_W-1:0] l2_ctx_q;
+  logic signed [MET_W-1:0] l2_lam_q;
+  logic l2_new_ml_q;
+  logic [MAX_BITS-1:0] l2_differs_q;
+  logic [MAX_BITS-1:0] l2_used_q;
+  logic signed [MET_W-1:0] l2_lam_ml_old_q;
+  logic signed [MET_W-1:0] l2_lam_ml_new_q;
+  logic signed [CLIP_W-1:0] l2_clip_bound_q;
+  logic [MAX_LAYERS-1:0][1:0][3:0] l2_x_ml_q;
+  logic [MAX_BITS-1:0] l2_x_ml_bits_q;
+
+  logic l3_valid_q;
+  logic [CTX_LOCAL_W-1:0] l3_ctx_q;
+  logic signed [MET_W-1:0] l3_bar_q[MAX_BITS];
+  logic [MAX_BITS-1:0] l3_used_q;
+  logic signed [MET_W-1:0] l3_lam_ml_q;
+  logic [MAX_LAYERS-1:0][1:0][3:0] l3_x_ml_q;
+  logic [MAX_BITS-1:0] l3_x_ml_bits_q;
+
+  logic l4_valid_q;
+  logic [CTX_LOCAL_W-1:0] l4_ctx_q;
+  logic signed [MET_W-1:0] l4_bar_q[MAX_BITS];
+  logic signed [MET_W-1:0] l4_pair_max_q[MAX_LAYERS][2];
+  logic signed [MET_W-1:0] l4_lam_ml_q;
+  logic [MAX_LAYERS-1:0][1:0][3:0] l4_x_ml_q;
+  logic [MAX_BITS-1:0] l4_x_ml_bits_q;
+
+  // L1 METRIC AND ACCEPTANCE
+  logic signed [MET_W-1:0] l1_lam;
+  logic l1_accept;
+  logic l1_new_ml;
+  logic signed [MET_W-1:0] l1_lam_ml_old;
+  logic signed [MET_W-1:0] l1_lam_ml_new;
+
+  assign l1_lam = $signed(MET_W'(l1_leaf_q.ped)) - $signed(MET_W'(l1_leaf_q.bias_sum));
+  assign l1_accept = (l1_lam <= l1_leaf_q.radius);
+  assign l1_lam_ml_old = lam_ml_q[l1_leaf_q.ctx];
+  assign l1_new_ml = (l1_lam < l1_lam_ml_old);
+  assign l1_lam_ml_new = l1_new_ml ? l1_lam : l1_lam_ml_old;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l1_valid_q <= 1'b0;
+    end else begin
+      l1_valid_q <= leaf_valid && !kill_ctx[leaf.ctx];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (leaf_valid) begin
+      l1_leaf_q <= leaf;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l2_valid_q <= 1'b0;
+    end else begin
+      l2_valid_q <= l1_valid_q && l1_accept && !kill_ctx[l1_leaf_q.ctx];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (l1_valid_q) begin
+      l2_ctx_q <= l1_leaf_q.ctx;
+      l2_lam_q <= l1_lam;
+      l2_new_ml_q <= l1_new_ml;
+      l2_differs_q <= l1_leaf_q.label_bits ^ x_ml_bits_q[l1_leaf_q.ctx];
+      l2_used_q <= l1_leaf_q.used;
+      l2_lam_ml_old_q <= l1_lam_ml_old;
+      l2_lam_ml_new_q <= l1_lam_ml_new;
+      l2_clip_bound_q <= CLIP_W'(l1_lam_ml_new) + $signed(CLIP_W'({1'b0, l1_leaf_q.clip}));
+      l2_x_ml_q <= l1_new_ml ? l1_leaf_q.labels : x_ml_q[l1_leaf_q.ctx];
+      l2_x_ml_bits_q <= l1_new_ml ? l1_leaf_q.label_bits : x_ml_bits_q[l1_leaf_q.ctx];
+    end
+  end
+
+  // L2 COUNTER-HYPOTHESIS UPDATE AND CLIP
+  logic signed [MET_W-1:0] l2_bar[MAX_BITS];
+
+  always_comb begin
+    for (int b = 0; b < MAX_BITS; b++) begin
+      logic signed [MET_W-1:0] current;
+      logic signed [MET_W-1:0] candidate;
+      current   = lam_bar_q[l2_ctx_q][b];
+      candidate = current;
+      if (l2_differs_q[b]) begin
+        if (l2_new_ml_q) begin
+          candidate = l2_lam_ml_old_q;
+        end else if (l2_lam_q < current) begin
+          candidate = l2_lam_q;
+        end
+      end
+      if (!l2_used_q[b]) begin
+        l2_bar[b] = current;
+      end else if ($signed(CLIP_W'(candidate)) > l2_clip_bound_q) begin
+        l2_bar[b] = MET_W'(l2_clip_bound_q);
+      end else begin
+        l2_bar[b] = candidate;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l3_valid_q <= 1'b0;
+    end else begin
+      l3_valid_q <= l2_valid_q && !kill_ctx[l2_ctx_q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (l2_valid_q) begin
+      l3_ctx_q <= l2_ctx_q;
+      l3_bar_q <= l2_bar;
+      l3_used_q <= l2_used_q;
+      l3_lam_ml_q <= l2_lam_ml_new_q;
+      l3_x_ml_q <= l2_x_ml_q;
+      l3_x_ml_bits_q <= l2_x_ml_bits_q;
+    end
+  end
+
+  // L3 PER-LAYER MAXIMUM, FIRST LEVELS
+  logic signed [MET_W-1:0] l3_pair_max[MAX_LAYERS][2];
+
+  always_comb begin
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      for (int h = 0; h < 2; h++) begin
+        logic signed [MET_W-1:0] masked[4];
+        logic signed [MET_W-1:0] first_max;
+        logic signed [MET_W-1:0] second_max;
+        for (int j = 0; j < 4; j++) begin
+          masked[j] = l3_used_q[8*l+4*h+j] ? l3_bar_q[8*l+4*h+j] : MET_LOW;
+        end
+        first_max = (masked[0] > masked[1]) ? masked[0] : masked[1];
+        second_max = (masked[2] > masked[3]) ? masked[2] : masked[3];
+        l3_pair_max[l][h] = (first_max > second_max) ? first_max : second_max;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l4_valid_q <= 1'b0;
+    end else begin
+      l4_valid_q <= l3_valid_q && !kill_ctx[l3_ctx_q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (l3_valid_q) begin
+      l4_ctx_q <= l3_ctx_q;
+      l4_bar_q <= l3_bar_q;
+      l4_pair_max_q <= l3_pair_max;
+      l4_lam_ml_q <= l3_lam_ml_q;
+      l4_x_ml_q <= l3_x_ml_q;
+      l4_x_ml_bits_q <= l3_x_ml_bits_q;
+    end
+  end
+
+  // L4 STATE WRITE
+  logic l4_write;
+  logic [MAX_LAYERS-1:0][MET_W-1:0] l4_layer_max;
+
+  assign l4_write = l4_valid_q && !kill_ctx[l4_ctx_q];
+
+  always_comb begin
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      l4_layer_max[l] = (l4_pair_max_q[l][0] > l4_pair_max_q[l][1]) ?
+          l4_pair_max_q[l][0] : l4_pair_max_q[l][1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CTX_PER_PE; c++) begin
+        lam_ml_q[c] <= MET_INF;
+        x_ml_q[c] <= '0;
+        x_ml_bits_q[c] <= '0;
+        layer_max_q[c] <= {MAX_LAYERS{MET_INF}};
+        for (int b = 0; b < MAX_BITS; b++) begin
+          lam_bar_q[c][b] <= MET_INF;
+        end
+      end
+    end else begin
+      for (int c = 0; c < CTX_PER_PE; c++) begin
+        if (init_valid && init_ctx == CTX_LOCAL_W'(c)) begin
+          lam_ml_q[c] <= MET_INF;
+          x_ml_q[c] <= '0;
+          x_ml_bits_q[c] <= '0;
+          layer_max_q[c] <= {MAX_LAYERS{MET_INF}};
+          for (int b = 0; b < MAX_BITS; b++) begin
+            lam_bar_q[c][b] <= MET_INF;
+          end
+        end else if (l4_write && l4_ctx_q == CTX_LOCAL_W'(c)) begin
+          lam_ml_q[c] <= l4_lam_ml_q;
+          x_ml_q[c] <= l4_x_ml_q;
+          x_ml_bits_q[c] <= l4_x_ml_bits_q;
+          layer_max_q[c] <= l4_layer_max;
+          for (int b = 0; b < MAX_BITS; b++) begin
+            lam_bar_q[c][b] <= l4_bar_q[b];
+          end
+        end
+      end
+    end
+  end
+
+  // READ PORTS
+  assign radius_x_ml = x_ml_q[radius_ctx];
+  assign radius_layer_max = layer_max_q[radius_ctx];
+  assign result_x_ml = x_ml_q[result_ctx];
+  assign result_erasure = (lam_ml_q[result_ctx] == MET_INF);
+
+  always_comb begin
+    for (int b = 0; b < MAX_BITS; b++) begin
+      logic signed [MET_W:0] difference;
+      difference = (MET_W + 1)'(lam_bar_q[result_ctx][b]) - (MET_W + 1)'(lam_ml_q[result_ctx]);
+      if (difference < 0) begin
+        result_diff[b] = '0;
+      end else if (difference > DIFF_MAX) begin
+        result_diff[b] = '1;
+      end else begin
+        result_diff[b] = difference[DIFF_W-1:0];
+      end
+    end
+  end
+
+endmodule

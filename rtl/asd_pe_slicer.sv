@@ -1,0 +1,72 @@
+// Decision-plane slicer of one axis against boundaries scaled by R_ii.
+module asd_pe_slicer
+  import asd_pkg::*;
+#(
+    parameter int B_W = 25
+) (
+    input  logic signed [ B_W-1:0] value,
+    input  logic signed [RS_W-1:0] r_diag,
+    input  mod_e                   mod,
+    output logic        [     3:0] label,   // sliced point, Gray
+    output logic                   step_up  // first zig-zag step is upward
+);
+
+  localparam int MULT_W = RS_W + 4;
+  localparam int CMP_W = B_W + 2;
+  localparam int NUM_T = 31;  // t = -15 .. 15
+  localparam logic signed [CMP_W-1:0] ZERO = '0;
+
+  logic signed [CMP_W-1:0] multiple[16];
+  logic signed [CMP_W-1:0] value_ext;
+  logic signed [CMP_W-1:0] value_neg;
+  logic r_negative;
+  logic [NUM_T-1:0] above;
+  logic [NUM_T-1:0] window;
+  logic [4:0] count;
+  logic [3:0] index;
+  logic [3:0] half_span;
+
+  // MULTIPLES OF R
+  always_comb begin
+    for (int k = 0; k < 16; k++) begin
+      multiple[k] = CMP_W'($signed(MULT_W'(r_diag)) * $signed(MULT_W'(k)));
+    end
+  end
+
+  assign value_ext  = CMP_W'(value);
+  assign value_neg  = -value_ext;
+  assign r_negative = r_diag[RS_W-1];
+
+  // BOUNDARY TESTS
+  // Position p holds t = p - 15. For t < 0 the test is run on -u against |t| R
+  // so that only positive multiples are formed.
+  always_comb begin
+    for (int p = 0; p < NUM_T; p++) begin
+      if (p > 15) begin
+        above[p] = r_negative ? (value_ext <= multiple[p-15]) : (value_ext >= multiple[p-15]);
+      end else if (p < 15) begin
+        above[p] = r_negative ? (value_neg >= multiple[15-p]) : (value_neg <= multiple[15-p]);
+      end else begin
+        above[p] = r_negative ? (value_ext <= ZERO) : (value_ext >= ZERO);
+      end
+    end
+  end
+
+  // THERMOMETER COUNT
+  assign half_span = 4'((1 << bits_per_axis(mod)) - 1);
+
+  always_comb begin
+    for (int p = 0; p < NUM_T; p++) begin
+      window[p] = (p >= 15 - int'(half_span)) && (p <= 15 + int'(half_span));
+    end
+    count = '0;
+    for (int p = 0; p < NUM_T; p++) begin
+      count = count + 5'(above[p] && window[p]);
+    end
+  end
+
+  assign index   = count[4:1];
+  assign step_up = count[0];
+  assign label   = index ^ (index >> 1);
+
+endmodule
