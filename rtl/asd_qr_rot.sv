@@ -1,0 +1,160 @@
+// Rotation cell of the QR array, replaying the diagonal cell's rotations on one complex element.
+module asd_qr_rot #(
+    parameter  int W             = 24,
+    localparam int NUM_ITER      = 16,
+    localparam int PHASE_STAGES  = 10,
+    localparam int GIVENS_STAGES = 9
+) (
+    input  logic                            clk,
+    input  logic signed [            W-1:0] row_re,                // one cycle behind the diagonal
+    input  logic signed [            W-1:0] row_im,
+    input  logic                            first_g0,
+    input  logic                            diag_rot_flip,
+    input  logic        [ PHASE_STAGES-1:0] diag_rot_phase_skip,
+    input  logic        [     NUM_ITER-1:0] diag_rot_phase_dir,
+    input  logic        [GIVENS_STAGES-1:0] diag_rot_givens_skip,
+    input  logic        [     NUM_ITER-1:0] diag_rot_givens_dir,
+    output logic signed [            W-1:0] rot_state_re,
+    output logic signed [            W-1:0] rot_state_im,
+    output logic signed [            W-1:0] rot_next_re,
+    output logic signed [            W-1:0] rot_next_im
+);
+
+  localparam int PAIRS = NUM_ITER / 2;
+  localparam logic signed [17:0] GAIN_INVERSE = 18'sd39797;
+
+  // One micro-rotation of (a, b) in the given direction, returning {a, b}.
+  function automatic logic [2*W-1:0] rotate_step(input logic signed [W-1:0] a,
+                                                 input logic signed [W-1:0] b, input int k,
+                                                 input logic dir, input logic skip);
+    logic signed [W-1:0] a_shift;
+    logic signed [W-1:0] b_shift;
+    a_shift = skip ? '0 : (a >>> k);
+    b_shift = skip ? '0 : (b >>> k);
+    if (dir) begin
+      return {a - b_shift, b + a_shift};
+    end
+    return {a + b_shift, b - a_shift};
+  endfunction
+
+  function automatic logic [2*W-1:0] rotate_pair(input logic signed [W-1:0] a,
+                                                 input logic signed [W-1:0] b, input int k,
+                                                 input logic [1:0] dir, input logic skip);
+    logic [2*W-1:0] first_step;
+    first_step = rotate_step(a, b, k, dir[0], skip);
+    return rotate_step(first_step[2*W-1:W], first_step[W-1:0], k + 1, dir[1], skip);
+  endfunction
+
+  function automatic logic signed [W-1:0] gain(input logic signed [W-1:0] value);
+    logic signed [W+17:0] product;
+    product = value * GAIN_INVERSE;
+    product = product + (W + 18)'(32768);
+    return product[W+15:16];
+  endfunction
+
+  // PHASE ROTATION
+  logic signed [W-1:0] phase_re_q[PHASE_STAGES];
+  logic signed [W-1:0] phase_im_q[PHASE_STAGES];
+
+  always_ff @(posedge clk) begin
+    phase_re_q[0] <= diag_rot_flip ? -row_re : row_re;
+    phase_im_q[0] <= diag_rot_flip ? -row_im : row_im;
+  end
+
+  for (genvar s = 1; s <= PAIRS; s++) begin : g_phase
+    logic [2*W-1:0] pair;
+
+    assign pair = rotate_pair(
+        phase_re_q[s-1],
+        phase_im_q[s-1],
+        2 * s - 2,
+        diag_rot_phase_dir[2*s-1:2*s-2],
+        diag_rot_phase_skip[s]
+    );
+
+    always_ff @(posedge clk) begin
+      phase_re_q[s] <= pair[2*W-1:W];
+      phase_im_q[s] <= pair[W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (diag_rot_phase_skip[PHASE_STAGES-1]) begin
+      phase_re_q[PHASE_STAGES-1] <= phase_re_q[PAIRS];
+      phase_im_q[PHASE_STAGES-1] <= phase_im_q[PAIRS];
+    end else begin
+      phase_re_q[PHASE_STAGES-1] <= gain(phase_re_q[PAIRS]);
+      phase_im_q[PHASE_STAGES-1] <= gain(phase_im_q[PAIRS]);
+    end
+  end
+
+  // GIVENS ROTATION LOOP
+  // Real and imaginary parts are separate real pairs (state, incoming) turned by the same angle.
+  logic signed [W-1:0] state_re_q[GIVENS_STAGES];
+  logic signed [W-1:0] state_im_q[GIVENS_STAGES];
+  logic signed [W-1:0] next_re_q [GIVENS_STAGES];
+  logic signed [W-1:0] next_im_q [GIVENS_STAGES];
+
+  for (genvar s = 0; s < PAIRS; s++) begin : g_givens
+    logic signed [W-1:0] stage_state_re;
+    logic signed [W-1:0] stage_state_im;
+    logic signed [W-1:0] stage_next_re;
+    logic signed [W-1:0] stage_next_im;
+    logic [2*W-1:0] re_pair;
+    logic [2*W-1:0] im_pair;
+
+    if (s == 0) begin : g_entry
+      assign stage_state_re = first_g0 ? '0 : state_re_q[GIVENS_STAGES-1];
+      assign stage_state_im = first_g0 ? '0 : state_im_q[GIVENS_STAGES-1];
+      assign stage_next_re  = phase_re_q[PHASE_STAGES-1];
+      assign stage_next_im  = phase_im_q[PHASE_STAGES-1];
+    end else begin : g_chain
+      assign stage_state_re = state_re_q[s-1];
+      assign stage_state_im = state_im_q[s-1];
+      assign stage_next_re  = next_re_q[s-1];
+      assign stage_next_im  = next_im_q[s-1];
+    end
+
+    assign re_pair = rotate_pair(
+        stage_state_re,
+        stage_next_re,
+        2 * s,
+        diag_rot_givens_dir[2*s+1:2*s],
+        diag_rot_givens_skip[s]
+    );
+    assign im_pair = rotate_pair(
+        stage_state_im,
+        stage_next_im,
+        2 * s,
+        diag_rot_givens_dir[2*s+1:2*s],
+        diag_rot_givens_skip[s]
+    );
+
+    always_ff @(posedge clk) begin
+      state_re_q[s] <= re_pair[2*W-1:W];
+      next_re_q[s]  <= re_pair[W-1:0];
+      state_im_q[s] <= im_pair[2*W-1:W];
+      next_im_q[s]  <= im_pair[W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (diag_rot_givens_skip[GIVENS_STAGES-1]) begin
+      state_re_q[GIVENS_STAGES-1] <= state_re_q[PAIRS-1];
+      state_im_q[GIVENS_STAGES-1] <= state_im_q[PAIRS-1];
+      next_re_q[GIVENS_STAGES-1]  <= next_re_q[PAIRS-1];
+      next_im_q[GIVENS_STAGES-1]  <= next_im_q[PAIRS-1];
+    end else begin
+      state_re_q[GIVENS_STAGES-1] <= gain(state_re_q[PAIRS-1]);
+      state_im_q[GIVENS_STAGES-1] <= gain(state_im_q[PAIRS-1]);
+      next_re_q[GIVENS_STAGES-1]  <= gain(next_re_q[PAIRS-1]);
+      next_im_q[GIVENS_STAGES-1]  <= gain(next_im_q[PAIRS-1]);
+    end
+  end
+
+  assign rot_state_re = state_re_q[GIVENS_STAGES-1];
+  assign rot_state_im = state_im_q[GIVENS_STAGES-1];
+  assign rot_next_re  = next_re_q[GIVENS_STAGES-1];
+  assign rot_next_im  = next_im_q[GIVENS_STAGES-1];
+
+endmodule
