@@ -41,19 +41,23 @@ module asd_tb_top_chk
   localparam int AXI_BEAT_BYTES = 32;
   localparam int AXI_BOUNDARY = 4096;
   localparam int AXI_MAX_BEATS = 16;
+  localparam int AXI_MAX_OUTSTANDING = 8;
+  localparam int MEM_LATENCY_MAX = 256;
 
   // RESET STATE
   // The block leaves reset on the second rising edge after rst_n rises, so a port may accept
   // a transfer only when rst_n has been high at this edge and the two before it.
   logic [1:0] high_edges_q;
   logic ports_live;
+  logic ports_settled;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) high_edges_q <= '0;
-    else if (high_edges_q != 2'd2) high_edges_q <= high_edges_q + 2'd1;
+    else if (high_edges_q != 2'd3) high_edges_q <= high_edges_q + 2'd1;
   end
 
-  assign ports_live = high_edges_q == 2'd2;
+  assign ports_live = high_edges_q >= 2'd2;
+  assign ports_settled = high_edges_q == 2'd3;
 
   a_quiet_in_reset :
   assert property (@(posedge clk) !ports_live |->
@@ -100,6 +104,13 @@ module asd_tb_top_chk
       s_apb_pstrb
   ));
 
+  a_apb_ready_in_access_only :
+  assert property (@(posedge clk) s_apb_pready |-> s_apb_psel && s_apb_penable);
+
+  a_apb_no_wait_state :
+  assert property (@(posedge clk) ports_live && s_apb_psel && !s_apb_penable |=>
+      !ports_live || s_apb_pready);
+
   a_apb_slverr_with_ready :
   assert property (@(posedge clk) s_apb_pslverr && s_apb_psel && s_apb_penable |-> s_apb_pready);
 
@@ -124,6 +135,9 @@ module asd_tb_top_chk
       m_axi_ch_arsize == 3'd5 && m_axi_ch_arburst == 2'b01 && m_axi_ch_arcache == 4'b0011 &&
       m_axi_ch_arprot == 3'b000);
 
+  a_ar_id_zero :
+  assert property (@(posedge clk) m_axi_ch_arvalid |-> m_axi_ch_arid == '0);
+
   a_ar_burst_length :
   assert property (@(posedge clk) m_axi_ch_arvalid |-> 32'(m_axi_ch_arlen) < AXI_MAX_BEATS);
 
@@ -133,6 +147,42 @@ module asd_tb_top_chk
   a_ar_no_4k_crossing :
   assert property (@(posedge clk) m_axi_ch_arvalid |->
       32'(m_axi_ch_araddr[11:0]) + (32'(m_axi_ch_arlen) + 1) * AXI_BEAT_BYTES <= AXI_BOUNDARY);
+
+  // Bursts are counted on the bus from the start of the run, because a reset of the block
+  // leaves its earlier bursts outstanding in the memory.
+  int unsigned bus_outstanding;
+  int unsigned quiet_cycles;
+
+  initial begin
+    bus_outstanding = 0;
+    forever begin
+      @(posedge clk);
+      bus_outstanding <= bus_outstanding + 32'(m_axi_ch_arvalid && m_axi_ch_arready) -
+          32'(m_axi_ch_rvalid && m_axi_ch_rready && m_axi_ch_rlast);
+    end
+  end
+
+  // Quiet cycles are counted from the first edge with rst_n high, one or two cycles before
+  // the block itself starts counting, so the check can only be lenient by those cycles.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) quiet_cycles <= 0;
+    else if (m_axi_ch_rvalid && quiet_cycles < MEM_LATENCY_MAX) quiet_cycles <= 0;
+    else if (quiet_cycles < MEM_LATENCY_MAX) quiet_cycles <= quiet_cycles + 1;
+  end
+
+  a_ar_at_most_eight :
+  assert property (@(posedge clk) m_axi_ch_arvalid |-> bus_outstanding < AXI_MAX_OUTSTANDING);
+
+  a_ar_after_quiet_time :
+  assert property (@(posedge clk) m_axi_ch_arvalid |-> quiet_cycles >= MEM_LATENCY_MAX);
+
+  // A registered rready may rise one cycle after the other ports, so it is checked from the
+  // cycle after.
+  a_r_ready_low_in_reset :
+  assert property (@(posedge clk) high_edges_q == 2'd0 |-> !m_axi_ch_rready);
+
+  a_r_ready_after_reset :
+  assert property (@(posedge clk) ports_settled |-> m_axi_ch_rready);
 
   // CHANNEL READ DATA
   a_r_valid_held :
@@ -172,6 +222,10 @@ module asd_tb_top_chk
   ) && $stable(
       m_axis_llr_tlast
   ));
+
+  a_llr_keep_contiguous :
+  assert property (@(posedge clk) m_axis_llr_tvalid |->
+      (m_axis_llr_tkeep & (m_axis_llr_tkeep + 32'd1)) == '0);
 
   a_llr_unused_bytes_zero :
   assert property (@(posedge clk) m_axis_llr_tvalid |-> (m_axis_llr_tdata & ~keep_mask) == '0);

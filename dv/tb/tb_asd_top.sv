@@ -241,6 +241,12 @@ module tb_asd_top
   initial begin
     int unsigned next;
     next = 0;
+
+    // Drive a falling edge before the first clock so that every asynchronous reset acts
+    // from a random initial state.
+    rst_n = 1'b1;
+    mem_rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     mem_rst_n = 1'b0;
     wait (loaded);

@@ -1,0 +1,124 @@
+#!/usr/bin/env python3
+
+import argparse
+import fcntl
+import json
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+DEFINITIONS = ROOT / "dv" / "tests" / "top"
+CASE_WRITER = ROOT / "dv" / "model" / "top_case.py"
+TOP_FILES = ROOT / "rtl" / "asd_top.f"
+TB_FILES = ROOT / "dv" / "tb" / "files.f"
+BUILD = ROOT / "build" / "top"
+CASE_FILES = ("stimulus.txt", "memory.txt", "expected.txt")
+PASSED = re.compile(r"^TEST PASSED \((\d+) checks\)$")
+ERROR_LINE = re.compile(r"%Error|%Fatal|%Warning|Assertion failed")
+
+
+def fail(test, reason):
+    print(f"{test}: {reason} FAIL")
+    sys.exit(1)
+
+
+def run_logged(command, log_path, timeout):
+    with open(log_path, "w") as log:
+        log.write("$ " + " ".join(str(part) for part in command) + "\n")
+        log.flush()
+        try:
+            return subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            return None
+
+
+def build(test, num_pe, top_files, jobs):
+    # Tests of one build share its binary, so the build is locked against parallel runs.
+    directory = BUILD / f"{top_files.stem}_pe{num_pe}"
+    directory.mkdir(parents=True, exist_ok=True)
+    with open(directory / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        command = ["verilator", "--binary", "--timing", "--assert", "-Wall",
+                   "--x-assign", "unique", "--x-initial", "unique",
+                   "--top-module", "tb_asd_top", f"-GNUM_PE={num_pe}",
+                   "-f", str(top_files), "-f", str(TB_FILES.relative_to(ROOT)),
+                   "-Mdir", str(directory / "obj"), "-j", str(jobs)]
+        status = run_logged(command, directory / "build.log", 3600)
+        if status != 0:
+            print((directory / "build.log").read_text(errors="replace")[-3000:])
+            fail(test, f"build of NUM_PE={num_pe} failed, log {directory / 'build.log'}")
+    return directory / "obj" / "Vtb_asd_top"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run one top-level test against the model.")
+    parser.add_argument("test")
+    parser.add_argument("--jobs", type=int, default=4, help="build jobs")
+    parser.add_argument("--timeout", type=int, default=3000, help="simulation seconds")
+    parser.add_argument("--top-files", type=Path, default=TOP_FILES,
+                        help="file list of the design, for example a netlist")
+    parser.add_argument("--case", type=Path, help="replay this case directory instead of the model's")
+    args = parser.parse_args()
+    test = args.test
+
+    definition_path = DEFINITIONS / f"{test}.json"
+    if not definition_path.exists():
+        fail(test, f"no definition {definition_path.relative_to(ROOT)}")
+    definition = json.loads(definition_path.read_text())
+    num_pe = int(definition.get("num_pe", 24))
+
+    if args.top_files == TOP_FILES and not (ROOT / "rtl" / "asd_top.sv").exists():
+        fail(test, "rtl/asd_top.sv does not exist")
+    if not args.top_files.exists():
+        fail(test, f"design file list {args.top_files} does not exist")
+
+    # CASE FROM THE MODEL
+    work = BUILD / test
+    work.mkdir(parents=True, exist_ok=True)
+    if args.case:
+        case = args.case
+    else:
+        if not CASE_WRITER.exists():
+            fail(test, f"model case writer {CASE_WRITER.relative_to(ROOT)} does not exist")
+        case = work / "case"
+        case.mkdir(parents=True, exist_ok=True)
+        for name in CASE_FILES:
+            (case / name).unlink(missing_ok=True)
+        status = run_logged([sys.executable, str(CASE_WRITER), str(definition_path), str(case)],
+                            work / "model.log", 3600)
+        if status != 0:
+            print((work / "model.log").read_text(errors="replace")[-3000:])
+            fail(test, f"model case writer failed, log {work / 'model.log'}")
+    for name in CASE_FILES:
+        if not (case / name).exists():
+            fail(test, f"model wrote no {name}")
+
+    # SIMULATION
+    binary = build(test, num_pe, args.top_files, args.jobs)
+    command = [str(binary), f"+case={case}", f"+expected={case / 'expected.txt'}",
+               f"+llr_log={work / 'llr_log.txt'}", "+verilator+rand+reset+2",
+               f"+verilator+seed+{int(definition.get('seed', 1))}",
+               f"+llr_stall={int(definition.get('llr_stall', 0))}",
+               f"+llr_seed={int(definition.get('seed', 1))}",
+               f"+mem_seed={int(definition.get('mem_seed', 1))}"]
+    status = run_logged(command, work / "sim.log", args.timeout)
+    log = (work / "sim.log").read_text(errors="replace").splitlines()
+    print("\n".join(log[-20:]))
+    if status is None:
+        fail(test, f"simulation time-out after {args.timeout} s")
+    if status != 0:
+        fail(test, f"simulation exit {status}")
+    if any(ERROR_LINE.search(line) for line in log):
+        fail(test, "error line in the simulation log")
+    results = [line for line in log if not line.startswith("- ") and line.strip()]
+    match = PASSED.match(results[-1]) if results else None
+    if not match or int(match.group(1)) == 0:
+        fail(test, "no closing TEST PASSED line")
+    print(f"{test}: PASS")
+
+
+if __name__ == "__main__":
+    main()
