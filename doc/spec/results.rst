@@ -560,12 +560,30 @@ width of their record, most significant digit first, or decimal where the
 table says so. Fields are separated by single spaces.
 
 ``dv/model/gen_vectors.py llr --seed <s> --count <n> --out <file>`` writes
-one result per line with three fields: the packed ``result_t``, the packed
-``sym_cfg_t`` of its tag, and the expected packed ``llr_word_t``. The lines
-cover every modulation on every level, mixed modulations, every bit order,
-one to four layers with random permutations, erasure results, differences
-of 0 and 2^24 - 1, and 1/sigma^2 of 0, 1 and 0xFFFF, so both saturation and
-zero are reached.
+one result per line:
+
+.. list-table:: LLR vector line
+   :header-rows: 1
+
+   * - Field
+     - Format
+   * - packed ``result_t``
+     - hexadecimal
+   * - ``llr_scale``
+     - hexadecimal, 2 digits
+   * - ``llr_clip``
+     - decimal
+   * - ``bit_order``
+     - decimal
+   * - ``re_count``
+     - decimal
+   * - expected packed ``llr_word_t``
+     - hexadecimal, 80 digits
+
+The lines cover every modulation on every level, mixed modulations, every
+bit order, one to four layers with random permutations, erasure results,
+differences of 0 and 2^24 - 1, and 1/sigma^2 of 0, 1 and 0xFFFF, so both
+saturation and zero are reached.
 
 ``dv/model/gen_vectors.py dispatch --seed <s> --case <name> --out <file>``
 writes a port-level run of the dispatcher with ``NUM_PE`` = 2 (eight

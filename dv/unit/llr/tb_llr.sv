@@ -6,8 +6,11 @@ module tb_llr;
   localparam int MAX_VECTORS = 100000;
 
   typedef struct {
-    result_t   result;
-    sym_cfg_t  cfg;
+    result_t result;
+    logic [7:0] scale;
+    int clip;
+    int order;
+    int count;
     llr_word_t expected;
   } vector_t;
 
@@ -68,8 +71,17 @@ module tb_llr;
       line = "";
       void'($fgets(line, fd));
       if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
-      fields = $sscanf(line, "%h %h %h", vector.result, vector.cfg, vector.expected);
-      if (fields != 3) $fatal(1, "unparsed vector line: %s", line);
+      fields = $sscanf(
+          line,
+          "%h %h %d %d %d %h",
+          vector.result,
+          vector.scale,
+          vector.clip,
+          vector.order,
+          vector.count,
+          vector.expected
+      );
+      if (fields != 6) $fatal(1, "unparsed vector line: %s", line);
       vectors.push_back(vector);
       if (vectors.size() > MAX_VECTORS) $fatal(1, "too many vectors");
     end
@@ -125,7 +137,10 @@ module tb_llr;
     end
     pe_llr_result_valid = 1'b1;
     pe_llr_result = vector.result;
-    tim_sym_table[vector.result.tag].cfg = vector.cfg;
+    tim_sym_table[vector.result.tag].cfg.llr_scale = vector.scale;
+    tim_sym_table[vector.result.tag].cfg.llr_clip = 7'(vector.clip);
+    tim_sym_table[vector.result.tag].cfg.bit_order = 2'(vector.order);
+    tim_sym_table[vector.result.tag].cfg.re_count = (K_W + 1)'(vector.count);
     pending.push_back('{expected: vector.expected, due: cycle + longint'(LATENCY),
                       line: index + 1});
   endtask
