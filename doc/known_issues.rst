@@ -5,3 +5,32 @@ Failing tests, missed targets and features not yet built are listed here,
 one bullet each. The test runner reads the test entries and reports their
 failures as known.
 
+- ``top_axi_errors``: asd_top not integrated yet
+- ``top_b2b_min_p``: asd_top not integrated yet
+- ``top_back_to_back``: asd_top not integrated yet
+- ``top_backpressure``: asd_top not integrated yet
+- ``top_budget_policy``: asd_top not integrated yet
+- ``top_context_burst``: asd_top not integrated yet
+- ``top_easy_then_hard``: asd_top not integrated yet
+- ``top_flush_mid_symbol``: asd_top not integrated yet
+- ``top_garbage``: asd_top not integrated yet
+- ``top_granularity_change``: asd_top not integrated yet
+- ``top_ignored_strobe_buffered``: asd_top not integrated yet
+- ``top_late_burst``: asd_top not integrated yet
+- ``top_late_descriptor``: asd_top not integrated yet
+- ``top_late_one_cycle``: asd_top not integrated yet
+- ``top_mixed_mod``: asd_top not integrated yet
+- ``top_mmse_bias``: asd_top not integrated yet
+- ``top_mode_switch``: asd_top not integrated yet
+- ``top_normal``: asd_top not integrated yet
+- ``top_omitted_re``: asd_top not integrated yet
+- ``top_one_pe``: asd_top not integrated yet
+- ``top_partial_config``: asd_top not integrated yet
+- ``top_rank_deficient``: asd_top not integrated yet
+- ``top_reset_traffic``: asd_top not integrated yet
+- ``top_sigma_extremes``: asd_top not integrated yet
+- ``top_slot0_aborted``: asd_top not integrated yet
+- ``top_slot0_ignored``: asd_top not integrated yet
+- ``top_slot_reuse``: asd_top not integrated yet
+- ``top_throughput``: asd_top not integrated yet
+- ``accuracy``: asd_top and the PE array are not integrated yet, so no accuracy figure is measured

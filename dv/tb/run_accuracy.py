@@ -1,0 +1,71 @@
+#!/usr/bin/env python3
+
+import json
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+ACCURACY_SCRIPT = ROOT / "dv" / "model" / "accuracy.py"
+RESULTS = ROOT / "build" / "accuracy" / "results.json"
+NEEDED_RTL = ("asd_top.sv", "asd_pe_array.sv")
+
+# Requirement figures: key in the results file, description, limit, and whether the
+# measured value must stay at or below the limit (True) or reach it (False).
+FIGURES = (
+    ("hard_16qam_gap_db", "4x4 16-QAM hard decision, gap to exhaustive ML at VER 1e-2 (dB)",
+     0.5, True),
+    ("hard_256qam_gap_db",
+     "4-layer 256-QAM hard decision, gap to the floating-point sphere decoder at VER 1e-2 (dB)",
+     1.0, True),
+    ("llr_within_2lsb", "default-budget LLRs within 2 LSB of clipped max-log (fraction of bits)",
+     0.95, False),
+)
+
+
+def print_table(rows):
+    width = max(len(row[0]) for row in rows)
+    print(f"{'figure':<{width}}  {'target':>8}  {'measured':>16}  result")
+    for description, target, measured, result in rows:
+        print(f"{description:<{width}}  {target:>8}  {measured:>16}  {result}")
+
+
+def main():
+    missing = [name for name in NEEDED_RTL if not (ROOT / "rtl" / name).exists()]
+    if missing:
+        print_table([(description, ("<= " if at_most else ">= ") + str(limit), "not yet measured",
+                      "FAIL") for _, description, limit, at_most in FIGURES])
+        print(f"accuracy: {', '.join(missing)} not in rtl/, figures not yet measured FAIL")
+        return 1
+    if not ACCURACY_SCRIPT.exists():
+        print(f"accuracy: {ACCURACY_SCRIPT.relative_to(ROOT)} does not exist FAIL")
+        return 1
+
+    RESULTS.parent.mkdir(parents=True, exist_ok=True)
+    RESULTS.unlink(missing_ok=True)
+    status = subprocess.run([sys.executable, str(ACCURACY_SCRIPT), "--out", str(RESULTS)],
+                            cwd=ROOT).returncode
+    if status != 0 or not RESULTS.exists():
+        print(f"accuracy: model accuracy script exit {status} FAIL")
+        return 1
+    results = json.loads(RESULTS.read_text())
+
+    rows = []
+    failed = 0
+    for key, description, limit, at_most in FIGURES:
+        value = results.get(key)
+        if not isinstance(value, (int, float)):
+            rows.append((description, str(limit), "missing", "FAIL"))
+            failed += 1
+            continue
+        passed = value <= limit if at_most else value >= limit
+        failed += not passed
+        rows.append((description, ("<= " if at_most else ">= ") + str(limit), f"{value:.3f}",
+                     "PASS" if passed else "FAIL"))
+    print_table(rows)
+    print(f"accuracy: {len(FIGURES) - failed} of {len(FIGURES)} figures met")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
