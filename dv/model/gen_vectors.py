@@ -202,17 +202,17 @@ def generate_search(rng, count, out):
 # LLR CASES
 
 def generate_llr(rng, count, out):
-    out.write("# written by dv/model/gen_vectors.py llr: result_t sym_cfg_t llr_word_t\n")
+    out.write("# written by dv/model/gen_vectors.py llr: result_t llr_scale llr_clip bit_order re_count llr_word_t\n")
     for index in range(count):
         layers = int(rng.integers(1, 5))
         result = PACKAGE["result_t"].zero()
         result.update(seq=int(rng.integers(0, 65536)), tag=int(rng.integers(0, 4)),
                       k=int(rng.integers(0, 3276)), erasure=int(rng.random() < 0.1), layers=layers,
                       nodes=int(rng.integers(1, 257)),
-                      inv_noise=int(rng.choice([0, 1, 65535, int(rng.integers(0, 65536))])))
-        result["level_mods"] = [int(m) if level < layers else 0 for level, m in enumerate(random_mods(rng))]
-        active = [int(p) for p in rng.permutation(layers)]
-        result["perm"] = active + list(range(layers, 4))
+                      inv_noise=int(rng.choice([0, 1, 0xFFFF, int(rng.integers(0, 65536))])))
+        mods = [index % 4] * 4 if index % 5 == 0 else random_mods(rng)
+        result["level_mods"] = [m if level < layers else 0 for level, m in enumerate(mods)]
+        result["perm"] = [int(p) for p in rng.permutation(layers)] + list(range(layers, 4))
         for level in range(layers):
             points = 1 << (result["level_mods"][level] + 1)
             result["x_ml"][level] = [int(rng.integers(0, points)), int(rng.integers(0, points))]
@@ -220,13 +220,13 @@ def generate_llr(rng, count, out):
                 for bit in range(result["level_mods"][level] + 1):
                     result["diff"][level * 8 + axis * 4 + bit] = int(rng.choice(
                         [0, (1 << 24) - 1, int(rng.integers(0, 1 << 16)), int(rng.integers(0, 1 << 24))]))
-        cfg = PACKAGE["sym_cfg_t"].zero()
-        cfg.update(layers=layers, re_count=int(rng.choice([result["k"] + 1, 3276])),
-                   llr_scale=int(rng.choice([0x10, 0xff, int(rng.integers(0, 256))])),
-                   llr_clip=int(rng.choice([0, 1, 127, int(rng.integers(0, 128))])),
-                   bit_order=int(rng.integers(0, 4)))
+        cfg = {"layers": layers, "re_count": int(rng.choice([result["k"] + 1, 3276, int(rng.integers(1, 3277))])),
+               "llr_scale": int(rng.choice([0x01, 0x10, 0xFF, int(rng.integers(0, 256))])),
+               "llr_clip": int(rng.choice([0, 1, 127, int(rng.integers(0, 128))])),
+               "bit_order": index % 4}
         word = llr.llr_word(result, cfg)
-        out.write(f"{hex_of('result_t', result)} {hex_of('sym_cfg_t', cfg)} {hex_of('llr_word_t', word)}\n")
+        out.write(f"{hex_of('result_t', result)} {cfg['llr_scale']:02x} {cfg['llr_clip']} {cfg['bit_order']} "
+                  f"{cfg['re_count']} {hex_of('llr_word_t', word)}\n")
 
 
 def main():
@@ -234,6 +234,8 @@ def main():
     parser.add_argument("kind", choices=["qr", "rotate", "search", "llr", "dispatch"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=100)
+    parser.add_argument("--case", default="random",
+                        choices=["random", "easy_hard", "tight", "flush", "abort", "nocarry"])
     parser.add_argument("--out")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
@@ -242,7 +244,7 @@ def main():
                   "llr": generate_llr}
     if args.kind == "dispatch":
         import schedule
-        schedule.generate_dispatch(rng, args.count, out)
+        schedule.generate_dispatch(rng, args.case, out)
     else:
         generators[args.kind](rng, args.count, out)
     if args.out:

@@ -1,0 +1,250 @@
+from collections import deque
+
+import numpy as np
+
+SEARCH_FIXED_LAT = 9
+BUDGET_TABLE = 512
+
+
+def signed32(value):
+    value &= 0xFFFFFFFF
+    return value - (1 << 32) if value >> 31 else value
+
+
+def time_limit(deadline, cycle):
+    slack = signed32(deadline - cycle - SEARCH_FIXED_LAT)
+    return 0 if slack < 0 else min(511, slack >> 2)
+
+
+def need_of(cfg, layers):
+    return cfg["kbest_k"] * layers if cfg["search_mode"] else layers
+
+
+# DISPATCHER
+
+class Dispatcher:
+    """Ready queue, budget pool and context choice, one turn per cycle."""
+
+    def __init__(self, num_pe):
+        self.num_pe = num_pe
+        self.queue = deque()
+        self.surplus = 0
+        self.pool_max = 0
+        self.credits = {}
+        self.budgets = {}
+        self.log = []
+
+    def present(self, cycle, job):
+        self.queue.append((cycle, job))
+
+    def take_result(self, cycle, seq, nodes):
+        self.credits[cycle] = self.budgets[seq % BUDGET_TABLE] - nodes
+
+    def cycle(self, t, cfg_of, entry_before, free_before, abort=False):
+        """One cycle. cfg_of(tag) and entry_before(tag) give the table on cycle t - 1, and
+        free_before(context) the free status on cycle t - 1."""
+        event = None
+        delta = 0
+        new_max = None
+        if self.queue and t >= self.queue[0][0] + 2:
+            _, job = self.queue[0]
+            entry = entry_before(job["tag"])
+            cfg = cfg_of(job["tag"])
+            allowance = cfg["allowance"]
+            if (not entry["valid"] or job["k"] >= entry["live_limit"]
+                    or job["seq"] != (entry["seq_base"] + job["k"]) & 0xFFFF):
+                self.queue.popleft()
+                event = ("drop", job)
+            else:
+                limit = time_limit(job["deadline"], t)
+                if limit < need_of(cfg, job["layers"]):
+                    self.queue.popleft()
+                    event = ("erase", job)
+                    delta = allowance
+                    new_max = allowance * cfg["window"] if cfg["carry_over"] else 0
+                else:
+                    phase = t % 4
+                    chosen = None
+                    for pe in range(self.num_pe):
+                        if free_before(pe * 4 + phase):
+                            chosen = pe * 4 + phase
+                            break
+                    if chosen is not None:
+                        share = (self.surplus >> cfg["share_shift"]) if cfg["carry_over"] else 0
+                        want = max(cfg["floor_nodes"], allowance + share)
+                        budget = min(cfg["cap_nodes"], limit, want)
+                        self.queue.popleft()
+                        self.budgets[job["seq"] % BUDGET_TABLE] = budget
+                        event = ("dispatch", job, chosen, budget)
+                        delta = allowance - budget
+                        new_max = allowance * cfg["window"] if cfg["carry_over"] else 0
+
+        # Pool update
+        if new_max is not None:
+            self.pool_max = new_max
+        credit = self.credits.pop(t - 3, 0)
+        self.surplus = min(self.pool_max, max(0, self.surplus + delta + credit))
+
+        if abort:
+            self.queue.clear()
+            self.surplus = 0
+            self.pool_max = 0
+            self.credits = {cycle: value for cycle, value in self.credits.items() if cycle > t}
+        if event:
+            self.log.append((t,) + event)
+        return event
+
+
+# DISPATCH VECTORS
+
+class StandIn:
+    """Search array stand-in of the dispatcher vectors: min(n, B) visits per job."""
+
+    def __init__(self, contexts):
+        self.busy = {}
+        self.free_from = [0] * contexts
+
+    def start(self, t, context, job, budget):
+        nodes = min(job["n"], budget)
+        self.busy[context] = (t + 4 * nodes + SEARCH_FIXED_LAT, job["seq"], nodes)
+        self.free_from[context] = None
+
+    def hand_over(self, t):
+        ready = [(entry[0], context) for context, entry in self.busy.items() if entry[0] <= t]
+        if not ready:
+            return None
+        _, context = min(ready)
+        _, seq, nodes = self.busy.pop(context)
+        self.free_from[context] = t + 1
+        return seq, nodes
+
+    def abort(self, t):
+        for context in list(self.busy):
+            del self.busy[context]
+            self.free_from[context] = t + 1
+
+    def free(self, context, cycle):
+        return self.free_from[context] is not None and self.free_from[context] <= cycle
+
+
+def dispatch_case(rng, case):
+    """Configuration, table and job arrivals of one dispatcher vector case."""
+    base_cfg = {"allowance": 24, "floor_nodes": 4, "cap_nodes": 256, "window": 32, "share_shift": 2,
+                "carry_over": 1, "search_mode": 0, "kbest_k": 4}
+    cfgs = {0: dict(base_cfg), 1: dict(base_cfg, allowance=16, floor_nodes=8, search_mode=1, kbest_k=2,
+                                         share_shift=1, window=16)}
+    entries = [(0, 0, 1, 100, 3276), (0, 1, 1, 4000, 3276)]
+    jobs = []
+    aborts = []
+    window = 600
+    spacing = 12
+    count = 160
+    nodes = lambda: int(min(400, max(2, rng.geometric(1 / 40))))
+    if case == "easy_hard":
+        spacing, count = 2, 120
+        cfgs[0].update(allowance=6, floor_nodes=2, share_shift=1)
+        nodes_of = [20] * 60 + [400] * 60
+    elif case == "tight":
+        window = 160
+    elif case == "abort":
+        spacing, count = 3, 100
+    elif case == "nocarry":
+        cfgs[0]["carry_over"] = 0
+        cfgs[1]["carry_over"] = 0
+    cycle = 20
+    k = {0: 0, 1: 0}
+    bases = {0: 100, 1: 4000}
+    for index in range(count):
+        tag = 0 if case == "easy_hard" else int(rng.random() < 0.3)
+        layers = int(rng.integers(1, 5)) if case != "easy_hard" else 2
+        n = nodes_of[index] if case == "easy_hard" else nodes()
+        deadline = cycle - 9 + window - 128
+        if case == "tight":
+            deadline = cycle + int(rng.integers(0, 60))
+        jobs.append({"cycle": cycle, "seq": (bases[tag] + k[tag]) & 0xFFFF, "tag": tag, "k": k[tag],
+                     "deadline": deadline & 0xFFFFFFFF, "layers": layers, "n": n})
+        k[tag] += 1
+        cycle += spacing if case in ("easy_hard", "abort") else int(rng.integers(2, 2 * spacing))
+    if case == "flush":
+        middle = jobs[len(jobs) // 2]["cycle"]
+        before = sum(1 for job in jobs if job["tag"] == 0 and job["cycle"] <= middle)
+        entries.append((middle, 0, 1, 100, max(1, before - 3)))
+        entries.append((middle + 400, 0, 0, 100, 0))
+        entries.append((middle + 420, 0, 1, 9000, 3276))
+        renumbered = 0
+        for job in jobs:
+            if job["tag"] == 0 and job["cycle"] > middle + 420:
+                job["k"] = renumbered
+                job["seq"] = 9000 + renumbered
+                renumbered += 1
+    if case == "abort":
+        abort = jobs[len(jobs) // 2]["cycle"] + 3
+        aborts.append(abort)
+        cfgs[2], cfgs[3] = dict(cfgs[0]), dict(cfgs[1])
+        entries += [(abort, 0, 1, 100, 0), (abort, 1, 1, 4000, 0),
+                    (abort + 1, 2, 1, 7000, 3276), (abort + 1, 3, 1, 8000, 3276)]
+        renumbered = {2: 0, 3: 0}
+        for job in jobs:
+            if job["cycle"] > abort + 1:
+                job["tag"] += 2
+                job["k"] = renumbered[job["tag"]]
+                job["seq"] = (7000 if job["tag"] == 2 else 8000) + job["k"]
+                renumbered[job["tag"]] += 1
+    end = cycle + window + 200
+    return cfgs, entries, jobs, aborts, end
+
+
+def generate_dispatch(rng, case, out, num_pe=2):
+    cfgs, entries, jobs, aborts, end = dispatch_case(rng, case)
+    contexts = num_pe * 4
+    dispatcher = Dispatcher(num_pe)
+    stand_in = StandIn(contexts)
+    table = {0: {"valid": 0, "seq_base": 0, "live_limit": 0}, 1: {"valid": 0, "seq_base": 0, "live_limit": 0},
+             2: {"valid": 0, "seq_base": 0, "live_limit": 0}, 3: {"valid": 0, "seq_base": 0, "live_limit": 0}}
+    pending_entries = sorted(entries)
+    pending_jobs = deque(sorted(jobs, key=lambda job: job["cycle"]))
+    lines = [f"cfg {tag} {c['allowance']} {c['floor_nodes']} {c['cap_nodes']} {c['window']} "
+             f"{c['share_shift']} {c['carry_over']} {c['search_mode']} {c['kbest_k']}"
+             for tag, c in sorted(cfgs.items())]
+    free_mask_before = None
+    previous_table = {tag: dict(value) for tag, value in table.items()}
+    taken_before = {}
+    for t in range(end + 1):
+        # Inputs on cycle t
+        while pending_entries and pending_entries[0][0] == t:
+            _, tag, valid, base, limit = pending_entries.pop(0)
+            table[tag] = {"valid": valid, "seq_base": base, "live_limit": limit}
+            lines.append(f"entry {t} {tag} {valid} {base} {limit}")
+        mask = sum(1 << context for context in range(contexts) if stand_in.free(context, t))
+        if mask != free_mask_before:
+            lines.append(f"free {t} {mask:02x}")
+        abort = t in aborts
+        if abort:
+            lines.append(f"abort {t}")
+        handed = None if abort else stand_in.hand_over(t)
+        if handed:
+            lines.append(f"result {t} {handed[0]} {handed[1]}")
+            dispatcher.take_result(t, handed[0], handed[1])
+        while pending_jobs and pending_jobs[0]["cycle"] == t:
+            job = pending_jobs.popleft()
+            dispatcher.present(t, job)
+            lines.append(f"job {t} {job['seq']} {job['tag']} {job['k']} {job['deadline']} {job['layers']} {job['n']}")
+
+        # Dispatcher turn, on the table and free status of cycle t - 1
+        free_now = mask
+        event = dispatcher.cycle(t, lambda tag: cfgs[tag], lambda tag: previous_table[tag],
+                                 lambda context: bool((free_mask_before or 0) >> context & 1), abort)
+        if event and event[0] == "dispatch":
+            _, job, context, budget = event
+            lines.append(f"dispatch {t} {job['seq']} {context} {budget}")
+            if not abort:
+                stand_in.start(t, context, job, budget)
+        elif event and event[0] == "erase":
+            lines.append(f"erase {t} {event[1]['seq']}")
+        if abort:
+            stand_in.abort(t)
+        free_mask_before = free_now
+        previous_table = {tag: dict(value) for tag, value in table.items()}
+    lines.append(f"end {end}")
+    out.write(f"# written by dv/model/gen_vectors.py dispatch --case {case}\n")
+    out.write("\n".join(lines) + "\n")
