@@ -12,6 +12,7 @@ failures as known.
 - ``top_budget_policy``: asd_top not integrated yet
 - ``top_context_burst``: asd_top not integrated yet
 - ``top_easy_then_hard``: asd_top not integrated yet
+- ``top_egress_overflow``: asd_top not integrated yet
 - ``top_flush_mid_symbol``: asd_top not integrated yet
 - ``top_garbage``: asd_top not integrated yet
 - ``top_granularity_change``: asd_top not integrated yet

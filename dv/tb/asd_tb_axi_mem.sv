@@ -3,7 +3,8 @@ module asd_tb_axi_mem
 #(
     parameter int MAX_OUTSTANDING = 8,
     parameter int ID_W = 3,
-    parameter logic [31:0] SEED = 32'h0bad_5eed
+    parameter logic [31:0] SEED = 32'h0bad_5eed,
+    parameter int unsigned GAP_PERCENT = 10
 ) (
     input  logic                 clk,
     input  logic                 rst_n,    // own reset, never the block's
@@ -162,9 +163,17 @@ module asd_tb_axi_mem
     end
   end
 
+  // +mem_gap=<percent> overrides the share of cycles on which a ready beat is held back.
   initial begin
     bit active;
     int unsigned beat;
+    int unsigned gap_percent;
+    logic [31:0] gap_state;
+    gap_percent = GAP_PERCENT;
+    void'($value$plusargs("mem_gap=%d", gap_percent));
+    gap_state = ~SEED;
+    void'($value$plusargs("mem_seed=%d", gap_state));
+    gap_state = ~gap_state;
     active = 1'b0;
     beat = 0;
     r_beats = 0;
@@ -222,7 +231,8 @@ module asd_tb_axi_mem
         end
       end
 
-      if (active && !rvalid) begin
+      gap_state = xorshift32(gap_state);
+      if (active && !rvalid && gap_state % 100 >= gap_percent) begin
         logic [31:0] addr;
         addr  = beat_addr(pending[0], beat);
         rdata = read_beat(addr);

@@ -15,6 +15,13 @@ TOP_FILES = ROOT / "rtl" / "asd_top.f"
 TB_FILES = ROOT / "dv" / "tb" / "files.f"
 BUILD = ROOT / "build" / "top"
 CASE_FILES = ("stimulus.txt", "memory.txt", "expected.txt")
+COUNTER_OFFSETS = {
+    "LATE_SAMPLE": 0x100, "LATE_CHANNEL": 0x104, "DESC_MISS": 0x108, "DUPLICATE": 0x10C,
+    "SEQUENCE": 0x110, "PAST_LIMIT": 0x114, "DEADLINE_MISS": 0x118, "ERASURES": 0x11C,
+    "FLUSHES": 0x120, "EGRESS_DROPS": 0x124, "AXI_ERRORS": 0x128, "SYMBOLS": 0x12C,
+    "RES_OUT": 0x130, "NODES": 0x134, "CFG_ERRORS": 0x138, "REFUSED": 0x13C,
+    "DESC_DISCARDS": 0x140,
+}
 PASSED = re.compile(r"^TEST PASSED \((\d+) checks\)$")
 ERROR_LINE = re.compile(r"%Error|%Fatal|%Warning|Assertion failed")
 
@@ -33,6 +40,45 @@ def run_logged(command, log_path, timeout):
                                   timeout=timeout).returncode
         except subprocess.TimeoutExpired:
             return None
+
+
+def records(path, kind):
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if fields and fields[0] == kind:
+            yield fields
+
+
+# The definition states what the test is for, and the model's case must agree with it before
+# the design is run: the last read of each named counter and, where given, LLR magnitudes that
+# were worked out by hand.
+def check_intent(test, definition, case):
+    last_read = {}
+    for fields in records(case / "stimulus.txt", "rd"):
+        last_read[int(fields[2], 16) & 0xFFC] = (int(fields[3], 16), int(fields[4], 16))
+    for name, value in definition.get("counters", {}).items():
+        offset = COUNTER_OFFSETS[name]
+        if offset not in last_read or last_read[offset][1] != 0xFFFFFFFF:
+            fail(test, f"the case never reads counter {name} in full")
+        if last_read[offset][0] != value:
+            fail(test, f"the model expects {name} = {last_read[offset][0]}, the test intends {value}")
+
+    llr_check = definition.get("llr_check")
+    if llr_check:
+        words = 0
+        for fields in records(case / "expected.txt", "llr"):
+            if int(fields[2], 16) >> 16:
+                continue
+            data = int(fields[5], 16)
+            for byte in llr_check["bytes"]:
+                value = (data >> (8 * byte)) & 0xFF
+                value = value - 256 if value >= 128 else value
+                if abs(value) != llr_check["magnitude"]:
+                    fail(test, f"expected word {fields[1]} has LLR {value} in byte {byte}, "
+                         f"the test intends magnitude {llr_check['magnitude']}")
+            words += 1
+        if words == 0:
+            fail(test, "no LLR word to check against the hand-computed magnitude")
 
 
 def build(test, num_pe, top_files, jobs):
@@ -95,6 +141,8 @@ def main():
     for name in CASE_FILES:
         if not (case / name).exists():
             fail(test, f"model wrote no {name}")
+
+    check_intent(test, definition, case)
 
     # SIMULATION
     binary = build(test, num_pe, args.top_files, args.jobs)
