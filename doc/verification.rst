@@ -2,18 +2,21 @@ Verification
 ============
 
 The block is verified at its ports against the transaction-level reference
-model in ``dv/model/``. The model reads a test definition, writes a stimulus
-file, a memory image and an expected output file, and the top-level
-testbench replays the stimulus on ``asd_top`` and compares every LLR word,
-its ``tuser`` and the cycle on which it becomes valid. Expected values come
-from the model only. The testbench never computes an LLR itself.
+model in ``dv/model/``. For each top-level test the model reads a test
+definition and writes a stimulus file, a memory image and an expected output
+file. The testbench replays the stimulus on ``asd_top`` and compares every
+LLR word, its ``tuser`` and the cycle on which it becomes valid. Expected
+values come from the model, or for a few directed checks from values worked
+out by hand. The testbench never computes an LLR itself.
 
 Testbench
 ---------
 
 The testbench ``tb_asd_top`` (``dv/tb/``) is module-based SystemVerilog
-built with Verilator. It holds one bus-functional model per interface and a
-checker bound to the ports of ``asd_top``.
+built with Verilator. It has one bus-functional model per interface and a
+checker bound to the ports of ``asd_top``. Each model reads its own records
+from the case files, so the same models serve the top-level tests and their
+own self-test.
 
 .. list-table:: Bus-functional models
    :header-rows: 1
@@ -28,8 +31,9 @@ checker bound to the ports of ``asd_top``.
    * - ``asd_tb_axi_mem``
      - ``m_axi_ch``
      - read-only AXI4 memory loaded from the memory image, random latency of
-       1 to 256 cycles from a fixed seed, up to eight bursts outstanding,
-       error responses per address range, own reset
+       1 to 256 cycles, up to eight bursts outstanding, bursts of different
+       IDs returned out of order, random gaps between beats, error responses
+       per address range, own reset
    * - ``asd_tb_apb_master``
      - ``s_apb``
      - write, read and read-check tasks, and the register accesses of the
@@ -39,16 +43,20 @@ checker bound to the ports of ``asd_top``.
      - single strobes and strobe trains at NR symbol spacing
    * - ``asd_tb_llr_sink``
      - ``m_axis_llr``
-     - records every word with its cycle and compares it with the expected
-       file, optional random backpressure from a fixed seed
+     - compares every word and its cycle with the expected file, optional
+       random backpressure, optional log of every word taken
    * - ``asd_tb_top_chk``
      - all ports
      - handshake rules, reset behaviour and the output invariant as
        concurrent assertions
 
-The memory model keeps its pending responses across a reset of the block,
-because the interconnect in a real system does the same. Its own reset is
-driven only at the start of a run.
+Every random choice comes from a seeded generator in the model that makes
+it, so a run is repeated exactly by its seeds. The memory model keeps its
+pending responses across a reset of the block, as the interconnect of a real
+system would. Its own reset is asserted only at the start of a run. The
+block's ``rst_n`` falls before the first clock edge, so every asynchronous
+reset acts, and the design starts from random register contents
+(``--x-initial unique`` and ``+verilator+rand+reset+2``).
 
 Cycle numbering
 ~~~~~~~~~~~~~~~
@@ -56,9 +64,9 @@ Cycle numbering
 Cycle n is the clock period that ends with rising edge n of ``clk``, counted
 from 0 at the first rising edge of the run. A signal is "on cycle n" when it
 has that value at edge n. The testbench applies the inputs of cycle n at the
-falling edge before edge n. The symbol strobe accepted at edge T therefore
-gives T in the timeline of the interface specification, and ``tvalid`` of RE
-k must be high at edge O_k for the first time.
+falling edge before edge n. The strobe accepted at edge T is therefore T in
+the timeline of the interface specification, and ``tvalid`` of RE k must be
+high at edge O_k for the first time.
 
 NR strobe spacing
 ~~~~~~~~~~~~~~~~~
@@ -73,19 +81,374 @@ the long symbol (12,054 cycles), and symbols 1 to 13 share the remaining
    start(l) = 12054 + floor((l - 1) * 380175 / 32)      l = 1 .. 13
 
 cycles after the slot's first strobe, and the next slot starts at 166,500.
-Symbol durations in a slot are therefore 12,054, then 11,880 or 11,881.
-A train may start at any symbol index and crosses slot boundaries with the
-slot number incremented modulo 256.
+Symbols 1 to 13 therefore last 11,880 or 11,881 cycles (seven and six of
+them). A train may start at any symbol index and crosses slot boundaries
+with the slot number incremented modulo 256.
 
 Output timing under backpressure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With ``m_axis_llr_tready`` high on every cycle, word i must first be valid
-on its expected cycle E_i, which is O_k. When the sink holds ``tready`` low,
-the word can only move once the previous word has left, and we check that
-word i first becomes valid on max(E_i, A_(i-1) + 1), where A_(i-1) is the
-cycle on which word i-1 was taken. Backpressure runs keep the stall rate low
-enough that the 64-entry egress FIFO never fills.
+With ``m_axis_llr_tready`` high on every cycle, word i must first be valid on
+its expected cycle E_i, which is O_k. When the sink holds ``tready`` low, a
+word can only be presented once the one ahead of it has been taken, and we
+check that word i first becomes valid on max(E_i, A_(i-1) + 1), where
+A_(i-1) is the cycle on which word i-1 was taken. This follows from the
+egress FIFO rules of the results section as long as no word is dropped.
+Runs with random backpressure keep the stall rate low enough that the
+64-entry FIFO never fills. A test that fills it uses ``ready`` records, so
+the model knows which words are dropped and leaves them out of the expected
+file.
+
+Port checker
+~~~~~~~~~~~~
+
+``asd_tb_top_chk`` is bound to ``asd_top`` by ``dv/tb/asd_tb_top_bind.sv``.
+A port counts as out of reset once ``rst_n`` has been high at the current
+edge and the two before it.
+
+.. list-table:: Port assertions
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``a_quiet_in_reset``
+     - ``s_axis_re_tready``, ``s_apb_pready``, ``m_axi_ch_arvalid`` and
+       ``m_axis_llr_tvalid`` are low until the ports are out of reset
+   * - ``a_re_valid_held``, ``a_re_payload_stable``
+     - an RE beat stays valid and unchanged until taken
+   * - ``a_apb_*``
+     - setup is followed by access, the transfer is held until ``pready``,
+       ``pready`` is high only on an access cycle and on the first one
+       (no wait state), ``pslverr`` only with ``pready``
+   * - ``a_ar_valid_held``, ``a_ar_payload_stable``
+     - a read address stays valid and unchanged until taken
+   * - ``a_ar_fixed_fields``, ``a_ar_id_zero``
+     - ``arsize`` 5, ``arburst`` INCR, ``arcache`` 0011, ``arprot`` 000,
+       ``arid`` 0
+   * - ``a_ar_burst_length``, ``a_ar_aligned``, ``a_ar_no_4k_crossing``
+     - at most 16 beats, beat-aligned, never across a 4 KB boundary
+   * - ``a_ar_at_most_eight``
+     - no read address while eight bursts are outstanding on the bus
+   * - ``a_ar_after_quiet_time``
+     - no read address before ``rvalid`` has been low for 256 cycles after
+       reset
+   * - ``a_r_ready_low_in_reset``, ``a_r_ready_after_reset``
+     - ``rready`` low in reset and high on every cycle after it
+   * - ``a_r_valid_held``, ``a_r_payload_stable``
+     - the memory model's own response rules
+   * - ``a_llr_valid_held``, ``a_llr_payload_stable``
+     - an LLR word stays valid and unchanged until taken
+   * - ``a_llr_keep_contiguous``, ``a_llr_unused_bytes_zero``
+     - ``tkeep`` marks the low bytes, and bytes it does not mark are 0
+   * - ``a_no_extra_word``, ``a_word_in_order``
+     - every word is one of the expected stream, in its order, by symbol
+       index and k
+   * - ``a_word_not_early``, ``a_word_not_late``
+     - every word first becomes valid on its cycle, under the backpressure
+       rule above
+
+At the end of the run the testbench also requires that every expected word
+has left, every RE beat was taken, every register access completed and
+every strobe was driven.
+
+Test plan
+---------
+
+The self-test of the bus-functional models runs now. Every top-level test
+waits for ``asd_top``, which does not exist yet, and is listed in the known
+issues until it passes.
+
+Bus-functional models
+~~~~~~~~~~~~~~~~~~~~~
+
+``tb_bfm`` (``dv/unit/bfm/``, ``make unit-bfm``) connects the models to small
+counterparts written for the test:
+
+- The RE source drives 400 beats into a loopback that holds ``tready`` low
+  on every seventh cycle and returns each beat five cycles after it was
+  taken. The sink takes the words with 30 percent random stalls and must
+  match the expected file in value and cycle.
+- Four more sinks watch the same stream, each against an expected file with
+  one planted fault (a wrong data bit, a cycle three late, a missing word,
+  an extra word), and each must report exactly its fault.
+- The AXI memory answers 300 random bursts from a master that keeps up to 12
+  in flight with random ``rready``. The master checks every beat's data,
+  ``rresp`` and ``rlast``, the minimum latency, per-ID order, that at most
+  eight bursts were outstanding and that eight were reached, that bursts
+  were reordered, and that an address outside the image does not read as
+  zero.
+- The APB master runs the file's writes and read-checks against a register
+  file with zero to two wait states, then the tasks. Two planted faults (a
+  wrong read value and a wrong ``pslverr``) must be reported.
+- The strobe train across a slot boundary must land on cycles computed by
+  hand, and the spacing function must give one 12,054-cycle symbol, six of
+  11,881 and seven of 11,880 per slot.
+
+``dv/unit/bfm/gen_bfm_case.py`` writes the case in ``dv/tests/cases/bfm/``.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+Each test is defined in ``dv/tests/top/<test>.json`` and fails on any
+mismatch of value or cycle. Unless the table says otherwise a test runs at 4
+layers, 8 ports and 256-QAM with the register defaults, a per-symbol channel
+and strobes at NR spacing. The last column names the design review finding
+it covers, by number.
+
+.. list-table:: Top-level tests
+   :header-rows: 1
+
+   * - Test
+     - Checks
+     - Finding
+     - Status
+   * - ``top_normal``
+     - one symbol
+     -
+     - waits for asd_top
+   * - ``top_back_to_back``
+     - two symbols, no flush and no deadline miss
+     -
+     - waits for asd_top
+   * - ``top_mixed_mod``
+     - QPSK, 16-QAM, 64-QAM and 256-QAM on layers 0 to 3
+     -
+     - waits for asd_top
+   * - ``top_garbage``
+     - 2 layers over 4 ports with nonzero garbage in the unused H columns
+       and rows and in the unused sample ports
+     - 6
+     - waits for asd_top
+   * - ``top_slot_reuse``
+     - one per-slot descriptor serves symbols 0 to 2
+     - 2
+     - waits for asd_top
+   * - ``top_one_pe``
+     - ``NUM_PE`` = 1 with 16-QAM, P = 48.0 and 256 REs, no deadline miss
+     -
+     - waits for asd_top
+   * - ``top_throughput``
+     - 20 symbols across a slot boundary, four at each SNR from 15 to 35 dB,
+       no flush, no deadline miss, no erasure, no refused strobe
+     - 1
+     - waits for asd_top
+   * - ``top_mode_switch``
+     - L and the reload pattern change on consecutive strobes with searches
+       in flight, then K-best
+     - 2
+     - waits for asd_top
+   * - ``top_easy_then_hard``
+     - easy groups then hard groups with carry-over, no deadline miss
+     - 3
+     - waits for asd_top
+   * - ``top_budget_policy``
+     - allowance, floor, cap, window, share shift, carry-over and K = 8
+       varied per symbol
+     - 4
+     - waits for asd_top
+   * - ``top_sigma_extremes``
+     - 1/sigma^2 at its extreme codes, LLRs saturate at the clip
+     - 5
+     - waits for asd_top
+   * - ``top_b2b_min_p``
+     - P = 2.0, W = 924, second strobe 6,600 cycles after the first
+     - 7
+     - waits for asd_top
+   * - ``top_late_one_cycle``
+     - samples exactly on their ingest deadline and one cycle after it,
+       including k = 1,024 and the last RE
+     - 8
+     - waits for asd_top
+   * - ``top_flush_mid_symbol``
+     - an abort in mid-symbol and an overlap flush from an early strobe,
+       each followed by a full symbol
+     - 8
+     - waits for asd_top
+   * - ``top_late_descriptor``
+     - a descriptor pushed after its reload strobe, later symbols keep their
+       own channels
+     - 9
+     - waits for asd_top
+   * - ``top_granularity_change``
+     - per slot for symbols 0 and 1, then per symbol
+     - 9
+     - waits for asd_top
+   * - ``top_reset_traffic``
+     - reset during a channel load and mid-symbol, a descriptor pushed on
+       the first cycle after reset, then a full symbol
+     - 10
+     - waits for asd_top
+   * - ``top_late_burst``
+     - late samples make an erasure at every rotation slot for 600 REs
+     - 12
+     - waits for asd_top
+   * - ``top_slot0_ignored``
+     - review case 1, symbol 0 of a per-slot slot ignored for an invalid
+       configuration
+     - 9
+     - waits for asd_top
+   * - ``top_slot0_aborted``
+     - review case 1, symbol 0 of a per-slot slot aborted
+     - 9
+     - waits for asd_top
+   * - ``top_mmse_bias``
+     - review case 2, see below
+     -
+     - waits for asd_top
+   * - ``top_ignored_strobe_buffered``
+     - review case 3, an ignored strobe with 1,024 buffered REs, then a full
+       symbol without erasures
+     - 8
+     - waits for asd_top
+   * - ``top_partial_config``
+     - review case 4, a strobe after a partial configuration write without
+       ARM keeps the old set
+     -
+     - waits for asd_top
+   * - ``top_context_burst``
+     - review case 5, 96 contexts finish within four cycles while easy jobs
+       wait, no result lost or overwritten
+     -
+     - waits for asd_top
+   * - ``top_omitted_re``
+     - review case 6, RE 5 never sent with a fast source, REs 1,029 and
+       2,053 are not erasures
+     - 8
+     - waits for asd_top
+   * - ``top_rank_deficient``
+     - a zero column, two equal columns and a column far below the noise
+     -
+     - waits for asd_top
+   * - ``top_axi_errors``
+     - error responses on one group's H and one noise beat, with 20 percent
+       backpressure
+     -
+     - waits for asd_top
+   * - ``top_backpressure``
+     - three symbols with 25 percent random backpressure, no drop
+     -
+     - waits for asd_top
+   * - ``top_egress_overflow``
+     - ``tready`` low for 100 output slots, the FIFO fills and drops are
+       counted
+     -
+     - waits for asd_top
+
+Finding 11 (the PE loop timing) is covered by synthesis and timing of one
+PE, not by simulation. Finding 4 also has the dispatcher's unit test.
+
+The MMSE bias case has one layer over two ports, h = (1, 0), 16-QAM,
+sigma^2 = 0.1 and every sample on the point (3 + 3j)/sqrt(10) without
+noise. The amplitude bit of each axis then has a max-log LLR of
+(0.4 - 0)/0.1 = 4.0 before the LLR scale, against 3.2 if the regularized
+metric's bias were left in. With an LLR scale of 4.0 the bytes of both
+amplitude bits must have magnitude 16, not 13. The runner checks this in
+the model's expected file before the design runs.
+
+Accuracy
+~~~~~~~~
+
+``dv/tb/run_accuracy.py`` calls the model's accuracy script and prints the
+requirements' accuracy figures with their targets. The throughput figure is
+``top_throughput``. Until ``asd_top`` and the PE array exist the runner
+reports every figure as not yet measured and fails.
+
+.. list-table:: Accuracy figures
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - 4x4 16-QAM hard decision, gap to floating-point exhaustive ML at a
+       vector error rate of 1e-2 (20,000 vectors per point)
+     - 0.5 dB or less
+     - not yet
+   * - 4-layer 256-QAM hard decision, gap to an unconstrained
+       floating-point sphere decoder
+     - 1.0 dB or less
+     - not yet
+   * - default-budget LLRs within 2 LSB of clipped floating-point max-log
+     - 95 percent of bits
+     - not yet
+
+Test definitions
+----------------
+
+A definition is a JSON object. The model's case writer turns it into the
+three case files, and the testbench reads only those.
+
+.. list-table:: Definition keys
+   :header-rows: 1
+
+   * - Key
+     - Meaning
+   * - ``num_pe``
+     - build parameter ``NUM_PE`` (24 or 1)
+   * - ``description``
+     - one sentence
+   * - ``seed``
+     - seed of the model's channels, symbols and noise, also used for the
+       sink stalls and Verilator's random initial state
+   * - ``mem_seed``
+     - seed of the memory latencies and gaps (default 1)
+   * - ``llr_stall``
+     - percentage of cycles with ``tready`` low at random (default 0)
+   * - ``symbols``
+     - the strobes in order, see below
+   * - ``events``
+     - directed events: ``abort`` (``symbol``, ``k``) writes CTRL.ABORT so
+       that it is sampled on R_k of that symbol, ``reset`` (``symbol``,
+       ``k``, ``cycles``) pulls ``rst_n`` low on R_k for that many cycles,
+       ``push_descriptor_after_reset`` (``symbol``) pushes that symbol's
+       descriptor with its setup phase on the first cycle after reset
+   * - ``sink_ready``
+     - ``tready`` levels from O_k of a symbol's RE on (``symbol``, ``k``,
+       ``level``)
+   * - ``counters``
+     - counter values the test intends at the end of the run, by register
+       name
+   * - ``llr_check``
+     - LLR bytes (``bytes``) whose magnitude must equal ``magnitude`` in
+       every word that is not an erasure
+
+.. list-table:: Symbol keys
+   :header-rows: 1
+
+   * - Key
+     - Meaning
+   * - ``slot``, ``symbol``
+     - ``sym_slot`` and ``sym_index`` of the strobe
+   * - ``strobe``
+     - ``"nr"`` for the NR position after the previous strobe (the first
+       strobe is placed by the model after setup), ``{"after": n}`` for n
+       cycles after the previous strobe, ``{"after_reset": n}`` for n cycles
+       after the last reset is released
+   * - ``config``
+     - staged fields written before the strobe, named as in the register
+       section (``mods`` is a list of four codes, ``pacing`` a hexadecimal
+       string). Fields not named keep their staged value.
+   * - ``arm``
+     - ``false`` leaves CFG_ARM clear after the writes (default ``true``)
+   * - ``channel``
+     - ``model`` (``rayleigh`` or ``fixed`` with ``h`` and ``sigma2``),
+       ``snr_db``, and optionally ``garbage``, ``sequence`` (``easy_then_hard``,
+       ``hard_block_then_easy`` with ``hard_res``, ``rank_deficient``),
+       ``inv_noise`` (``max`` or ``min``), ``error_groups`` and
+       ``error_noise_beats`` (memory error ranges)
+   * - ``descriptor``
+     - ``"ahead"`` (default, pushed before the strobe), ``"reuse"`` (no
+       descriptor, the slot's load serves the symbol), ``"none"``, or
+       ``{"after_strobe": n}``
+   * - ``samples``
+     - ``timing`` (``paced`` ahead of each ingest deadline, or ``fast`` at one
+       beat per cycle as ``tready`` allows), ``start`` (first beat relative
+       to the strobe), ``count``, ``omit``, ``on_deadline``,
+       ``one_cycle_late``, ``late_run`` (first k and count), ``garbage_ports``,
+       ``points`` and ``noise`` for directed samples
+
+The case must end with a full read (mask ``ffffffff``) of every counter
+named in ``counters``, and the runner fails the test before simulation if
+the model's value differs from the intended one.
 
 File formats
 ------------
@@ -97,14 +460,14 @@ up to the field width. Lines that start with ``#`` and empty lines are
 ignored. A file that a script writes says so in a comment on its first line.
 A record that cannot be parsed stops the run with an error.
 
-A test case is a directory with three files: ``stimulus.txt``,
-``memory.txt`` and ``expected.txt``.
+A case is a directory with three files: ``stimulus.txt``, ``memory.txt`` and
+``expected.txt``.
 
 Stimulus
 ~~~~~~~~
 
-Records are in cycle order. Records of one kind with equal cycles keep their
-file order.
+Records of one kind are in cycle order and keep their file order on equal
+cycles.
 
 .. list-table:: Stimulus records
    :header-rows: 1
@@ -144,8 +507,10 @@ file order.
        backpressure is off. The level is 1 until the first record.
    * - ``end``
      - cycle
-     - last cycle of the run. Words still expected or arriving after it are
-       errors.
+     - last cycle of the run. A word still expected then is an error.
+
+An APB access that is under way when ``rst_n`` falls is held, and it
+completes after the reset as the register section describes.
 
 Memory image
 ~~~~~~~~~~~~
@@ -166,10 +531,10 @@ Memory image
    * - ``lat``
      - minimum, maximum
      - read latency range in cycles from the address handshake to the first
-       data beat (default 1 and 256)
+       beat becoming eligible (default 1 and 256)
 
-A beat that the image does not list reads as a fixed pattern derived from its
-address, so a read outside the loaded data is never silently zero.
+A beat that the image does not list reads as a fixed pattern derived from
+its address, so a read outside the loaded data is never silently zero.
 
 Expected output
 ~~~~~~~~~~~~~~~
@@ -185,26 +550,34 @@ Expected output
      - one output word in output order and the cycle on which it must first
        be valid with ``tready`` high throughout
 
-Test definitions
-----------------
-
-A top-level test is defined by ``dv/tests/top/<test>.json``. The model's case
-writer turns it into a test case, and the testbench only reads the files
-above. The definition holds the build (``num_pe``), the seeds, the sink
-backpressure, and a list of symbols with their configuration, channel and
-sample timing, plus the directed events of the test.
-
 How to run
 ----------
 
-A top-level test runs from the repository root with
+.. list-table::
+   :header-rows: 1
 
-.. code-block:: text
+   * - Command
+     - Runs
+   * - ``make unit-bfm``
+     - the self-test of the bus-functional models
+   * - ``python3 dv/tb/run_top.py <test>``
+     - one top-level test
+   * - ``python3 dv/tb/run_accuracy.py``
+     - the accuracy figures
+   * - ``make test``
+     - every registered test
 
-   python3 dv/tb/run_top.py <test>
+``run_top.py`` calls ``dv/model/top_case.py <definition> <directory>`` to
+write the case into ``build/top/<test>/case/``, checks it against the
+definition's intent, builds ``tb_asd_top`` for the test's ``NUM_PE`` under
+``build/top/``, and runs it with the seeds of the definition. A test passes
+only when the simulation exits with status 0, prints no error and ends with
+``TEST PASSED`` and a nonzero check count. ``--case <directory>`` replays a
+saved case, and ``--top-files <list>`` runs the test on another file list of
+the design, for example a synthesized netlist. The words taken by the sink
+are logged to ``build/top/<test>/llr_log.txt`` in the format of the expected
+file.
 
-which calls the model's case writer, builds ``tb_asd_top`` for the test's
-``NUM_PE`` under ``build/top/``, and runs it. The test passes only when the
-simulation prints ``TEST PASSED`` with a nonzero check count and exits with
-status 0. The self-test of the bus-functional models runs as ``make
-unit-bfm``.
+``run_accuracy.py`` calls ``dv/model/accuracy.py --out <file>``, which writes
+a JSON object with the keys ``hard_16qam_gap_db``, ``hard_256qam_gap_db``
+and ``llr_within_2lsb``.
