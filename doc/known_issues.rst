@@ -35,3 +35,7 @@ failures as known.
 - ``top_slot_reuse``: asd_top not integrated yet
 - ``top_throughput``: asd_top not integrated yet
 - ``accuracy``: asd_top and the PE array are not integrated yet, so no accuracy figure is measured
+- The top-level tests and the accuracy runner call the model's case writer ``dv/model/top_case.py`` and accuracy script ``dv/model/accuracy.py``, which are not written yet.
+- The port checker counts the 256-cycle quiet time before the first channel read from the first edge with ``rst_n`` high, so it accepts a read up to two cycles early, and it checks ``rready`` from one cycle after the other ports leave reset.
+- The APB master holds an access through a reset until ``pready``, so no test abandons an access at reset and starts it again.
+- The sink's cycle rule under backpressure assumes no word is dropped, so random backpressure runs are kept below the rate that fills the egress FIFO, and overflow is tested only with scheduled ``ready`` levels.

@@ -1,6 +1,6 @@
-module tb_bfm
+module tb_bfm;
+
   import asd_tb_pkg::*;
-;
 
   localparam int HALF_PERIOD = 1500;
   localparam int FAULT_SINKS = 4;
