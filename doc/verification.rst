@@ -186,6 +186,11 @@ counterparts written for the test:
 
 ``dv/unit/bfm/gen_bfm_case.py`` writes the case in ``dv/tests/cases/bfm/``.
 
+``dv/tb/asd_case.py`` holds the NR strobe schedule, a writer for the three
+case files and a format check, for use by case writers. Run as a script
+(test ``tb-case-format``) it checks the schedule against cycles worked out
+by hand and checks that the format check finds two planted faults.
+
 Top-level tests
 ~~~~~~~~~~~~~~~
 
@@ -568,8 +573,8 @@ How to run
      - every registered test
 
 ``run_top.py`` calls ``dv/model/top_case.py <definition> <directory>`` to
-write the case into ``build/top/<test>/case/``, checks it against the
-definition's intent, builds ``tb_asd_top`` for the test's ``NUM_PE`` under
+write the case into ``build/top/<test>/case/``, checks its format and its
+agreement with the definition's intent, builds ``tb_asd_top`` for the test's ``NUM_PE`` under
 ``build/top/``, and runs it with the seeds of the definition. A test passes
 only when the simulation exits with status 0, prints no error and ends with
 ``TEST PASSED`` and a nonzero check count. ``--case <directory>`` replays a

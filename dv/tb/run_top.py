@@ -8,13 +8,14 @@ import subprocess
 import sys
 from pathlib import Path
 
+from asd_case import CASE_FILES, check_case
+
 ROOT = Path(__file__).resolve().parents[2]
 DEFINITIONS = ROOT / "dv" / "tests" / "top"
 CASE_WRITER = ROOT / "dv" / "model" / "top_case.py"
 TOP_FILES = ROOT / "rtl" / "asd_top.f"
 TB_FILES = ROOT / "dv" / "tb" / "files.f"
 BUILD = ROOT / "build" / "top"
-CASE_FILES = ("stimulus.txt", "memory.txt", "expected.txt")
 COUNTER_OFFSETS = {
     "LATE_SAMPLE": 0x100, "LATE_CHANNEL": 0x104, "DESC_MISS": 0x108, "DUPLICATE": 0x10C,
     "SEQUENCE": 0x110, "PAST_LIMIT": 0x114, "DEADLINE_MISS": 0x118, "ERASURES": 0x11C,
@@ -138,9 +139,10 @@ def main():
         if status != 0:
             print((work / "model.log").read_text(errors="replace")[-3000:])
             fail(test, f"model case writer failed, log {work / 'model.log'}")
-    for name in CASE_FILES:
-        if not (case / name).exists():
-            fail(test, f"model wrote no {name}")
+    errors = check_case(case)
+    if errors:
+        print("\n".join(errors[:20]))
+        fail(test, f"{len(errors)} format errors in the case")
 
     check_intent(test, definition, case)
 
