@@ -1,0 +1,22 @@
+bind asd_timing asd_timing_chk u_asd_timing_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .strobe_accept(strobe_accept),
+    .tag_chosen(tag_chosen),
+    .decide(decide),
+    .pend_tag_q(pend_tag_q),
+    .rot_fire(rot_fire),
+    .egr_fire(egr_fire),
+    .cut_busy(cut_busy),
+    .tim_sym_table(tim_sym_table),
+    .tim_rot_slot_valid(tim_rot_slot_valid),
+    .tim_rot_slot(tim_rot_slot),
+    .tim_egr_slot_valid(tim_egr_slot_valid),
+    .tim_egr_slot(tim_egr_slot),
+    .tim_ing_expired(tim_ing_expired),
+    .tim_flush_valid(tim_flush_valid),
+    .tim_flush_tag(tim_flush_tag),
+    .tim_flush_k(tim_flush_k),
+    .tim_bind_valid(tim_bind_valid),
+    .fetch_tim_bind_valid(fetch_tim_bind_valid)
+);
