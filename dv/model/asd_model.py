@@ -1,0 +1,729 @@
+import argparse
+import json
+import math
+import sys
+from pathlib import Path
+
+import numpy as np
+
+import asd_pack
+import control
+import llr
+import qr
+import rotate
+import schedule
+import search
+import timing
+import top_plan as plan
+from top_plan import Unsupported
+
+X_ING = 8
+EGRESS_LEAD = 8
+CHECK_CYCLES = 48
+RE_BUFFER = 1024
+ROB_DEPTH = 512
+FIFO_DEPTH = 64
+LLR_LATENCY = 4
+QR_LATENCY = 150
+
+# Channel load timing bounds in cycles. The memory answers a burst within 256 cycles and may
+# leave gaps between beats. The slow bound allows 16 cycles per group after a first burst of
+# 900 cycles, the fast bound the QR rate of one group per 8 cycles.
+FETCH_FIRST_GROUP = 900
+FETCH_PER_GROUP_SLOW = 16
+FETCH_PER_GROUP_FAST = 8
+
+PACKAGE = asd_pack.package()
+
+
+def fetch_fast(groups):
+    return FETCH_PER_GROUP_FAST * groups
+
+
+def fetch_slow(groups):
+    return FETCH_FIRST_GROUP + FETCH_PER_GROUP_SLOW * groups
+
+
+class SymbolState:
+    def __init__(self, index, spec, tag, strobe, cfg, input_lead):
+        self.index = index
+        self.spec = spec
+        self.tag = tag
+        self.strobe = strobe
+        self.cfg = cfg
+        self.input_lead = input_lead
+        self.seq_base = 0
+        self.ignored = False
+        self.failures = []
+        self.reloads = False
+        self.live = [(strobe + CHECK_CYCLES + 1, cfg["re_count"])]
+        self.valid_from = strobe + CHECK_CYCLES + 1
+        self.release = None
+        self.load = None
+        self.bound = None
+        self.bank = 0
+        self.channel_miss = False
+
+    @property
+    def slot(self):
+        return self.spec["slot"]
+
+    @property
+    def symbol(self):
+        return self.spec["symbol"]
+
+    def live_limit(self, cycle):
+        limit = 0
+        for start, value in self.live:
+            if start <= cycle:
+                limit = value
+        return limit
+
+    def lower_limit(self, cycle, value):
+        if value < self.final_limit():
+            self.live.append((cycle, value))
+
+    def final_limit(self):
+        return self.live[-1][1]
+
+    def valid(self, cycle):
+        return self.release is not None and self.valid_from <= cycle < self.release
+
+    def rotation_slot(self, k):
+        return self.strobe + self.input_lead + timing.pace(k, self.cfg["pacing"])
+
+    def output_slot(self, k):
+        return self.strobe + self.cfg["latency"] + timing.pace(k, self.cfg["pacing"])
+
+    def seq(self, k):
+        return (self.seq_base + k) & 0xFFFF
+
+
+class TopModel:
+    def __init__(self, definition):
+        self.definition = definition
+        self.num_pe = int(definition.get("num_pe", 24))
+        self.rng = np.random.default_rng(int(definition.get("seed", 1)))
+        self.epoch_start = plan.logic_start(plan.RESET_RELEASE)
+        self.writes = []
+        self.pushes = []
+        self.aborts = []
+        self.beats = []
+        self.loads = []
+        self.notes = []
+        self.counters = {name: 0 for name in plan.COUNTERS}
+        self.group_cache = {}
+        for event in definition.get("events", []):
+            if event["action"] not in ("abort",):
+                raise Unsupported(f"event {event['action']}")
+
+    # APB SCHEDULE
+
+    def place_writes(self, earliest, accesses, latest=None):
+        """Setup cycles two apart from earliest on, clear of the writes already placed."""
+        taken = set()
+        for cycle, _, _ in self.writes:
+            taken |= {cycle, cycle + 1}
+        cycle = earliest
+        placed = []
+        for address, data in accesses:
+            while cycle in taken or cycle + 1 in taken:
+                cycle += 1
+            placed.append((cycle, address, data))
+            taken |= {cycle, cycle + 1}
+            cycle += 2
+        if latest is not None and placed and placed[-1][0] + 2 > latest:
+            raise Unsupported(f"register writes from cycle {earliest} do not finish by cycle {latest}")
+        self.writes += placed
+        return placed
+
+    @staticmethod
+    def config_fields(config):
+        fields = {}
+        for name, value in config.items():
+            if name not in plan.DEFAULT_CFG:
+                raise Unsupported(f"configuration field {name}")
+            if name == "pacing" and isinstance(value, str):
+                value = int(value, 16)
+            fields[name] = [int(v) for v in value] if name == "mods" else int(value)
+        return fields
+
+    # PLAN
+
+    def build(self):
+        symbols = self.definition["symbols"]
+        staged = dict(plan.DEFAULT_CFG)
+        self.planned_cfg = []
+        self.load_of = []
+        config_accesses = []
+        for index, spec in enumerate(symbols):
+            before = plan.register_values(staged)
+            staged.update(self.config_fields(spec.get("config", {})))
+            after = plan.register_values(staged)
+            accesses = [(address, value) for address, value in after.items()
+                        if value != before[address] or (index == 0 and "config" in spec)]
+            if accesses and spec.get("arm", True):
+                accesses.append((plan.CFG_ARM, 1))
+            config_accesses.append(accesses)
+            self.planned_cfg.append(dict(staged))
+            descriptor = spec.get("descriptor", "ahead")
+            if descriptor in ("reuse", "none"):
+                self.load_of.append(None)
+                continue
+            channel = spec.get("channel", {"model": "rayleigh", "snr_db": 25})
+            symbol_index = 0 if staged["per_slot"] else spec["symbol"]
+            load = plan.Load(len(self.loads), spec["slot"], symbol_index, staged, channel, self.rng)
+            load.spec_index = index
+            load.push_rule = descriptor
+            self.loads.append(load)
+            self.load_of.append(load)
+
+        # Commits follow the arm writes, so each strobe's configuration is the last armed set
+        active = dict(plan.DEFAULT_CFG)
+        committed = []
+        for index, spec in enumerate(symbols):
+            if config_accesses[index] and spec.get("arm", True):
+                active = dict(self.planned_cfg[index])
+            committed.append(dict(active))
+        self.committed_cfg = committed
+
+        # Strobe cycles
+        groups = sum(load.groups for load in self.loads[:2])
+        first = self.epoch_start + 600 + fetch_slow(groups)
+        cycles = []
+        slot_base = None
+        for index, spec in enumerate(symbols):
+            rule = spec.get("strobe", "nr")
+            if rule == "nr":
+                if index == 0:
+                    slot_base = first - plan.nr_offset(spec["symbol"])
+                else:
+                    slot_base += ((spec["slot"] - symbols[index - 1]["slot"]) % 256) * plan.SLOT_CYCLES
+                cycles.append(slot_base + plan.nr_offset(spec["symbol"]))
+            elif isinstance(rule, dict) and "after" in rule:
+                cycles.append((cycles[-1] if cycles else first) + int(rule["after"]))
+            else:
+                raise Unsupported(f"strobe rule {rule}")
+        self.strobe_cycles = cycles
+
+        # Register writes: aborts first, on their exact cycles
+        for event in self.definition.get("events", []):
+            if event["action"] == "abort":
+                index = event["symbol"]
+                cfg = self.committed_cfg[index]
+                sampled = cycles[index] + plan.INPUT_LEAD_DEFAULT + timing.pace(int(event["k"]), cfg["pacing"])
+                self.writes.append((sampled - 2, plan.CTRL, 3))
+                self.aborts.append(sampled)
+
+        start = self.epoch_start + 2
+        ahead = [load for load in self.loads if load.push_rule == "ahead"]
+        initial = []
+        for load in ahead[:2]:
+            initial += load.descriptor_writes()
+        initial += config_accesses[0]
+        initial.append((plan.CTRL, 1))
+        placed = self.place_writes(start, initial, cycles[0] - 2)
+        for load in ahead[:2]:
+            push = [cycle for cycle, address, _ in placed if address == plan.DESC_PUSH][ahead.index(load)]
+            self.pushes.append((push, load))
+
+        for index in range(1, len(symbols)):
+            window_start = cycles[index - 1] + 60
+            accesses = list(config_accesses[index])
+            self.place_writes(window_start, accesses, cycles[index] - 2)
+        for load in self.loads:
+            if load in ahead[:2]:
+                continue
+            index = load.spec_index
+            if load.push_rule == "ahead":
+                earliest = cycles[index - 1] + 60 if index > 0 else start
+                latest = cycles[index] - 2
+            else:
+                earliest = cycles[index] + int(load.push_rule["after_strobe"])
+                latest = None
+            placed = self.place_writes(earliest, load.descriptor_writes(), latest)
+            self.pushes.append((placed[-1][0], load))
+
+        # RE beats
+        for index, spec in enumerate(symbols):
+            self.plan_beats(index, spec)
+
+    def plan_beats(self, index, spec):
+        cfg = self.committed_cfg[index]
+        samples = spec.get("samples", {})
+        load = self.load_of[index]
+        if load is None:
+            previous = [other for other in self.load_of[:index] if other is not None]
+            load = previous[-1] if previous else None
+        if load is None:
+            return
+        strobe = self.strobe_cycles[index]
+        count = int(samples.get("count", cfg["re_count"]))
+        omit = set(samples.get("omit", []))
+        on_deadline = set(samples.get("on_deadline", []))
+        late = set(samples.get("one_cycle_late", []))
+        run = samples.get("late_run")
+        if run:
+            late |= set(range(run[0], run[0] + run[1]))
+        fast = samples.get("timing", "paced") == "fast"
+        start = strobe + int(samples.get("start", CHECK_CYCLES + 1))
+        previous_cycle = None
+        for k in range(count):
+            indices, sample = plan.symbol_samples(self.rng, load, cfg, samples, k)
+            if k in omit:
+                continue
+            rotation = strobe + plan.INPUT_LEAD_DEFAULT + timing.pace(k, cfg["pacing"])
+            if fast:
+                cycle = start
+            elif k in on_deadline:
+                cycle = rotation - X_ING
+            elif k in late:
+                cycle = rotation - X_ING + 1
+            else:
+                cycle = rotation - plan.SAMPLE_LEAD
+            if previous_cycle is not None and not fast:
+                cycle = max(cycle, previous_cycle + 1)
+            previous_cycle = cycle
+            self.beats.append({"cycle": cycle, "symbol": spec["symbol"], "k": k, "sample": sample,
+                               "indices": indices, "spec_index": index})
+
+    # SIMULATION
+
+    def new_symbol(self, index, spec, tag, cycle, cfg, input_lead):
+        return SymbolState(index, spec, tag, cycle, cfg, input_lead)
+
+    def control_run(self, fetch_time):
+        end = max(self.strobe_cycles) + 40000
+        return control.Control(self, fetch_time, self.epoch_start, self.writes,
+                               [(cycle, index) for index, cycle in enumerate(self.strobe_cycles)],
+                               self.pushes, []).run(end)
+
+    def run(self):
+        self.build()
+        slow = self.control_run(fetch_slow)
+        fast = self.control_run(fetch_fast)
+        if slow.binds != fast.binds or slow.counters != fast.counters:
+            raise Unsupported("channel binding depends on memory latency "
+                              f"(slow {slow.binds} {slow.counters}, fast {fast.binds} {fast.counters})")
+        self.control = slow
+        self.fast_control = fast
+        self.symbols = slow.symbols
+        for name, value in slow.counters.items():
+            self.counters[name] += value
+        self.counters["AXI_ERRORS"] += self.axi_errors(slow)
+
+        total = sum(symbol.cfg["re_count"] for symbol in self.symbols if not symbol.ignored)
+        if total > 65536:
+            raise Unsupported("more REs than the 16-bit sequence number can tell apart")
+        self.ingest()
+        jobs, erasures = self.rotate_all()
+        rob = self.dispatch(jobs, erasures)
+        self.egress(rob)
+        return self
+
+    def axi_errors(self, control_run):
+        """Error bursts of every load that was fetched and not discarded."""
+        discarded = {index for _, index in control_run.discarded}
+        total = 0
+        for load in self.loads:
+            if not getattr(load, "pops", None) or load.index in discarded:
+                continue
+            ranges = load.error_ranges()
+            if not ranges:
+                continue
+            for first, beats in burst_walk(load):
+                last = first + 32 * beats - 1
+                if any(low <= last and first <= high for low, high in ranges):
+                    total += 1
+        return total
+
+    def symbol_for_beat(self, symbol_index, cycle):
+        chosen = None
+        for symbol in self.symbols:
+            if symbol.symbol == symbol_index and symbol.valid(cycle):
+                if chosen is None or symbol.valid_from > chosen.valid_from:
+                    chosen = symbol
+        return chosen
+
+    def ingest(self):
+        """Beat classification and RE buffer writes; sets the written cycle of each RE."""
+        self.written = {}
+        holder = {}
+        highest = {}
+        accepted = None
+        free_at = {}
+        for beat in sorted(self.beats, key=lambda item: item["cycle"]):
+            offer = beat["cycle"] if accepted is None else max(beat["cycle"], accepted + 1)
+            cycle = max(offer, free_at.get("ready", offer))
+            accepted = cycle
+            symbol = self.symbol_for_beat(beat["symbol"], cycle)
+            k = beat["k"]
+            if symbol is None:
+                self.counters["PAST_LIMIT"] += 1
+                continue
+            tag_key = (symbol.tag, symbol.index)
+            if k >= symbol.live_limit(cycle):
+                self.counters["PAST_LIMIT"] += 1
+                highest[tag_key] = max(highest.get(tag_key, -1), k)
+                continue
+            if tag_key in highest and k <= highest[tag_key]:
+                if self.written.get((symbol.index, k)) is not None:
+                    self.counters["DUPLICATE"] += 1
+                else:
+                    self.counters["SEQUENCE"] += 1
+                continue
+            highest[tag_key] = k
+            if cycle >= symbol.rotation_slot(k) - X_ING + 1:
+                self.counters["LATE_SAMPLE"] += 1
+                continue
+
+            # Write when the entry is free
+            entry = k % RE_BUFFER
+            write = max(cycle + 1, holder.get(entry, 0))
+            if k >= symbol.live_limit(write):
+                self.counters["PAST_LIMIT"] += 1
+                continue
+            if symbol.rotation_slot(k) + 1 <= write:
+                self.counters["LATE_SAMPLE"] += 1
+                continue
+            self.written[(symbol.index, k)] = (write, beat)
+            holder[entry] = self.entry_freed(symbol, k, write)
+            free_at["ready"] = write
+        return self.written
+
+    def entry_freed(self, symbol, k, write):
+        """First cycle the entry is free again after holding RE k."""
+        freed = symbol.rotation_slot(k) + 2
+        for cycle in self.control.aborts:
+            if cycle + 1 > write:
+                freed = min(freed, cycle + 1 + 2)
+        for cycle, older, first in self.control.flushes:
+            if older is symbol and k >= first and cycle > write:
+                freed = min(freed, cycle + 2)
+        return freed
+
+    def group_word(self, load, group, bank):
+        key = (load.index, group)
+        if key not in self.group_cache:
+            word = qr.sorted_qr(load.qr_item(group, bank))
+            word.update(bank=0, group=0, error=0)
+            self.group_cache[key] = word
+        return self.group_cache[key]
+
+    def group_valid(self, symbol, group, cycle):
+        if symbol.channel_miss or symbol.load is None:
+            return False
+        load = symbol.load
+        if load.group_error(group):
+            return False
+        pops = {control_run: [pop for pop, bank in getattr(load, "pops", []) if bank == symbol.bank]
+                for control_run in ("slow",)}
+        slow_pop = symbol.bound.pop if symbol.bound is not None else None
+        fast_symbol = self.fast_control.symbols[self.symbols.index(symbol)]
+        fast_pop = fast_symbol.bound.pop if fast_symbol.bound is not None else None
+        if slow_pop is None or fast_pop is None:
+            raise Unsupported(f"symbol {symbol.index} bound without a fetched load")
+        latest = slow_pop + FETCH_FIRST_GROUP + FETCH_PER_GROUP_SLOW * (group + 1) + QR_LATENCY
+        earliest = fast_pop + FETCH_PER_GROUP_FAST * group + QR_LATENCY
+        if latest <= cycle - 1:
+            return True
+        if earliest > cycle - 1:
+            return False
+        raise Unsupported(f"group {group} of symbol {symbol.index} may or may not be on chip at cycle {cycle}")
+
+    def rotate_all(self):
+        jobs = []
+        erasures = []
+        self.truth = {}
+        for symbol in self.symbols:
+            if symbol.ignored:
+                continue
+            cfg = symbol.cfg
+            size = plan.GROUP_SIZES[cfg["group_size"]]
+            for k in range(cfg["re_count"]):
+                slot = symbol.rotation_slot(k)
+                if k >= symbol.live_limit(slot):
+                    continue
+                if k >= symbol.live_limit(slot + 8):
+                    continue
+                present = slot + 9
+                record = {"seq": symbol.seq(k), "tag": symbol.tag, "k": k}
+                written = self.written.get((symbol.index, k))
+                if written is None or written[0] > slot:
+                    erasures.append((present, dict(record, reason=0), symbol))
+                    continue
+                group = rotate.group_index(k, cfg["group_size"])
+                if not self.group_valid(symbol, group, slot + 2):
+                    erasures.append((present, dict(record, reason=1), symbol))
+                    self.counters["LATE_CHANNEL"] += 1
+                    continue
+                word = self.group_word(symbol.load, group, symbol.bank)
+                deadline = rotate.job_deadline(slot - self.epoch_start, cfg["latency"], symbol.input_lead)
+                job = rotate.form_job(word, written[1]["sample"], cfg, symbol.load.regularize,
+                                      symbol.seq(k), symbol.tag, k, deadline)
+                self.truth[(symbol.index, k)] = written[1]["indices"]
+                jobs.append((present, job, symbol))
+        return jobs, erasures
+
+    # SEARCH ARRAY, DISPATCHER, COLLECTOR AND LLR UNIT
+
+    def entry_at(self, tag, cycle):
+        chosen = None
+        for symbol in self.symbols:
+            if symbol.tag == tag and symbol.valid(cycle):
+                chosen = symbol
+        return chosen
+
+    def dispatch(self, jobs, erasures):
+        rob = {}
+        for present, record, symbol in erasures:
+            rob[record["seq"]] = (present, record["seq"], None)
+
+        contexts = self.num_pe * 4
+        dispatcher = schedule.Dispatcher(self.num_pe)
+        free_from = [0] * contexts
+        running = {}
+        slots = {}
+        last_picked = contexts - 1
+        delivered = []
+        aborts = {cycle + 1 for cycle in self.control.aborts}
+        flushes = {}
+        for cycle, older, first in self.control.flushes:
+            flushes.setdefault(cycle, []).append((older.tag, first))
+
+        arrivals = {}
+        for present, job, symbol in jobs:
+            arrivals.setdefault(present, []).append(job)
+        if not arrivals:
+            return rob
+        start = min(arrivals)
+        end = max(arrivals) + 4 * 512 + 200
+        offset = self.epoch_start
+        empty_entry = {"valid": 0, "seq_base": 0, "live_limit": 0}
+        self.results = {}
+
+        for t in range(start, end):
+            # LLR unit takes the result the collector loaded on the cycle before
+            if delivered and delivered[0][0] == t:
+                _, result = delivered.pop(0)
+                symbol = self.entry_at(result["tag"], t)
+                word = llr.llr_word(result, symbol.cfg)
+                rob[result["seq"]] = (t + LLR_LATENCY, result["seq"], word)
+                self.counters["NODES"] += result["nodes"]
+                dispatcher.take_result(t - offset, result["seq"], result["nodes"])
+                self.results[(symbol.index, result["k"])] = result
+
+            # Collector
+            full = [index for index, (ready, _) in slots.items() if ready <= t]
+            if full:
+                order = sorted(full, key=lambda index: (index - last_picked - 1) % contexts)
+                picked = order[0]
+                _, result = slots.pop(picked)
+                delivered.append((t + 1, result))
+                free_from[picked] = t + 1
+                last_picked = picked
+
+            for job in arrivals.get(t, []):
+                dispatcher.present(t - offset, job)
+
+            abort = t in aborts
+
+            def cfg_of(tag):
+                symbol = self.entry_at(tag, t - 1)
+                return symbol.cfg if symbol is not None else plan.DEFAULT_CFG
+
+            def entry_before(tag):
+                symbol = self.entry_at(tag, t - 1)
+                if symbol is None:
+                    return empty_entry
+                return {"valid": 1, "seq_base": symbol.seq_base, "live_limit": symbol.live_limit(t - 1)}
+
+            def free_before(context):
+                return free_from[context] is not None and free_from[context] <= t - 1
+
+            event = dispatcher.cycle(t - offset, cfg_of, entry_before, free_before, abort)
+            if event and event[0] == "dispatch":
+                _, job, context, budget = event
+                cfg = cfg_of(job["tag"])
+                start_record = {"job": job, "budget": budget, "search_mode": cfg["search_mode"],
+                                "kbest_k": cfg["kbest_k"]}
+                result, cycles, _ = search.run_search(start_record)
+                free_from[context] = None
+                running[context] = (t + cycles, result)
+            elif event and event[0] == "erase":
+                job = event[1]
+                rob[job["seq"]] = (t, job["seq"], None)
+                self.counters["DEADLINE_MISS"] += 1
+
+            # Results reach their slots
+            for context in [c for c, (ready, _) in running.items() if ready == t + 1]:
+                ready, result = running.pop(context)
+                slots[context] = (ready, result)
+
+            # Flush and abort of searches
+            for tag, first in flushes.get(t, []):
+                for store in (running, slots):
+                    for context in [c for c, (_, r) in store.items() if r["tag"] == tag and r["k"] >= first]:
+                        del store[context]
+                        free_from[context] = t + 1
+            if abort:
+                for store in (running, slots):
+                    for context in list(store):
+                        del store[context]
+                        free_from[context] = t + 1
+                rob = {key: value for key, value in rob.items() if value[0] > t}
+        return rob
+
+    # EGRESS
+
+    def egress(self, rob):
+        offers = []
+        for symbol in self.symbols:
+            if symbol.ignored:
+                continue
+            cfg = symbol.cfg
+            for k in range(symbol.cfg["re_count"]):
+                pulse = symbol.output_slot(k) - EGRESS_LEAD
+                limit = symbol.live_limit(pulse)
+                if k >= limit or not symbol.valid(pulse):
+                    continue
+                entry = rob.get(symbol.seq(k))
+                if entry is None or entry[1] != symbol.seq(k) or entry[0] > pulse - 1:
+                    raise Unsupported(f"reorder-buffer miss for symbol {symbol.index} k {k}")
+                word = entry[2]
+                if word is None:
+                    data, keep, erasure = 0, llr.erasure_keep(cfg["layers"], cfg["mods"]), 1
+                else:
+                    data, keep, erasure = word["data"], word["keep"], word["erasure"]
+                tuser = erasure << 16 | symbol.symbol << 12 | k
+                last = int(k + 1 == limit)
+                offers.append((symbol.output_slot(k), tuser, last, keep, data, erasure))
+        offers.sort()
+
+        # Egress FIFO against the sink's ready levels
+        levels = self.sink_levels()
+        held = []
+        taken_last = None
+        self.expected = []
+        for slot, tuser, last, keep, data, erasure in offers:
+            offer_cycle = slot - 1
+            held = [taken for taken in held if taken > offer_cycle - 1]
+            if len(held) >= FIFO_DEPTH:
+                self.counters["EGRESS_DROPS"] += 1
+                continue
+            if erasure:
+                self.counters["ERASURES"] += 1
+            present = slot if taken_last is None else max(slot, taken_last + 1)
+            taken = next_ready(levels, present)
+            held.append(taken)
+            taken_last = taken
+            self.expected.append((slot, tuser, last, keep, data, taken))
+        self.counters["RES_OUT"] += len(self.expected)
+
+    def sink_levels(self):
+        levels = []
+        for item in self.definition.get("sink_ready", []):
+            symbol = next(s for s in self.symbols if s.index == item["symbol"])
+            levels.append((symbol.output_slot(int(item["k"])), int(item["level"])))
+        return sorted(levels)
+
+    # FILES
+
+    def write_case(self, out):
+        out = Path(out)
+        out.mkdir(parents=True, exist_ok=True)
+        last_output = max((item[5] for item in self.expected), default=max(self.strobe_cycles) + 2000)
+        reads_start = last_output + 40
+        stimulus = [f"# written by dv/model/asd_model.py for {self.definition.get('description', '')}".rstrip()]
+        records = []
+        for cycle, level in ((0, 0), (plan.RESET_RELEASE, 1)):
+            records.append((cycle, 0, f"rst {cycle} {level}"))
+        for cycle, address, data in sorted(self.writes):
+            records.append((cycle, 1, f"wr {cycle} {address:x} {data:x} 0"))
+        for index, cycle in enumerate(self.strobe_cycles):
+            spec = self.definition["symbols"][index]
+            records.append((cycle, 2, f"strobe {cycle} {spec['slot']} {spec['symbol']}"))
+        for beat in sorted(self.beats, key=lambda item: item["cycle"]):
+            tuser = beat["symbol"] << 12 | beat["k"]
+            records.append((beat["cycle"], 3, f"re {beat['cycle']} {tuser:x} {plan.pack_sample(beat['sample']):x}"))
+        for cycle, level in self.sink_levels():
+            records.append((cycle, 4, f"ready {cycle} {level}"))
+        cycle = reads_start
+        for name, address in plan.COUNTERS.items():
+            records.append((cycle, 5, f"rd {cycle} {address:x} {self.counters[name]:x} ffffffff 0"))
+            cycle += 2
+        end = cycle + 20
+        records.append((end, 6, f"end {end}"))
+        records.sort(key=lambda item: (item[1], item[0]))
+        (out / "stimulus.txt").write_text("\n".join(stimulus + [text for _, _, text in records]) + "\n")
+
+        memory = ["# written by dv/model/asd_model.py"]
+        for load in self.loads:
+            for address, data in sorted(load.memory_beats().items()):
+                memory.append(f"m {address:x} {data:x}")
+            for first, last in load.error_ranges():
+                memory.append(f"err {first:x} {last:x} 2")
+        (out / "memory.txt").write_text("\n".join(memory) + "\n")
+
+        expected = ["# written by dv/model/asd_model.py"]
+        for slot, tuser, last, keep, data, _ in self.expected:
+            expected.append(f"llr {slot} {tuser:x} {last} {keep:x} {data:x}")
+        (out / "expected.txt").write_text("\n".join(expected) + "\n")
+
+        summary = {"counters": self.counters, "words": len(self.expected), "notes": self.notes}
+        (out / "model_summary.json").write_text(json.dumps(summary, indent=2) + "\n")
+
+
+def next_ready(levels, cycle):
+    """First cycle at or after cycle on which tready is high."""
+    level = 1
+    for start, value in levels:
+        if start <= cycle:
+            level = value
+    if level:
+        return cycle
+    for start, value in levels:
+        if start > cycle and value:
+            return start
+    raise Unsupported("tready never returns high")
+
+
+def burst_walk(load):
+    """The fetch unit's bursts for a load: (first byte address, beats)."""
+    groups = load.groups
+    h, n = 0, 0
+    bursts = []
+    while h < groups or n < groups:
+        if n <= h and n < groups:
+            address = load.noise_base + 32 * (n // 16)
+            to_boundary = (4096 - address % 4096) // 32
+            beats = min(16, to_boundary, math.ceil((groups - n) / 16))
+            bursts.append((address, beats))
+            n = min(groups, 16 * (n // 16 + beats))
+        else:
+            address = load.h_base + 128 * h
+            to_boundary = (4096 - address % 4096) // 128
+            count = min(4, groups - h, to_boundary, n - h)
+            bursts.append((address, 4 * count))
+            h += count
+    return bursts
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--scenario", required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    definition = json.loads(Path(args.scenario).read_text())
+    try:
+        model = TopModel(definition).run()
+    except Unsupported as reason:
+        print(f"asd_model: cannot predict this scenario: {reason}", file=sys.stderr)
+        return 2
+    model.write_case(args.out)
+    print(f"asd_model: {len(model.expected)} words, counters {model.counters}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
