@@ -145,6 +145,8 @@ module asd_egress
   /* verilator lint_on UNUSEDSIGNAL */
   payload_t [NUM_BANKS-1:0] wbuf_hit_payload;
   payload_t [NUM_BANKS-1:0] bank_rdata;
+  logic [NUM_BANKS-1:0] bank_read;
+  logic [NUM_BANKS-1:0] bank_write;
 
   assign read_bank = tim_egr_slot.seq[0];
   assign read_addr = tim_egr_slot.seq[ROB_INDEX_W-1:1];
@@ -153,26 +155,24 @@ module asd_egress
     logic [WBUF_DEPTH-1:0] wbuf_valid_q;
     logic [WBUF_DEPTH-1:0][BANK_ADDR_W-1:0] wbuf_addr_q;
     payload_t [WBUF_DEPTH-1:0] wbuf_payload_q;
-    logic bank_read;
-    logic bank_write;
     logic [WBUF_SLOT_W-1:0] drain_slot;
     logic [WBUF_SLOT_W-1:0] fill_slot;
     logic fill_found;
     logic fill;
     logic [BANK_ADDR_W-1:0] ram_addr;
 
-    assign bank_read = tim_egr_slot_valid && (read_bank == 1'(bank));
+    assign bank_read[bank] = tim_egr_slot_valid && (read_bank == 1'(bank));
     assign fill = word_data_write && (llr_egr_word.seq[0] == 1'(bank));
 
     // Lowest valid entry drains, lowest free entry fills
     always_comb begin
-      bank_write = 1'b0;
+      bank_write[bank] = 1'b0;
       drain_slot = '0;
       fill_found = 1'b0;
-      fill_slot  = '0;
+      fill_slot = '0;
       for (int slot = WBUF_DEPTH - 1; slot >= 0; slot--) begin
         if (wbuf_valid_q[slot]) begin
-          bank_write = !bank_read;
+          bank_write[bank] = !bank_read[bank];
           drain_slot = WBUF_SLOT_W'(slot);
         end else begin
           fill_found = 1'b1;
@@ -199,7 +199,7 @@ module asd_egress
       end else if (tim_abort) begin
         wbuf_valid_q <= '0;
       end else begin
-        if (bank_write) begin
+        if (bank_write[bank]) begin
           wbuf_valid_q[drain_slot] <= 1'b0;
         end
         if (fill && fill_found) begin
@@ -215,15 +215,15 @@ module asd_egress
       end
     end
 
-    assign ram_addr = bank_read ? read_addr : wbuf_addr_q[drain_slot];
+    assign ram_addr = bank_read[bank] ? read_addr : wbuf_addr_q[drain_slot];
 
     asd_ram_1p #(
         .DEPTH(BANK_DEPTH),
         .WIDTH($bits(payload_t))
     ) u_ram (
         .clk  (clk),
-        .ce   (bank_read || bank_write),
-        .we   (bank_write),
+        .ce   (bank_read[bank] || bank_write[bank]),
+        .we   (bank_write[bank]),
         .addr (ram_addr),
         .wdata(wbuf_payload_q[drain_slot]),
         .rdata(bank_rdata[bank])

@@ -1,0 +1,605 @@
+// Unit test of asd_egress: output cycles, reorder-buffer hits and misses, FIFO overflow.
+module tb_egress;
+  import asd_pkg::*;
+
+  localparam int FIFO_DEPTH = EGRESS_FIFO_DEPTH;
+  localparam int KEEP_W = AXI_DATA_W / 8;
+  localparam int USER_W = 1 + SYMIDX_W + K_W;
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam longint LEAD = longint'(EGRESS_LEAD);
+
+  typedef enum int {
+    SOURCE_LLR,
+    SOURCE_LLR_ERASURE,
+    SOURCE_ROT,
+    SOURCE_DISP,
+    SOURCE_NONE
+  } source_e;
+
+  typedef struct {
+    int seq;
+    int tag;
+    int k;
+    bit last;
+    longint out_cycle;
+    bit read;
+    source_e source;
+    longint write_cycle;
+    logic [AXI_DATA_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
+  } re_t;
+
+  typedef struct {
+    int index;
+    logic [AXI_DATA_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
+    logic [USER_W-1:0] user;
+    bit last;
+    longint out_cycle;
+  } word_t;
+
+  // DUT
+  logic clk;
+  logic rst_n;
+  sym_entry_t [NUM_SYM_TAGS-1:0] tim_sym_table;
+  logic tim_abort;
+  logic tim_egr_slot_valid;
+  re_slot_t tim_egr_slot;
+  logic llr_egr_word_valid;
+  llr_word_t llr_egr_word;
+  logic rot_egr_erase_valid;
+  erasure_t rot_egr_erase;
+  logic disp_egr_erase_valid;
+  erasure_t disp_egr_erase;
+  logic m_axis_llr_tvalid;
+  logic m_axis_llr_tready;
+  logic [AXI_DATA_W-1:0] m_axis_llr_tdata;
+  logic [KEEP_W-1:0] m_axis_llr_tkeep;
+  logic [USER_W-1:0] m_axis_llr_tuser;
+  logic m_axis_llr_tlast;
+  logic egr_tim_fatal;
+  logic egr_regs_word;
+  logic egr_regs_erasure;
+  logic egr_regs_drop;
+  logic egr_regs_fatal;
+
+  asd_egress u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .tim_sym_table       (tim_sym_table),
+      .tim_abort           (tim_abort),
+      .tim_egr_slot_valid  (tim_egr_slot_valid),
+      .tim_egr_slot        (tim_egr_slot),
+      .llr_egr_word_valid  (llr_egr_word_valid),
+      .llr_egr_word        (llr_egr_word),
+      .rot_egr_erase_valid (rot_egr_erase_valid),
+      .rot_egr_erase       (rot_egr_erase),
+      .disp_egr_erase_valid(disp_egr_erase_valid),
+      .disp_egr_erase      (disp_egr_erase),
+      .m_axis_llr_tvalid   (m_axis_llr_tvalid),
+      .m_axis_llr_tready   (m_axis_llr_tready),
+      .m_axis_llr_tdata    (m_axis_llr_tdata),
+      .m_axis_llr_tkeep    (m_axis_llr_tkeep),
+      .m_axis_llr_tuser    (m_axis_llr_tuser),
+      .m_axis_llr_tlast    (m_axis_llr_tlast),
+      .egr_tim_fatal       (egr_tim_fatal),
+      .egr_regs_word       (egr_regs_word),
+      .egr_regs_erasure    (egr_regs_erasure),
+      .egr_regs_drop       (egr_regs_drop),
+      .egr_regs_fatal      (egr_regs_fatal)
+  );
+
+  // PLAN OF ONE RUN
+  re_t plan[$];
+  int slot_at[longint];
+  int word_at[longint];
+  int rot_at[longint];
+  int disp_at[longint];
+  bit abort_at[longint];
+  bit ready_low[longint];
+  bit ready_random;
+  longint end_cycle;
+  sym_cfg_t cfg_of_tag[NUM_SYM_TAGS];
+  int symbol_of_tag[NUM_SYM_TAGS];
+
+  int checks;
+  int errors;
+  int total_drops;
+  int total_fatals;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog expired");
+  end
+
+  task automatic fail(input string message);
+    $error("%s", message);
+    errors++;
+  endtask
+
+  function automatic logic [KEEP_W-1:0] layout_keep(input sym_tag_t tag);
+    int used;
+    used = 0;
+    for (int layer = 0; layer < int'(cfg_of_tag[tag].layers); layer++) begin
+      used += 2 * (int'(cfg_of_tag[tag].mods[layer]) + 1);
+    end
+    return (used == KEEP_W) ? '1 : ((KEEP_W'(1) << used) - 1'b1);
+  endfunction
+
+  task automatic clear_plan();
+    plan.delete();
+    slot_at.delete();
+    word_at.delete();
+    rot_at.delete();
+    disp_at.delete();
+    abort_at.delete();
+    ready_low.delete();
+    ready_random = 1'b0;
+    end_cycle = 0;
+  endtask
+
+  task automatic set_tag(input sym_tag_t tag, input logic [2:0] layers, input int mods_code,
+                         input int symbol);
+    cfg_of_tag[tag] = '0;
+    cfg_of_tag[tag].layers = layers;
+    for (int layer = 0; layer < MAX_LAYERS; layer++) begin
+      cfg_of_tag[tag].mods[layer] = mod_e'((mods_code >> (2 * layer)) & 3);
+    end
+    symbol_of_tag[tag] = symbol;
+  endtask
+
+  // Adds a symbol's REs with their output slots and returns the first plan index.
+  function automatic int add_symbol(input int tag, input longint strobe, input int latency,
+                                    input int pacing, input int count, input int seq_base);
+    int first;
+    first = plan.size();
+    for (int k = 0; k < count; k++) begin
+      re_t re;
+      re.seq = (seq_base + k) % 65536;
+      re.tag = tag;
+      re.k = k;
+      re.last = (k == count - 1);
+      re.out_cycle = strobe + longint'(latency) + ((longint'(k) * pacing) >> 16);
+      re.read = 1'b1;
+      re.source = SOURCE_NONE;
+      re.write_cycle = -1;
+      for (int word = 0; word < AXI_DATA_W / 32; word++) re.data[32*word+:32] = $urandom;
+      re.keep = layout_keep(2'(tag));
+      for (int n = 0; n < KEEP_W; n++) if (!re.keep[n]) re.data[8*n+:8] = 8'h00;
+      plan.push_back(re);
+      slot_at[re.out_cycle-LEAD] = plan.size() - 1;
+      if (re.out_cycle + 400 > end_cycle) end_cycle = re.out_cycle + 400;
+    end
+    return first;
+  endfunction
+
+  // Earliest write that cannot overwrite the entry of the RE 512 places earlier before its read
+  function automatic longint earliest_write(input int index);
+    for (int other = 0; other < plan.size(); other++) begin
+      if (plan[other].seq == (plan[index].seq + 65536 - ROB_DEPTH) % 65536 && plan[other].read) begin
+        return plan[other].out_cycle - LEAD + 1;
+      end
+    end
+    return 1;
+  endfunction
+
+  // Places a write on a free cycle of its source within [low, high], or fails the plan.
+  task automatic place_write(input int index, input source_e source, input longint low,
+                             input longint high);
+    longint start;
+    longint cycle;
+    if (low < earliest_write(index)) low = earliest_write(index);
+    if (high < low) $fatal(1, "no room for the write of plan entry %0d", index);
+    start = low + longint'($urandom_range(32'(high - low)));
+    for (longint step = 0; step <= high - low; step++) begin
+      cycle = low + (start - low + step) % (high - low + 1);
+      if (source == SOURCE_ROT && !rot_at.exists(cycle)) begin
+        rot_at[cycle] = index;
+        break;
+      end
+      if (source == SOURCE_DISP && !disp_at.exists(cycle)) begin
+        disp_at[cycle] = index;
+        break;
+      end
+      if ((source == SOURCE_LLR || source == SOURCE_LLR_ERASURE) && !word_at.exists(cycle)) begin
+        word_at[cycle] = index;
+        break;
+      end
+      if (step == high - low) $fatal(1, "no free cycle for the write of plan entry %0d", index);
+    end
+    plan[index].source = source;
+    plan[index].write_cycle = cycle;
+  endtask
+
+  // EXPECTED WORDS
+  word_t offers[longint];
+  int fatal_expected[longint];
+
+  task automatic build_expected();
+    offers.delete();
+    fatal_expected.delete();
+    foreach (plan[index]) begin
+      re_t re;
+      word_t word;
+      longint read_cycle;
+      bit hit;
+      bit erasure;
+      re = plan[index];
+      if (!re.read) continue;
+      read_cycle = re.out_cycle - LEAD;
+      hit = (re.source != SOURCE_NONE) && (re.write_cycle < read_cycle);
+      foreach (abort_at[cycle]) begin
+        if (cycle >= re.write_cycle && cycle < read_cycle) hit = 1'b0;
+      end
+      erasure = !hit || (re.source != SOURCE_LLR);
+      if (!hit) fatal_expected[read_cycle+1] = index;
+      word.index = index;
+      word.data = erasure ? '0 : re.data;
+      word.keep = erasure ? layout_keep(2'(re.tag)) : re.keep;
+      word.user = {erasure, SYMIDX_W'(symbol_of_tag[re.tag]), K_W'(re.k)};
+      word.last = re.last;
+      word.out_cycle = re.out_cycle;
+      offers[re.out_cycle-1] = word;
+    end
+  endtask
+
+  // RUN
+  task automatic drive(input longint cycle);
+    tim_egr_slot_valid = 1'b0;
+    tim_egr_slot = '0;
+    llr_egr_word_valid = 1'b0;
+    llr_egr_word = '0;
+    rot_egr_erase_valid = 1'b0;
+    rot_egr_erase = '0;
+    disp_egr_erase_valid = 1'b0;
+    disp_egr_erase = '0;
+    tim_abort = abort_at.exists(cycle);
+    if (slot_at.exists(cycle)) begin
+      re_t re;
+      re = plan[slot_at[cycle]];
+      tim_egr_slot_valid = re.read;
+      tim_egr_slot = '{tag: TAG_W'(re.tag), k: K_W'(re.k), seq: SEQ_W'(re.seq), last: re.last};
+    end
+    if (word_at.exists(cycle)) begin
+      re_t re;
+      re = plan[word_at[cycle]];
+      llr_egr_word_valid = 1'b1;
+      llr_egr_word.seq = SEQ_W'(re.seq);
+      llr_egr_word.tag = TAG_W'(re.tag);
+      llr_egr_word.k = K_W'(re.k);
+      llr_egr_word.erasure = (re.source == SOURCE_LLR_ERASURE);
+      llr_egr_word.last = re.last;
+      llr_egr_word.keep = re.keep;
+      llr_egr_word.data = (re.source == SOURCE_LLR_ERASURE) ? '0 : re.data;
+    end
+    if (rot_at.exists(cycle)) begin
+      re_t re;
+      re = plan[rot_at[cycle]];
+      rot_egr_erase_valid = 1'b1;
+      rot_egr_erase = '{
+          seq: SEQ_W'(re.seq),
+          tag: TAG_W'(re.tag),
+          k: K_W'(re.k),
+          reason: ERASE_SAMPLE
+      };
+    end
+    if (disp_at.exists(cycle)) begin
+      re_t re;
+      re = plan[disp_at[cycle]];
+      disp_egr_erase_valid = 1'b1;
+      disp_egr_erase = '{
+          seq: SEQ_W'(re.seq),
+          tag: TAG_W'(re.tag),
+          k: K_W'(re.k),
+          reason: ERASE_SEARCH
+      };
+    end
+    if (ready_random) m_axis_llr_tready = ($urandom_range(1) == 1);
+    else m_axis_llr_tready = !ready_low.exists(cycle);
+  endtask
+
+  task automatic run(input string name);
+    word_t queue[$];
+    int held;
+    longint last_take;
+    longint head_due;
+    bit head_shown;
+    int words_out;
+    for (int tag = 0; tag < NUM_SYM_TAGS; tag++) begin
+      tim_sym_table[tag] = '0;
+      tim_sym_table[tag].valid = 1'b1;
+      tim_sym_table[tag].cfg = cfg_of_tag[tag];
+      tim_sym_table[tag].symbol = SYMIDX_W'(symbol_of_tag[tag]);
+    end
+    build_expected();
+    held = 0;
+    last_take = -1;
+    head_shown = 1'b0;
+    words_out = 0;
+
+    rst_n = 1'b0;
+    drive(-1);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    for (longint cycle = 0; cycle <= end_cycle; cycle++) begin
+      bit offered;
+      bit dropped;
+      @(negedge clk);
+      drive(cycle);
+      #1;
+
+      // Offer to the FIFO on O_k - 1
+      offered = offers.exists(cycle);
+      dropped = offered && (held == FIFO_DEPTH);
+      if (egr_regs_drop !== dropped)
+        fail($sformatf("%s: drop pulse %0b on cycle %0d", name, egr_regs_drop, cycle));
+      if (egr_regs_erasure !== (offered && !dropped && offers[cycle].user[USER_W-1])) begin
+        fail($sformatf("%s: erasure pulse %0b on cycle %0d", name, egr_regs_erasure, cycle));
+      end
+      if (dropped) total_drops++;
+      if (egr_regs_fatal !== fatal_expected.exists(cycle) || egr_tim_fatal !== egr_regs_fatal) begin
+        fail($sformatf("%s: fatal pulse %0b on cycle %0d", name, egr_regs_fatal, cycle));
+      end
+      if (fatal_expected.exists(cycle)) total_fatals++;
+      checks++;
+
+      // Output word and its first valid cycle
+      if (m_axis_llr_tvalid) begin
+        if (queue.size() == 0) begin
+          fail($sformatf("%s: unexpected word on cycle %0d", name, cycle));
+        end else begin
+          head_due = (queue[0].out_cycle > last_take + 1) ? queue[0].out_cycle : last_take + 1;
+          if (!head_shown && cycle != head_due) begin
+            fail($sformatf(
+                 "%s: RE %0d valid on cycle %0d, expected %0d",
+                 name,
+                 plan[queue[0].index].k,
+                 cycle,
+                 head_due
+                 ));
+          end
+          head_shown = 1'b1;
+          if (m_axis_llr_tdata !== queue[0].data || m_axis_llr_tkeep !== queue[0].keep ||
+              m_axis_llr_tuser !== queue[0].user || m_axis_llr_tlast !== queue[0].last) begin
+            fail($sformatf(
+                 "%s: RE %0d word differs: user %h expected %h",
+                 name,
+                 plan[queue[0].index].k,
+                 m_axis_llr_tuser,
+                 queue[0].user
+                 ));
+          end
+          checks++;
+        end
+      end else if (queue.size() != 0) begin
+        head_due = (queue[0].out_cycle > last_take + 1) ? queue[0].out_cycle : last_take + 1;
+        if (cycle >= head_due) begin
+          fail($sformatf("%s: RE %0d not valid on cycle %0d", name, plan[queue[0].index].k, cycle));
+        end
+      end
+      if (egr_regs_word !== (m_axis_llr_tvalid && m_axis_llr_tready)) begin
+        fail($sformatf("%s: word pulse wrong on cycle %0d", name, cycle));
+      end
+
+      // Model update at the edge
+      if (m_axis_llr_tvalid && m_axis_llr_tready && queue.size() != 0) begin
+        void'(queue.pop_front());
+        held--;
+        last_take  = cycle;
+        head_shown = 1'b0;
+        words_out++;
+      end
+      if (offered && !dropped) begin
+        queue.push_back(offers[cycle]);
+        held++;
+      end
+    end
+    if (queue.size() != 0) fail($sformatf("%s: %0d words never left", name, queue.size()));
+    if (words_out == 0) fail($sformatf("%s: no words left the block", name));
+    $display("%s: %0d words out, %0d drops, %0d fatal so far", name, words_out, total_drops,
+             total_fatals);
+  endtask
+
+  // SCENARIOS
+  task automatic scenario_basic();
+    int first;
+    clear_plan();
+    set_tag(0, 4, 32'hE4, 3);
+    first = add_symbol(0, 20, 300, 32'h0003_A000, 400, 100);
+    for (int index = first; index < plan.size(); index++) begin
+      place_write(index, SOURCE_LLR, plan[index].out_cycle - LEAD - 250,
+                  plan[index].out_cycle - LEAD - 1);
+    end
+    run("basic");
+  endtask
+
+  // Back-to-back symbols at P = 2.0 with a large window and sequence numbers that wrap
+  task automatic scenario_back_to_back();
+    longint strobe;
+    longint last_out;
+    int base;
+    clear_plan();
+    set_tag(0, 4, 32'hFF, 0);
+    set_tag(1, 2, 32'h05, 1);
+    set_tag(2, 1, 32'h00, 2);
+    strobe = 10;
+    base   = 65536 - 350;
+    for (int symbol = 0; symbol < 3; symbol++) begin
+      void'(add_symbol(symbol, strobe, 1000, 32'h0002_0000, 300, base));
+      last_out = plan[plan.size()-1].out_cycle;
+      strobe = last_out + 2 - 1000;
+      base = (base + 300) % 65536;
+    end
+    foreach (plan[index]) begin
+      int pick;
+      longint read_cycle;
+      read_cycle = plan[index].out_cycle - LEAD;
+      pick = $urandom_range(99);
+      if (pick < 55) place_write(index, SOURCE_LLR, read_cycle - 900, read_cycle - 1);
+      else if (pick < 65) place_write(index, SOURCE_LLR_ERASURE, read_cycle - 300, read_cycle - 1);
+      else if (pick < 85) place_write(index, SOURCE_ROT, read_cycle - 890, read_cycle - 890);
+      else place_write(index, SOURCE_DISP, read_cycle - 300, read_cycle - 120);
+    end
+    run("back_to_back");
+  endtask
+
+  // An erasure write lands on every slot while LLR words arrive in bursts of one bank
+  task automatic scenario_every_slot();
+    int first;
+    longint burst_cycle;
+    clear_plan();
+    set_tag(1, 3, 32'h1B, 5);
+    first = add_symbol(1, 10, 700, 32'h0002_0000, 600, 7);
+    burst_cycle = 0;
+    for (int index = first; index < plan.size(); index++) begin
+      longint read_cycle;
+      read_cycle = plan[index].out_cycle - LEAD;
+      if (plan[index].k % 2 == 0) begin
+        place_write(index, SOURCE_ROT, read_cycle - 600, read_cycle - 600);
+      end else begin
+        // Sixteen odd REs at a time are written on consecutive cycles into one bank.
+        if ((plan[index].k / 2) % 16 == 0) burst_cycle = read_cycle - 80;
+        place_write(index, SOURCE_LLR, burst_cycle, burst_cycle);
+        burst_cycle++;
+      end
+    end
+    run("every_slot");
+  endtask
+
+  // Missing, late, boundary and stale entries
+  task automatic scenario_errors();
+    int first;
+    clear_plan();
+    set_tag(2, 4, 32'h55, 9);
+    first = add_symbol(2, 10, 400, 32'h0002_0000, 600, 0);
+    for (int index = first; index < plan.size(); index++) begin
+      longint read_cycle;
+      read_cycle = plan[index].out_cycle - LEAD;
+      case (plan[index].k)
+        20, 542: ;  // never written: missing, and stale behind the unread entry of RE 30
+        30: begin
+          place_write(index, SOURCE_LLR, read_cycle - 100, read_cycle - 50);
+          plan[index].read = 1'b0;
+          slot_at.delete(read_cycle);
+        end
+        40: place_write(index, SOURCE_LLR, read_cycle, read_cycle);
+        41: place_write(index, SOURCE_LLR, read_cycle - 1, read_cycle - 1);
+        42: place_write(index, SOURCE_DISP, read_cycle - 1, read_cycle - 1);
+        43: place_write(index, SOURCE_ROT, read_cycle, read_cycle);
+        default: place_write(index, SOURCE_LLR, read_cycle - 300, read_cycle - 2);
+      endcase
+    end
+    run("errors");
+  endtask
+
+  // The sink stalls long enough to fill the FIFO, then takes words at random
+  task automatic scenario_backpressure();
+    int first;
+    longint stall_start;
+    clear_plan();
+    set_tag(3, 2, 32'h0A, 12);
+    first = add_symbol(3, 10, 300, 32'h0002_0000, 500, 40000);
+    for (int index = first; index < plan.size(); index++) begin
+      place_write(index, SOURCE_LLR, plan[index].out_cycle - LEAD - 200,
+                  plan[index].out_cycle - LEAD - 1);
+    end
+    stall_start = plan[first+20].out_cycle;
+    for (longint cycle = stall_start; cycle < stall_start + 300; cycle++) ready_low[cycle] = 1'b1;
+    run("backpressure");
+    if (total_drops == 0) fail("backpressure: no word was dropped");
+  endtask
+
+  task automatic scenario_random_ready();
+    int first;
+    clear_plan();
+    set_tag(0, 4, 32'hA5, 6);
+    first = add_symbol(0, 10, 400, 32'h0003_A000, 400, 1234);
+    for (int index = first; index < plan.size(); index++) begin
+      place_write(index, SOURCE_LLR, plan[index].out_cycle - LEAD - 250,
+                  plan[index].out_cycle - LEAD - 1);
+    end
+    ready_random = 1'b1;
+    run("random_ready");
+  endtask
+
+  // An abort forgets every entry written up to it
+  task automatic scenario_abort();
+    int first;
+    longint abort_cycle;
+    clear_plan();
+    set_tag(0, 4, 32'hE4, 1);
+    first = add_symbol(0, 10, 400, 32'h0003_A000, 300, 500);
+    for (int index = first; index < plan.size(); index++) begin
+      place_write(index, SOURCE_LLR, plan[index].out_cycle - LEAD - 200,
+                  plan[index].out_cycle - LEAD - 1);
+    end
+    abort_cycle = plan[first+150].out_cycle;
+    abort_at[abort_cycle] = 1'b1;
+    run("abort");
+  endtask
+
+  // Reset in mid-traffic, then a full run
+  task automatic scenario_reset();
+    int first;
+    clear_plan();
+    set_tag(0, 4, 32'hE4, 3);
+    first = add_symbol(0, 20, 300, 32'h0003_A000, 200, 0);
+    for (int index = first; index < plan.size(); index++) begin
+      place_write(index, SOURCE_LLR, plan[index].out_cycle - LEAD - 100,
+                  plan[index].out_cycle - LEAD - 1);
+    end
+    build_expected();
+    rst_n = 1'b0;
+    drive(-1);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    for (longint cycle = 0; cycle < plan[first+100].out_cycle; cycle++) begin
+      @(negedge clk);
+      drive(cycle);
+    end
+    #2 rst_n = 1'b0;
+    #1;
+    if (m_axis_llr_tvalid) fail("reset: tvalid high in reset");
+    @(negedge clk);
+    drive(-1);
+    rst_n = 1'b1;
+    #1;
+    if (m_axis_llr_tvalid) fail("reset: tvalid high after reset");
+    checks++;
+    scenario_basic();
+  endtask
+
+  initial begin
+    checks = 0;
+    errors = 0;
+    total_drops = 0;
+    total_fatals = 0;
+    rst_n = 1'b0;
+    tim_sym_table = '0;
+    m_axis_llr_tready = 1'b1;
+    for (int tag = 0; tag < NUM_SYM_TAGS; tag++) set_tag(2'(tag), 1, 0, 0);
+    drive(-1);
+
+    scenario_basic();
+    scenario_back_to_back();
+    scenario_every_slot();
+    scenario_errors();
+    if (total_fatals != 4) fail($sformatf("errors: %0d fatal pulses, expected 4", total_fatals));
+    scenario_backpressure();
+    scenario_random_ready();
+    scenario_abort();
+    scenario_reset();
+
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    if (checks == 0) $fatal(1, "no checks ran");
+    $display("TEST PASSED (%0d checks)", checks);
+    $finish;
+  end
+
+endmodule
