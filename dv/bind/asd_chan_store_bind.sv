@@ -1,0 +1,13 @@
+bind asd_chan_store asd_chan_store_chk u_asd_chan_store_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .qr_store_valid(qr_store_valid),
+    .write_buffer_valid_q(write_buffer_valid_q),
+    .write_drain(write_drain),
+    .write_conflict(write_conflict),
+    .fetch_store_claim_valid(fetch_store_claim_valid),
+    .fetch_store_claim_bank(fetch_store_claim_bank),
+    .store_fetch_bank_busy(store_fetch_bank_busy),
+    .rot_store_rd_valid(rot_store_rd_valid),
+    .write_buffer_bank(write_buffer_q.bank)
+);

@@ -1,0 +1,6 @@
+rtl/asd_pkg.sv
+rtl/asd_ram_1p.sv
+rtl/asd_chan_store.sv
+rtl/chk/asd_chan_store_chk.sv
+dv/bind/asd_chan_store_bind.sv
+dv/unit/chan_store/tb_chan_store.sv

@@ -1,0 +1,458 @@
+// Unit test of asd_chan_store against a cycle model written from the channel specification.
+module tb_chan_store;
+  import asd_pkg::*;
+
+  localparam int RANDOM_CYCLES = 30000;
+  localparam int WATCHDOG_CYCLES = 80000;
+  localparam int NUM_BANKS = 2;
+
+  logic clk;
+  logic rst_n;
+
+  // DUT PORTS
+  logic qr_store_valid;
+  chan_group_t qr_store_group;
+  logic fetch_store_claim_valid;
+  logic fetch_store_claim_bank;
+  logic [2:0] fetch_store_claim_layers;
+  logic [3:0] fetch_store_claim_ports;
+  logic fetch_store_claim_regularize;
+  logic [1:0] store_fetch_bank_busy;
+  logic store_fetch_written_valid;
+  logic store_fetch_written_bank;
+  sym_entry_t [NUM_SYM_TAGS-1:0] tim_sym_table;
+  logic tim_hold_valid;
+  logic tim_hold_bank;
+  logic rot_store_rd_valid;
+  logic rot_store_rd_bank;
+  group_t rot_store_rd_group;
+  chan_group_t store_rot_rd_data;
+  logic store_rot_rd_group_valid;
+  logic store_rot_rd_regularize;
+  logic [2:0] store_rot_rd_layers;
+  logic [3:0] store_rot_rd_ports;
+  logic rot_store_done_valid;
+  sym_tag_t rot_store_done_tag;
+  re_index_t rot_store_done_k;
+
+  asd_chan_store u_dut (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .qr_store_valid              (qr_store_valid),
+      .qr_store_group              (qr_store_group),
+      .fetch_store_claim_valid     (fetch_store_claim_valid),
+      .fetch_store_claim_bank      (fetch_store_claim_bank),
+      .fetch_store_claim_layers    (fetch_store_claim_layers),
+      .fetch_store_claim_ports     (fetch_store_claim_ports),
+      .fetch_store_claim_regularize(fetch_store_claim_regularize),
+      .store_fetch_bank_busy       (store_fetch_bank_busy),
+      .store_fetch_written_valid   (store_fetch_written_valid),
+      .store_fetch_written_bank    (store_fetch_written_bank),
+      .tim_sym_table               (tim_sym_table),
+      .tim_hold_valid              (tim_hold_valid),
+      .tim_hold_bank               (tim_hold_bank),
+      .rot_store_rd_valid          (rot_store_rd_valid),
+      .rot_store_rd_bank           (rot_store_rd_bank),
+      .rot_store_rd_group          (rot_store_rd_group),
+      .store_rot_rd_data           (store_rot_rd_data),
+      .store_rot_rd_group_valid    (store_rot_rd_group_valid),
+      .store_rot_rd_regularize     (store_rot_rd_regularize),
+      .store_rot_rd_layers         (store_rot_rd_layers),
+      .store_rot_rd_ports          (store_rot_rd_ports),
+      .rot_store_done_valid        (rot_store_done_valid),
+      .rot_store_done_tag          (rot_store_done_tag),
+      .rot_store_done_k            (rot_store_done_k)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  int cycle_count;
+  always @(posedge clk) cycle_count <= cycle_count + 1;
+
+  // WATCHDOG
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog expired");
+  end
+
+  // ---------------------------------------------------------------------------
+  // MODEL
+  chan_group_t model_mem[NUM_BANKS][MAX_GROUPS];
+  bit model_valid[NUM_BANKS][MAX_GROUPS];
+  bit model_regularize[NUM_BANKS];
+  bit [2:0] model_layers[NUM_BANKS];
+  bit [3:0] model_ports[NUM_BANKS];
+  bit model_buffer_valid;
+  chan_group_t model_buffer;
+  int model_next_k[NUM_SYM_TAGS];
+  bit expect_response;
+  bit expect_response_bank;
+  bit expect_response_valid;
+  chan_group_t expect_response_data;
+  bit expect_written;
+  bit expect_written_bank;
+  int checks;
+  int last_write_cycle;
+  int last_read_cycle;
+
+  function automatic bit [1:0] model_busy();
+    bit [1:0] busy = '0;
+    for (int tag = 0; tag < NUM_SYM_TAGS; tag++) begin
+      if (tim_sym_table[tag].valid && !tim_sym_table[tag].ignored &&
+          !tim_sym_table[tag].channel_miss && model_next_k[tag] < int'(tim_sym_table[tag].live_limit))
+        busy[tim_sym_table[tag].bank] = 1'b1;
+    end
+    if (tim_hold_valid) busy[tim_hold_bank] = 1'b1;
+    if (model_buffer_valid) busy[model_buffer.bank] = 1'b1;
+    return busy;
+  endfunction
+
+  task automatic model_reset();
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int group = 0; group < MAX_GROUPS; group++) model_valid[bank][group] = 1'b0;
+      model_regularize[bank] = 1'b0;
+      model_layers[bank] = '0;
+      model_ports[bank] = '0;
+    end
+    model_buffer_valid = 1'b0;
+    for (int tag = 0; tag < NUM_SYM_TAGS; tag++) model_next_k[tag] = 0;
+    expect_response = 1'b0;
+    expect_written  = 1'b0;
+  endtask
+
+  task automatic check(input bit condition, input string what);
+    if (!condition) $fatal(1, "cycle %0d: %s", cycle_count, what);
+    checks++;
+  endtask
+
+  // Outputs of the cycle against the model, then the model steps over the cycle's inputs.
+  task automatic step();
+    bit drain;
+    #1;
+    check(store_fetch_bank_busy == model_busy(), $sformatf(
+          "bank busy %b, expected %b", store_fetch_bank_busy, model_busy()));
+    check(store_fetch_written_valid == expect_written, "written pulse");
+    if (expect_written) check(store_fetch_written_bank == expect_written_bank, "written bank");
+    if (expect_response) begin
+      check(store_rot_rd_group_valid == expect_response_valid, "read valid bit");
+      check(store_rot_rd_regularize == model_regularize[expect_response_bank], "regularize");
+      check(store_rot_rd_layers == model_layers[expect_response_bank], "layer count");
+      check(store_rot_rd_ports == model_ports[expect_response_bank], "port count");
+      if (expect_response_valid) begin
+        check(store_rot_rd_data == expect_response_data, "group data");
+      end
+    end
+
+    // Reads see the state before this cycle's write.
+    expect_response = rot_store_rd_valid;
+    if (rot_store_rd_valid) begin
+      expect_response_bank = rot_store_rd_bank;
+      expect_response_valid = (int'(rot_store_rd_group) < MAX_GROUPS) &&
+          model_valid[rot_store_rd_bank][rot_store_rd_group];
+      if (expect_response_valid) begin
+        expect_response_data = model_mem[rot_store_rd_bank][rot_store_rd_group];
+        expect_response_data.bank = 1'b0;
+        expect_response_data.group = '0;
+        expect_response_data.error = 1'b0;
+      end
+      last_read_cycle = cycle_count;
+    end
+
+    drain = model_buffer_valid &&
+        (model_buffer.error || !(rot_store_rd_valid && rot_store_rd_bank == model_buffer.bank));
+    expect_written = drain;
+    if (drain) begin
+      expect_written_bank = model_buffer.bank;
+      if (!model_buffer.error) begin
+        model_mem[model_buffer.bank][model_buffer.group]   = model_buffer;
+        model_valid[model_buffer.bank][model_buffer.group] = 1'b1;
+      end
+      model_buffer_valid = 1'b0;
+    end
+    if (qr_store_valid) begin
+      model_buffer = qr_store_group;
+      model_buffer_valid = 1'b1;
+      last_write_cycle = cycle_count;
+    end
+
+    if (fetch_store_claim_valid) begin
+      for (int group = 0; group < MAX_GROUPS; group++) begin
+        model_valid[fetch_store_claim_bank][group] = 1'b0;
+      end
+      model_regularize[fetch_store_claim_bank] = fetch_store_claim_regularize;
+      model_layers[fetch_store_claim_bank] = fetch_store_claim_layers;
+      model_ports[fetch_store_claim_bank] = fetch_store_claim_ports;
+    end
+
+    for (int tag = 0; tag < NUM_SYM_TAGS; tag++) begin
+      if (!tim_sym_table[tag].valid) begin
+        model_next_k[tag] = 0;
+      end else if (rot_store_done_valid && rot_store_done_tag == sym_tag_t'(tag)) begin
+        model_next_k[tag] = int'(rot_store_done_k) + 1;
+      end
+    end
+
+    @(negedge clk);
+    qr_store_valid = 1'b0;
+    fetch_store_claim_valid = 1'b0;
+    rot_store_rd_valid = 1'b0;
+    rot_store_done_valid = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // STIMULUS HELPERS
+  function automatic chan_group_t random_group(input bit bank, input group_t group,
+                                               input bit error);
+    chan_group_t value;
+    for (int word = 0; word < ($bits(chan_group_t) + 31) / 32; word++) begin
+      value[word*32+:32] = $urandom;
+    end
+    value.bank  = bank;
+    value.group = group;
+    value.error = error;
+    return value;
+  endfunction
+
+  task automatic write_group(input bit bank, input group_t group, input bit error);
+    while (cycle_count - last_write_cycle < 8) step();
+    qr_store_valid = 1'b1;
+    qr_store_group = random_group(bank, group, error);
+    step();
+  endtask
+
+  task automatic read_group(input bit bank, input group_t group);
+    while (cycle_count - last_read_cycle < 2) step();
+    rot_store_rd_valid = 1'b1;
+    rot_store_rd_bank  = bank;
+    rot_store_rd_group = group;
+    step();
+  endtask
+
+  task automatic claim_bank(input bit bank, input bit [2:0] layers, input bit [3:0] ports,
+                            input bit regularize);
+    fetch_store_claim_valid = 1'b1;
+    fetch_store_claim_bank = bank;
+    fetch_store_claim_layers = layers;
+    fetch_store_claim_ports = ports;
+    fetch_store_claim_regularize = regularize;
+    step();
+  endtask
+
+  task automatic set_entry(input int tag, input bit valid, input bit bank,
+                           input logic [K_W:0] live_limit);
+    tim_sym_table[tag] = '0;
+    tim_sym_table[tag].valid = valid;
+    tim_sym_table[tag].bank = bank;
+    tim_sym_table[tag].live_limit = live_limit;
+  endtask
+
+  task automatic done_event(input sym_tag_t tag, input re_index_t k);
+    rot_store_done_valid = 1'b1;
+    rot_store_done_tag = tag;
+    rot_store_done_k = k;
+    step();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DIRECTED CASES
+  task automatic case_write_read();
+    claim_bank(1'b0, 3'd3, 4'd6, 1'b1);
+    claim_bank(1'b1, 3'd4, 4'd8, 1'b0);
+    for (int index = 0; index < 24; index++) begin
+      write_group(1'(index % 2), group_t'((index * 37) % MAX_GROUPS), index % 7 == 3);
+    end
+    repeat (4) step();
+    for (int index = 0; index < 24; index++) begin
+      read_group(1'(index % 2), group_t'((index * 37) % MAX_GROUPS));
+    end
+    read_group(1'b0, group_t'(MAX_GROUPS));
+    read_group(1'b1, group_t'(1023));
+    repeat (2) step();
+  endtask
+
+  // The read on the write's first cycle wins, the write lands one cycle later.
+  task automatic case_read_wins();
+    claim_bank(1'b1, 3'd2, 4'd4, 1'b1);
+    while (cycle_count - last_write_cycle < 8 || cycle_count - last_read_cycle < 2) step();
+    qr_store_valid = 1'b1;
+    qr_store_group = random_group(1'b1, group_t'(5), 1'b0);
+    step();
+    rot_store_rd_valid = 1'b1;
+    rot_store_rd_bank  = 1'b1;
+    rot_store_rd_group = group_t'(5);
+    step();
+    check(store_rot_rd_group_valid == 1'b0, "read-wins read sees the old valid bit");
+    check(!store_fetch_written_valid, "no write on the read cycle");
+    step();
+    check(store_fetch_written_valid && store_fetch_written_bank, "write one cycle later");
+    read_group(1'b1, group_t'(5));
+    check(store_rot_rd_group_valid, "group valid after the delayed write");
+
+    // Reads of the other bank never delay a write.
+    while (cycle_count - last_write_cycle < 8 || cycle_count - last_read_cycle < 2) step();
+    qr_store_valid = 1'b1;
+    qr_store_group = random_group(1'b1, group_t'(6), 1'b0);
+    step();
+    rot_store_rd_valid = 1'b1;
+    rot_store_rd_bank  = 1'b0;
+    rot_store_rd_group = group_t'(6);
+    step();
+    check(store_fetch_written_valid, "write beside a read of the other bank");
+    step();
+  endtask
+
+  task automatic case_release();
+    claim_bank(1'b0, 3'd4, 4'd8, 1'b1);
+    set_entry(0, 1'b1, 1'b0, 13'd10);
+    step();
+    check(store_fetch_bank_busy == 2'b01, "bound bank busy");
+    for (int k = 0; k < 9; k++) done_event(2'd0, re_index_t'(k));
+    check(store_fetch_bank_busy == 2'b01, "busy before the last read");
+    done_event(2'd0, re_index_t'(9));
+    check(store_fetch_bank_busy == 2'b00, "free after the last read");
+
+    // A second symbol on the same bank keeps it.
+    set_entry(0, 1'b0, 1'b0, 13'd0);
+    step();
+    set_entry(1, 1'b1, 1'b0, 13'd6);
+    set_entry(2, 1'b1, 1'b0, 13'd4);
+    step();
+    for (int k = 0; k < 4; k++) done_event(2'd2, re_index_t'(k));
+    check(store_fetch_bank_busy == 2'b01, "kept by the later symbol");
+    for (int k = 0; k < 6; k++) done_event(2'd1, re_index_t'(k));
+    check(store_fetch_bank_busy == 2'b00, "free after both symbols");
+
+    // A flush lowers the limit below the next k and frees at once.
+    set_entry(1, 1'b0, 1'b0, 13'd0);
+    set_entry(2, 1'b0, 1'b0, 13'd0);
+    step();
+    set_entry(3, 1'b1, 1'b1, 13'd100);
+    step();
+    for (int k = 0; k < 5; k++) done_event(2'd3, re_index_t'(k));
+    check(store_fetch_bank_busy == 2'b10, "busy mid symbol");
+    tim_sym_table[3].live_limit = (K_W + 1)'(5);
+    step();
+    check(store_fetch_bank_busy == 2'b00, "free after a flush to read REs");
+    tim_sym_table[3].live_limit = (K_W + 1)'(0);
+    step();
+
+    // Ignored, channel-miss and aborted symbols do not hold a bank, the slot hold does.
+    set_entry(0, 1'b1, 1'b1, 13'd20);
+    tim_sym_table[0].ignored = 1'b1;
+    set_entry(1, 1'b1, 1'b0, 13'd20);
+    tim_sym_table[1].channel_miss = 1'b1;
+    step();
+    check(store_fetch_bank_busy == 2'b00, "ignored and missing symbols hold nothing");
+    tim_hold_valid = 1'b1;
+    tim_hold_bank  = 1'b1;
+    step();
+    check(store_fetch_bank_busy == 2'b10, "slot hold");
+    tim_hold_valid = 1'b0;
+    for (int tag = 0; tag < NUM_SYM_TAGS; tag++) set_entry(tag, 1'b0, 1'b0, 13'd0);
+    step();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RANDOM TRAFFIC
+  task automatic random_traffic();
+    for (int index = 0; index < RANDOM_CYCLES; index++) begin
+      bit [1:0] busy;
+      bit write_now;
+      busy = model_busy();
+      write_now = (cycle_count - last_write_cycle >= 8) && ($urandom_range(99) < 30);
+      if (write_now) begin
+        qr_store_valid = 1'b1;
+        qr_store_group = random_group(1'($urandom_range(1)), group_t
+                                      '($urandom_range(MAX_GROUPS - 1)), $urandom_range(9) == 0);
+      end
+      if ((cycle_count - last_read_cycle >= 2) && ($urandom_range(99) < 45)) begin
+        rot_store_rd_valid = 1'b1;
+        rot_store_rd_bank = 1'($urandom_range(1));
+        rot_store_rd_group = ($urandom_range(19) == 0) ? group_t'($urandom_range(1023)) :
+            group_t'($urandom_range(MAX_GROUPS - 1));
+      end
+      if ($urandom_range(199) == 0) begin
+        bit bank;
+        bank = 1'($urandom_range(1));
+        if (!busy[bank] && !(write_now && qr_store_group.bank == bank)) begin
+          fetch_store_claim_valid = 1'b1;
+          fetch_store_claim_bank = bank;
+          fetch_store_claim_layers = 3'($urandom_range(4, 1));
+          fetch_store_claim_ports = 4'($urandom_range(8, 2));
+          fetch_store_claim_regularize = 1'($urandom_range(1));
+        end
+      end
+      if ($urandom_range(49) == 0) begin
+        int tag;
+        tag = $urandom_range(NUM_SYM_TAGS - 1);
+        set_entry(tag, $urandom_range(3) != 0, 1'($urandom_range(1)), 13'($urandom_range(24)));
+        tim_sym_table[tag].ignored = ($urandom_range(7) == 0);
+        tim_sym_table[tag].channel_miss = ($urandom_range(7) == 0);
+      end
+      if ($urandom_range(99) < 30) begin
+        rot_store_done_valid = 1'b1;
+        rot_store_done_tag = sym_tag_t'($urandom_range(NUM_SYM_TAGS - 1));
+        rot_store_done_k = re_index_t'($urandom_range(24));
+      end
+      if ($urandom_range(299) == 0) begin
+        tim_hold_valid = !tim_hold_valid;
+        tim_hold_bank  = 1'($urandom_range(1));
+      end
+      step();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCE
+  initial begin
+    checks = 0;
+    last_write_cycle = -100;
+    last_read_cycle = -100;
+    qr_store_valid = 1'b0;
+    qr_store_group = '0;
+    fetch_store_claim_valid = 1'b0;
+    fetch_store_claim_bank = 1'b0;
+    fetch_store_claim_layers = '0;
+    fetch_store_claim_ports = '0;
+    fetch_store_claim_regularize = 1'b0;
+    tim_sym_table = '0;
+    tim_hold_valid = 1'b0;
+    tim_hold_bank = 1'b0;
+    rot_store_rd_valid = 1'b0;
+    rot_store_rd_bank = 1'b0;
+    rot_store_rd_group = '0;
+    rot_store_done_valid = 1'b0;
+    rot_store_done_tag = '0;
+    rot_store_done_k = '0;
+    model_reset();
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    case_write_read();
+    case_read_wins();
+    case_release();
+    random_traffic();
+
+    // Reset in mid-traffic clears the valid bits, and the first cycle after it takes a write.
+    rst_n = 1'b0;
+    model_reset();
+    @(negedge clk);
+    rst_n = 1'b1;
+    last_write_cycle = -100;
+    qr_store_valid = 1'b1;
+    qr_store_group = random_group(1'b0, group_t'(3), 1'b0);
+    step();
+    read_group(1'b0, group_t'(4));
+    read_group(1'b0, group_t'(3));
+    check(store_rot_rd_group_valid, "write in the first cycle after reset");
+    random_traffic();
+
+    $display("TEST PASSED (%0d checks)", checks);
+    $finish;
+  end
+
+endmodule
