@@ -670,7 +670,8 @@ module asd_pe
     end
   end
 
-  assign slot_valid  = slot_valid_q;
+  // A slot being dropped is hidden from the collector on the same cycle
+  assign slot_valid  = slot_valid_q & ~kill_slot;
   assign slot_result = slot_q;
 
 endmodule

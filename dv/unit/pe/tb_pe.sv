@@ -49,10 +49,19 @@ module tb_pe;
 
   initial begin
     string path;
+    string mode;
     int file;
     int fields;
+    int line_number;
+    string line;
     if (!$value$plusargs("vectors=%s", path)) begin
       $fatal(1, "no +vectors=<file> given");
+    end
+    if (!$value$plusargs("mode=%s", mode)) begin
+      mode = "all";
+    end
+    if (mode != "all" && mode != "df" && mode != "kbest") begin
+      $fatal(1, "+mode must be all, df or kbest");
     end
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -62,15 +71,23 @@ module tb_pe;
       $fatal(1, "cannot open %s", path);
     end
     num_jobs = 0;
+    line_number = 0;
     while (!$feof(
         file
     ) && num_jobs < MAX_JOBS) begin
-      fields = $fscanf(file, "%h %h %d\n", job_start[num_jobs], job_expect[num_jobs],
+      line = "";
+      void'($fgets(line, file));
+      line_number++;
+      if (line.len() == 0 || line[0] == "#" || line[0] == "\n") begin
+        continue;
+      end
+      fields = $sscanf(line, "%h %h %d", job_start[num_jobs], job_expect[num_jobs],
                        job_cycles[num_jobs]);
-      if (fields == 3) begin
+      if (fields != 3) begin
+        $fatal(1, "unparsed line %0d in %s", line_number, path);
+      end
+      if (mode == "all" || (mode == "df") == (job_start[num_jobs].search_mode == SEARCH_DF)) begin
         num_jobs++;
-      end else if (fields > 0 || !$feof(file)) begin
-        $fatal(1, "unparsed line %0d in %s", num_jobs + 1, path);
       end
     end
     $fclose(file);

@@ -1,0 +1,11 @@
+rtl/asd_pkg.sv
+rtl/asd_pe_pkg.sv
+rtl/asd_pe_gray_mult.sv
+rtl/asd_pe_slicer.sv
+rtl/asd_pe_enum.sv
+rtl/asd_pe_square.sv
+rtl/asd_pe_radius.sv
+rtl/asd_pe_psum.sv
+rtl/asd_pe_leaf.sv
+rtl/asd_pe_job_store.sv
+rtl/asd_pe.sv
