@@ -186,6 +186,25 @@ counterparts written for the test:
 
 ``dv/unit/bfm/gen_bfm_case.py`` writes the case in ``dv/tests/cases/bfm/``.
 
+Port checker
+~~~~~~~~~~~~
+
+``tb_topchk`` (``dv/unit/topchk/``, ``make unit-topchk``) drives the
+checker's inputs directly from a script. A first phase of legal traffic (a
+stalled RE beat, single, back-to-back and error APB accesses, eight bursts
+after the quiet time, LLR words on their cycles with a stall) must raise no
+failure. Then 30 violations are planted, one for each assertion, and each
+must fire within ten cycles of its start. A violation that cannot be made
+without breaking a second rule (an APB access with a wait state, a stalled
+read beat) may also fire that rule and no other. A second checker instance
+expects two more words than are sent and must report exactly one as
+missing. In this test the checker records its failures instead of stopping
+(parameter ``COUNT_ONLY``). The expected files are in
+``dv/tests/cases/topchk/``.
+
+Case files
+~~~~~~~~~~
+
 ``dv/tb/asd_case.py`` holds the NR strobe schedule, a writer for the three
 case files and a format check, for use by case writers. Run as a script
 (test ``tb-case-format``) it checks the schedule against cycles worked out

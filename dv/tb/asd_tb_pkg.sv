@@ -1,5 +1,8 @@
 package asd_tb_pkg;
 
+  // Each testbench uses only part of these constants.
+  /* verilator lint_off UNUSEDPARAM */
+
   typedef logic [63:0] tb_cycle_t;
 
   // NR SYMBOL TIMING AT 333 MHZ
@@ -47,5 +50,7 @@ package asd_tb_pkg;
   function automatic void bad_record(string path, string line);
     $fatal(1, "%s: cannot parse record: %s", path, line);
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -1,6 +1,9 @@
 module asd_tb_top_chk
   import asd_tb_pkg::*;
-(
+#(
+    parameter bit COUNT_ONLY = 1'b0,  // record failures for the checker's own test instead of stopping
+    parameter string EXPECTED_PLUSARG = "expected"
+) (
     input logic         clk,
     input logic         rst_n,
     input logic [ 11:0] s_apb_paddr,
@@ -44,6 +47,20 @@ module asd_tb_top_chk
   localparam int AXI_MAX_OUTSTANDING = 8;
   localparam int MEM_LATENCY_MAX = 256;
 
+  // FAILURES
+  tb_cycle_t check_cycle_q;
+  string failure_names[$];
+  tb_cycle_t failure_cycles[$];
+
+  function automatic void failed(string name);
+    if (COUNT_ONLY) begin
+      failure_names.push_back(name);
+      failure_cycles.push_back(check_cycle_q);
+    end else begin
+      $error("top checker: %s failed at cycle %0d", name, check_cycle_q);
+    end
+  endfunction
+
   // RESET STATE
   // The block leaves reset on the second rising edge after rst_n rises, so a port may accept
   // a transfer only when rst_n has been high at this edge and the two before it.
@@ -61,25 +78,30 @@ module asd_tb_top_chk
 
   a_quiet_in_reset :
   assert property (@(posedge clk) !ports_live |->
-      !s_axis_re_tready && !s_apb_pready && !m_axi_ch_arvalid && !m_axis_llr_tvalid);
+      !s_axis_re_tready && !s_apb_pready && !m_axi_ch_arvalid && !m_axis_llr_tvalid)
+  else failed("a_quiet_in_reset");
 
   // RE STREAM IN
   a_re_valid_held :
-  assert property (@(posedge clk) s_axis_re_tvalid && !s_axis_re_tready |=> s_axis_re_tvalid);
+  assert property (@(posedge clk) s_axis_re_tvalid && !s_axis_re_tready |=> s_axis_re_tvalid)
+  else failed("a_re_valid_held");
 
   a_re_payload_stable :
   assert property (@(posedge clk) s_axis_re_tvalid && !s_axis_re_tready |=> $stable(
       s_axis_re_tdata
   ) && $stable(
       s_axis_re_tuser
-  ));
+  ))
+  else failed("a_re_payload_stable");
 
   // APB
   a_apb_access_follows_setup :
-  assert property (@(posedge clk) s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable);
+  assert property (@(posedge clk) s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable)
+  else failed("a_apb_access_follows_setup");
 
   a_apb_enable_needs_select :
-  assert property (@(posedge clk) s_apb_penable |-> s_apb_psel);
+  assert property (@(posedge clk) s_apb_penable |-> s_apb_psel)
+  else failed("a_apb_enable_needs_select");
 
   a_apb_held_until_ready :
   assert property (@(posedge clk) s_apb_psel && s_apb_penable && !s_apb_pready |=>
@@ -91,7 +113,8 @@ module asd_tb_top_chk
       s_apb_pwdata
   ) && $stable(
       s_apb_pstrb
-  ));
+  ))
+  else failed("a_apb_held_until_ready");
 
   a_apb_setup_stable :
   assert property (@(posedge clk) s_apb_psel && !s_apb_penable |=> $stable(
@@ -102,22 +125,27 @@ module asd_tb_top_chk
       s_apb_pwdata
   ) && $stable(
       s_apb_pstrb
-  ));
+  ))
+  else failed("a_apb_setup_stable");
 
   a_apb_ready_in_access_only :
-  assert property (@(posedge clk) s_apb_pready |-> s_apb_psel && s_apb_penable);
+  assert property (@(posedge clk) s_apb_pready |-> s_apb_psel && s_apb_penable)
+  else failed("a_apb_ready_in_access_only");
 
   a_apb_no_wait_state :
   assert property (@(posedge clk) ports_live && s_apb_psel && !s_apb_penable |=>
-      !ports_live || s_apb_pready);
+      !ports_live || s_apb_pready)
+  else failed("a_apb_no_wait_state");
 
   a_apb_slverr_with_ready :
-  assert property (@(posedge clk) s_apb_pslverr && s_apb_psel && s_apb_penable |-> s_apb_pready);
+  assert property (@(posedge clk) s_apb_pslverr && s_apb_psel && s_apb_penable |-> s_apb_pready)
+  else failed("a_apb_slverr_with_ready");
 
   // CHANNEL READ ADDRESS
   a_ar_valid_held :
   assert property (@(posedge clk) disable iff (!ports_live)
-      m_axi_ch_arvalid && !m_axi_ch_arready |=> m_axi_ch_arvalid);
+      m_axi_ch_arvalid && !m_axi_ch_arready |=> m_axi_ch_arvalid)
+  else failed("a_ar_valid_held");
 
   a_ar_payload_stable :
   assert property (@(posedge clk) disable iff (!ports_live)
@@ -128,25 +156,31 @@ module asd_tb_top_chk
       m_axi_ch_arlen
   ) && $stable(
       m_axi_ch_arid
-  ));
+  ))
+  else failed("a_ar_payload_stable");
 
   a_ar_fixed_fields :
   assert property (@(posedge clk) m_axi_ch_arvalid |->
       m_axi_ch_arsize == 3'd5 && m_axi_ch_arburst == 2'b01 && m_axi_ch_arcache == 4'b0011 &&
-      m_axi_ch_arprot == 3'b000);
+      m_axi_ch_arprot == 3'b000)
+  else failed("a_ar_fixed_fields");
 
   a_ar_id_zero :
-  assert property (@(posedge clk) m_axi_ch_arvalid |-> m_axi_ch_arid == '0);
+  assert property (@(posedge clk) m_axi_ch_arvalid |-> m_axi_ch_arid == '0)
+  else failed("a_ar_id_zero");
 
   a_ar_burst_length :
-  assert property (@(posedge clk) m_axi_ch_arvalid |-> 32'(m_axi_ch_arlen) < AXI_MAX_BEATS);
+  assert property (@(posedge clk) m_axi_ch_arvalid |-> 32'(m_axi_ch_arlen) < AXI_MAX_BEATS)
+  else failed("a_ar_burst_length");
 
   a_ar_aligned :
-  assert property (@(posedge clk) m_axi_ch_arvalid |-> m_axi_ch_araddr % AXI_BEAT_BYTES == 0);
+  assert property (@(posedge clk) m_axi_ch_arvalid |-> m_axi_ch_araddr % AXI_BEAT_BYTES == 0)
+  else failed("a_ar_aligned");
 
   a_ar_no_4k_crossing :
   assert property (@(posedge clk) m_axi_ch_arvalid |->
-      32'(m_axi_ch_araddr[11:0]) + (32'(m_axi_ch_arlen) + 1) * AXI_BEAT_BYTES <= AXI_BOUNDARY);
+      32'(m_axi_ch_araddr[11:0]) + (32'(m_axi_ch_arlen) + 1) * AXI_BEAT_BYTES <= AXI_BOUNDARY)
+  else failed("a_ar_no_4k_crossing");
 
   // Bursts are counted on the bus from the start of the run, because a reset of the block
   // leaves its earlier bursts outstanding in the memory.
@@ -171,22 +205,27 @@ module asd_tb_top_chk
   end
 
   a_ar_at_most_eight :
-  assert property (@(posedge clk) m_axi_ch_arvalid |-> bus_outstanding < AXI_MAX_OUTSTANDING);
+  assert property (@(posedge clk) m_axi_ch_arvalid |-> bus_outstanding < AXI_MAX_OUTSTANDING)
+  else failed("a_ar_at_most_eight");
 
   a_ar_after_quiet_time :
-  assert property (@(posedge clk) m_axi_ch_arvalid |-> quiet_cycles >= MEM_LATENCY_MAX);
+  assert property (@(posedge clk) m_axi_ch_arvalid |-> quiet_cycles >= MEM_LATENCY_MAX)
+  else failed("a_ar_after_quiet_time");
 
   // A registered rready may rise one cycle after the other ports, so it is checked from the
   // cycle after.
   a_r_ready_low_in_reset :
-  assert property (@(posedge clk) high_edges_q == 2'd0 |-> !m_axi_ch_rready);
+  assert property (@(posedge clk) high_edges_q == 2'd0 |-> !m_axi_ch_rready)
+  else failed("a_r_ready_low_in_reset");
 
   a_r_ready_after_reset :
-  assert property (@(posedge clk) ports_settled |-> m_axi_ch_rready);
+  assert property (@(posedge clk) ports_settled |-> m_axi_ch_rready)
+  else failed("a_r_ready_after_reset");
 
   // CHANNEL READ DATA
   a_r_valid_held :
-  assert property (@(posedge clk) m_axi_ch_rvalid && !m_axi_ch_rready |=> m_axi_ch_rvalid);
+  assert property (@(posedge clk) m_axi_ch_rvalid && !m_axi_ch_rready |=> m_axi_ch_rvalid)
+  else failed("a_r_valid_held");
 
   a_r_payload_stable :
   assert property (@(posedge clk) m_axi_ch_rvalid && !m_axi_ch_rready |=> $stable(
@@ -197,7 +236,8 @@ module asd_tb_top_chk
       m_axi_ch_rlast
   ) && $stable(
       m_axi_ch_rid
-  ));
+  ))
+  else failed("a_r_payload_stable");
 
   // LLR STREAM OUT
   logic [255:0] keep_mask;
@@ -208,7 +248,8 @@ module asd_tb_top_chk
 
   a_llr_valid_held :
   assert property (@(posedge clk) disable iff (!ports_live)
-      m_axis_llr_tvalid && !m_axis_llr_tready |=> m_axis_llr_tvalid);
+      m_axis_llr_tvalid && !m_axis_llr_tready |=> m_axis_llr_tvalid)
+  else failed("a_llr_valid_held");
 
   a_llr_payload_stable :
   assert property (@(posedge clk) disable iff (!ports_live)
@@ -221,14 +262,17 @@ module asd_tb_top_chk
       m_axis_llr_tuser
   ) && $stable(
       m_axis_llr_tlast
-  ));
+  ))
+  else failed("a_llr_payload_stable");
 
   a_llr_keep_contiguous :
   assert property (@(posedge clk) m_axis_llr_tvalid |->
-      (m_axis_llr_tkeep & (m_axis_llr_tkeep + 32'd1)) == '0);
+      (m_axis_llr_tkeep & (m_axis_llr_tkeep + 32'd1)) == '0)
+  else failed("a_llr_keep_contiguous");
 
   a_llr_unused_bytes_zero :
-  assert property (@(posedge clk) m_axis_llr_tvalid |-> (m_axis_llr_tdata & ~keep_mask) == '0);
+  assert property (@(posedge clk) m_axis_llr_tvalid |-> (m_axis_llr_tdata & ~keep_mask) == '0)
+  else failed("a_llr_unused_bytes_zero");
 
   // OUTPUT INVARIANT
   // Every RE of the expected stream leaves once, in the stream's order, and first becomes valid
@@ -236,7 +280,6 @@ module asd_tb_top_chk
   tb_cycle_t expected_cycle[$];
   logic [15:0] expected_re[$];
 
-  tb_cycle_t check_cycle_q;
   int unsigned word_index_q;
   logic word_started_q;
   logic word_pending_q;
@@ -258,7 +301,8 @@ module asd_tb_top_chk
     string kind;
     tb_cycle_t at;
     logic [15:0] user;
-    if (!$value$plusargs("expected=%s", path)) $fatal(1, "top checker: +expected=<file> missing");
+    if (!$value$plusargs({EXPECTED_PLUSARG, "=%s"}, path))
+      $fatal(1, "top checker: +%s=<file> missing", EXPECTED_PLUSARG);
     fd = open_or_die(path);
     while (next_record(
         fd, line, kind
@@ -279,7 +323,9 @@ module asd_tb_top_chk
     forever begin
       @(posedge clk);
       check_cycle_q <= check_cycle_q + 1;
-      if (m_axis_llr_tvalid && m_axis_llr_tready) begin
+      if (m_axis_llr_tvalid && m_axis_llr_tready && !word_pending_q) begin
+        word_started_q <= 1'b0;
+      end else if (m_axis_llr_tvalid && m_axis_llr_tready) begin
         word_index_q   <= word_index_q + 1;
         word_started_q <= 1'b0;
         word_pending_q <= word_index_q + 1 < expected_cycle.size();
@@ -294,18 +340,22 @@ module asd_tb_top_chk
   end
 
   a_no_extra_word :
-  assert property (@(posedge clk) m_axis_llr_tvalid |-> word_pending_q);
+  assert property (@(posedge clk) m_axis_llr_tvalid |-> word_pending_q)
+  else failed("a_no_extra_word");
 
   a_word_in_order :
-  assert property (@(posedge clk) m_axis_llr_tvalid |-> m_axis_llr_tuser[15:0] == word_re_q);
+  assert property (@(posedge clk) m_axis_llr_tvalid |-> m_axis_llr_tuser[15:0] == word_re_q)
+  else failed("a_word_in_order");
 
   a_word_not_early :
   assert property (@(posedge clk) m_axis_llr_tvalid && !word_started_q |->
-      check_cycle_q >= word_due_q);
+      check_cycle_q >= word_due_q)
+  else failed("a_word_not_early");
 
   a_word_not_late :
   assert property (@(posedge clk) word_pending_q && !word_started_q &&
-      check_cycle_q >= word_due_q |-> m_axis_llr_tvalid);
+      check_cycle_q >= word_due_q |-> m_axis_llr_tvalid)
+  else failed("a_word_not_late");
 
   // Called once at the end of the run.
   function automatic int unsigned words_missing();
