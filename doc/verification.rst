@@ -158,8 +158,8 @@ The self-test of the bus-functional models runs now. Every top-level test
 waits for ``asd_top``, which does not exist yet, and is listed in the known
 issues until it passes.
 
-Bus-functional models
-~~~~~~~~~~~~~~~~~~~~~
+Bus-functional model self-test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``tb_bfm`` (``dv/unit/bfm/``, ``make unit-bfm``) connects the models to small
 counterparts written for the test:
@@ -186,8 +186,8 @@ counterparts written for the test:
 
 ``dv/unit/bfm/gen_bfm_case.py`` writes the case in ``dv/tests/cases/bfm/``.
 
-Port checker
-~~~~~~~~~~~~
+Port checker self-test
+~~~~~~~~~~~~~~~~~~~~~~
 
 ``tb_topchk`` (``dv/unit/topchk/``, ``make unit-topchk``) drives the
 checker's inputs directly from a script. A first phase of legal traffic (a
