@@ -1,0 +1,16 @@
+bind asd_dispatch_queue asd_dispatch_queue_chk #(
+    .DEPTH(DEPTH)
+) u_asd_dispatch_queue_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .clear(clear),
+    .in_valid(in_valid),
+    .in_job(in_job),
+    .out_valid(out_valid),
+    .out_job(out_job),
+    .out_pop(out_pop),
+    .count(count),
+    .ram_count_q(ram_count_q),
+    .prefetch_push(prefetch_push),
+    .prefetch_count_q(prefetch_count_q)
+);

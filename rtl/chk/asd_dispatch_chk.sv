@@ -1,0 +1,97 @@
+// Bound checker for asd_dispatch: queue bound, one dispatch per free context, pool arithmetic.
+module asd_dispatch_chk
+  import asd_pkg::*;
+#(
+    parameter  int NUM_PE  = NUM_PE_MAX,
+    localparam int NUM_CTX = NUM_PE * CTX_PER_PE,
+    localparam int CTX_W   = $clog2(NUM_CTX),
+    localparam int POOL_W  = BUDGET_W + 8
+) (
+    input logic clk,
+    input logic rst_n,
+    // Only the issue phase of the cycle count is checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cycle_t tim_now,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic tim_abort,
+    input logic rot_disp_job_valid,
+    input logic [NUM_CTX-1:0] pe_disp_ctx_free,
+    input logic disp_pe_start_valid,
+    input logic [CTX_W-1:0] disp_pe_ctx,
+    input logic [BUDGET_W-1:0] disp_pe_start_budget,
+    input logic disp_egr_erase_valid,
+    input logic [$clog2(READY_QUEUE_DEPTH+1)-1:0] queue_count,
+    input logic head_valid_q,
+    input logic head_dispatch,
+    input logic head_erase,
+    input logic [BUDGET_W-1:0] budget,
+    input logic [BUDGET_W-1:0] head_allowance_q,
+    input logic [BUDGET_W-1:0] credit_amount,
+    input logic [POOL_W-1:0] pool_q,
+    input logic [POOL_W-1:0] pool_cap_next,
+    input logic [POOL_W-1:0] pool_next
+);
+
+  typedef logic signed [POOL_W+2:0] wide_t;
+
+  wide_t plain_sum;
+  logic [NUM_CTX-1:0] free_before_q;
+
+  always_ff @(posedge clk) begin
+    free_before_q <= pe_disp_ctx_free;
+  end
+
+  logic [POOL_W-1:0] plain_next;
+
+  // The pool after a dispatch, from the plain formula rather than the rearranged one
+  always_comb begin
+    plain_sum = wide_t'(pool_q) + wide_t'(credit_amount) + wide_t'(head_allowance_q) -
+        wide_t'(budget);
+    if (plain_sum < 0) plain_next = '0;
+    else if (plain_sum > wide_t'(pool_cap_next)) plain_next = pool_cap_next;
+    else plain_next = POOL_W'(plain_sum);
+  end
+
+  // Assertions are disabled in reset, which Verilator reads as a synchronous use of the
+  // asynchronous reset.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // READY QUEUE
+  a_queue_not_full_at_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rot_disp_job_valid |-> 32'(queue_count) + 32'(head_valid_q) < READY_QUEUE_DEPTH);
+
+  // DISPATCH
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(disp_pe_start_valid && disp_egr_erase_valid));
+
+  a_phase_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    disp_pe_start_valid |-> disp_pe_ctx[1:0] == tim_now[1:0]);
+
+  a_context_was_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    disp_pe_start_valid |-> free_before_q[disp_pe_ctx]);
+
+  a_budget_positive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    disp_pe_start_valid |-> disp_pe_start_budget != '0);
+
+  a_nothing_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tim_abort |=> !disp_pe_start_valid && !disp_egr_erase_valid);
+
+  // POOL
+  a_pool_formula :
+  assert property (@(posedge clk) disable iff (!rst_n) head_dispatch |-> pool_next == plain_next);
+
+  a_pool_within_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_next <= pool_cap_next);
+
+  a_erase_not_dispatch :
+  assert property (@(posedge clk) disable iff (!rst_n) !(head_dispatch && head_erase));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
