@@ -471,8 +471,10 @@ three case files, and the testbench reads only those.
        ``points`` and ``noise`` for directed samples
 
 The case must end with a full read (mask ``ffffffff``) of every counter
-named in ``counters``, and the runner fails the test before simulation if
-the model's value differs from the intended one.
+named in ``counters``. Before simulation the runner fails the test if the
+model's value of such a counter differs from the intended one, or if a
+directed reset, abort or ``sink_ready`` level has no record in the
+stimulus.
 
 File formats
 ------------

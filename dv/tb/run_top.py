@@ -23,6 +23,8 @@ COUNTER_OFFSETS = {
     "RES_OUT": 0x130, "NODES": 0x134, "CFG_ERRORS": 0x138, "REFUSED": 0x13C,
     "DESC_DISCARDS": 0x140,
 }
+CTRL_OFFSET = 0x004
+CTRL_ABORT = 0x2
 PASSED = re.compile(r"^TEST PASSED \((\d+) checks\)$")
 ERROR_LINE = re.compile(r"%Error|%Fatal|%Warning|Assertion failed")
 
@@ -63,6 +65,20 @@ def check_intent(test, definition, case):
             fail(test, f"the case never reads counter {name} in full")
         if last_read[offset][0] != value:
             fail(test, f"the model expects {name} = {last_read[offset][0]}, the test intends {value}")
+
+    # Directed events must show up in the stimulus, so that a case writer that skips one
+    # cannot turn the test into a plain run.
+    resets = [fields for fields in records(case / "stimulus.txt", "rst")]
+    aborts = [fields for fields in records(case / "stimulus.txt", "wr")
+              if int(fields[2], 16) & 0xFFC == CTRL_OFFSET and int(fields[3], 16) & CTRL_ABORT]
+    for event in definition.get("events", []):
+        if event["action"] == "reset" and not any(
+                fields[2] == "0" and int(fields[1]) > 0 for fields in resets):
+            fail(test, "the case holds no reset after the first release")
+        if event["action"] == "abort" and not aborts:
+            fail(test, "the case holds no write of CTRL.ABORT")
+    if definition.get("sink_ready") and not list(records(case / "stimulus.txt", "ready")):
+        fail(test, "the case holds no ready records")
 
     llr_check = definition.get("llr_check")
     if llr_check:
