@@ -10,7 +10,9 @@ holds, kept in reset flops. The samples sit in two one-port RAM banks
 behind the RAM wrapper, even k in bank 0 and odd k in bank 1, entry
 address k[9:1]. Each bank has a write buffer of four entries, so the
 rotation read always gets its bank at once and an ingest write waits in
-the buffer instead.
+the buffer instead. A beat written on cycle w enters the buffer of its
+bank on w, and the buffer writes its oldest entry into the RAM on every
+cycle on which the bank has no read.
 
 Cycles are counted as in the verification plan: a signal is "on cycle n"
 when it has that value at rising edge n.
@@ -139,7 +141,8 @@ written on the first cycle w >= c + 1 on which entry k mod 1,024 is free
 and the write buffer of its bank has room. On cycle w it is dropped
 instead of written:
 
-- as past-limit, when k >= ``live_limit`` of t on cycle w;
+- as past-limit, when k >= ``live_limit`` of t on cycle w, or entry t of
+  the table is no longer valid;
 - as late, when a rotation read of (t, k) was made on a cycle from c + 1 to
   w, which can only happen after a long stall on a full write buffer.
 
@@ -201,8 +204,10 @@ Assertions
 The bound checker ``asd_re_ingest_chk`` asserts that:
 
 - no entry is written while it holds an RE;
-- every rotation read gets its bank on the request cycle, with no write to
-  that bank;
-- ``tready`` is low during reset;
+- a flush or an abort never clears an entry on the cycle it is written;
 - no entry holds a tag whose table entry is not valid;
-- a flush or an abort never clears an entry on the cycle it is written.
+- rotation reads are at least two cycles apart, and no beat is written on
+  the cycle its own RE is read;
+- a hit answers only a read made two cycles earlier and carries the sample
+  that was written for that RE, and a miss carries zero;
+- ``tready`` is low during reset.

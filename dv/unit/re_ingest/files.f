@@ -1,0 +1,7 @@
+rtl/asd_pkg.sv
+rtl/asd_ram_1p.sv
+rtl/asd_re_bank.sv
+rtl/asd_re_ingest.sv
+rtl/chk/asd_re_ingest_chk.sv
+dv/bind/asd_re_ingest_bind.sv
+dv/unit/re_ingest/tb_re_ingest.sv
