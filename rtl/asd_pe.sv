@@ -664,9 +664,12 @@ module asd_pe
   end
 
   // STATUS
+  logic [CTX_PER_PE-1:0] ctx_busy;
+
   always_comb begin
     for (int c = 0; c < CTX_PER_PE; c++) begin
-      ctx_free[c] = (ctx_state_q[c] == CTX_IDLE) && !slot_valid_q[c];
+      ctx_busy[c] = (ctx_state_q[c] != CTX_IDLE);
+      ctx_free[c] = !ctx_busy[c] && !slot_valid_q[c];
     end
   end
 

@@ -10,5 +10,9 @@ rtl/asd_pe_leaf.sv
 rtl/asd_pe_job_store.sv
 rtl/asd_pe.sv
 rtl/asd_pe_array.sv
+rtl/chk/asd_pe_chk.sv
+rtl/chk/asd_pe_array_chk.sv
+dv/bind/asd_pe_bind.sv
+dv/bind/asd_pe_array_bind.sv
 dv/unit/pe_array/pe_array_harness.sv
 dv/unit/pe_array/tb_pe_array.sv

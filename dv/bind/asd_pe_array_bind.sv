@@ -1,0 +1,16 @@
+bind asd_pe_array asd_pe_array_chk #(
+    .NUM_PE(NUM_PE)
+) u_asd_pe_array_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tim_now(tim_now),
+    .disp_pe_start_valid(disp_pe_start_valid),
+    .disp_pe_ctx(disp_pe_ctx),
+    .disp_pe_start(disp_pe_start),
+    .pe_disp_ctx_free(pe_disp_ctx_free),
+    .slot_valid(slot_valid),
+    .slot_take(slot_take),
+    .pe_llr_result_valid(pe_llr_result_valid),
+    .pe_llr_result_ready(pe_llr_result_ready),
+    .pe_llr_result(pe_llr_result)
+);

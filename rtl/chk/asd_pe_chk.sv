@@ -1,0 +1,226 @@
+// Bound checker for asd_pe: radius metrics, accepted leaves and the hard decision.
+module asd_pe_chk
+  import asd_pkg::*;
+  import asd_pe_pkg::*;
+// The checker reads only the fields of the records that it checks.
+/* verilator lint_off UNUSEDSIGNAL */
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                        start_accept,
+    input logic      [CTX_LOCAL_W-1:0] start_ctx,
+    input pe_start_t                   jobs        [CTX_PER_PE],
+    input logic      [ CTX_PER_PE-1:0] ctx_busy,
+    input logic      [ CTX_PER_PE-1:0] kill_ctx,
+
+    // S4 visit
+    input logic                          s4_live,
+    input logic        [CTX_LOCAL_W-1:0] s4_ctx,
+    input logic        [    LEVEL_W-1:0] s4_level,
+    input logic        [      PED_W-1:0] s4_ped,
+    input label_t                        s4_sym_re,
+    input label_t                        s4_sym_im,
+    input level_enum_t                   enum_state[CTX_PER_PE][MAX_LAYERS],
+
+    // Leaf pipeline L1
+    input logic                    leaf_valid,
+    input logic                    leaf_accept,
+    input logic signed [MET_W-1:0] leaf_lambda,
+    input leaf_t                   leaf,
+
+    // Soft state
+    input logic signed [MET_W-1:0] lam_bar[CTX_PER_PE][MAX_BITS],
+    input logic signed [MET_W-1:0] lam_ml[CTX_PER_PE],
+    input logic [MAX_LAYERS-1:0][1:0][3:0] x_ml[CTX_PER_PE],
+    input logic [MAX_LAYERS-1:0][MET_W-1:0] layer_max[CTX_PER_PE],
+
+    input logic                   result_write,
+    input logic [CTX_LOCAL_W-1:0] result_ctx
+);
+
+  // INDEPENDENT METRIC
+  function automatic logic signed [MET_W+1:0] point_norm(label_t label, mod_e mod);
+    int index;
+    int point;
+    index = int'(to_index(label));
+    point = 2 * index - ((1 << bits_per_axis(mod)) - 1);
+    return (MET_W + 2)'(point * point);
+  endfunction
+
+  function automatic logic signed [MET_W+1:0] metric(job_t job, logic [PED_W-1:0] ped,
+                                                     logic [MAX_LAYERS-1:0][1:0][3:0] labels);
+    logic signed [MET_W+1:0] total;
+    total = (MET_W + 2)'(ped);
+    for (int level_index = 0; level_index < MAX_LAYERS; level_index++) begin
+      if (level_index < int'(job.layers)) begin
+        total = total - (MET_W + 2)'(job.bias[level_index]) *
+            (point_norm(labels[level_index][0], job.level_mods[level_index]) +
+             point_norm(labels[level_index][1], job.level_mods[level_index]));
+      end
+    end
+    return total;
+  endfunction
+
+  // Pruning is exact only when the widening covers the largest bias sum
+  function automatic logic widen_covers(job_t job);
+    longint largest;
+    largest = 0;
+    for (int level_index = 0; level_index < MAX_LAYERS; level_index++) begin
+      if (level_index < int'(job.layers)) begin
+        largest += longint'(job.bias[level_index]) * 2 *
+            longint'(((1 << bits_per_axis(job.level_mods[level_index])) - 1) ** 2);
+      end
+    end
+    return longint'(job.widen) >= largest;
+  endfunction
+
+  function automatic logic [MAX_LAYERS-1:0][1:0][3:0] path_labels(
+      logic [CTX_LOCAL_W-1:0] ctx, label_t re, label_t im, int layers);
+    logic [MAX_LAYERS-1:0][1:0][3:0] labels;
+    labels = '0;
+    labels[0][0] = re;
+    labels[0][1] = im;
+    for (int level_index = 1; level_index < MAX_LAYERS; level_index++) begin
+      if (level_index < layers) begin
+        labels[level_index][0] = enum_state[ctx][level_index].sym_re;
+        labels[level_index][1] = enum_state[ctx][level_index].sym_im;
+      end
+    end
+    return labels;
+  endfunction
+
+  function automatic logic signed [MET_W-1:0] used_max(logic [CTX_LOCAL_W-1:0] ctx, int level);
+    logic signed [MET_W-1:0] largest;
+    int unsigned bits;
+    largest = MET_LOW;
+    bits = bits_per_axis(jobs[ctx].job.level_mods[level]);
+    for (int a = 0; a < 2; a++) begin
+      for (int j = 0; j < 4; j++) begin
+        if (j < int'(bits) && lam_bar[ctx][8*level+4*a+j] > largest) begin
+          largest = lam_bar[ctx][8*level+4*a+j];
+        end
+      end
+    end
+    return largest;
+  endfunction
+
+  // MINIMUM LEAF TRACKER
+  logic signed [MET_W+1:0] min_lambda_q[CTX_PER_PE];
+  logic [MAX_LAYERS-1:0][1:0][3:0] min_labels_q[CTX_PER_PE];
+  logic [MAX_LAYERS-1:0][1:0][3:0] visit_labels;
+  logic signed [MET_W+1:0] visit_lambda;
+
+  assign visit_labels = path_labels(s4_ctx, s4_sym_re, s4_sym_im, int'(jobs[s4_ctx].job.layers));
+  assign visit_lambda = metric(jobs[s4_ctx].job, s4_ped, visit_labels);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CTX_PER_PE; c++) begin
+        min_lambda_q[c] <= (MET_W + 2)'(MET_INF);
+        min_labels_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < CTX_PER_PE; c++) begin
+        if (start_accept && start_ctx == CTX_LOCAL_W'(c)) begin
+          min_lambda_q[c] <= (MET_W + 2)'(MET_INF);
+          min_labels_q[c] <= '0;
+        end else if (s4_live && s4_ctx == CTX_LOCAL_W'(c) && s4_level == '0 &&
+                     visit_lambda < min_lambda_q[c]) begin
+          min_lambda_q[c] <= visit_lambda;
+          min_labels_q[c] <= visit_labels;
+        end
+      end
+    end
+  end
+
+  // Assertions are disabled in reset, which Verilator reads as a synchronous
+  // use of the asynchronous reset.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // ACCEPTED LEAF INSIDE THE RADIUS
+  logic signed [MET_W+1:0] leaf_metric;
+
+  assign leaf_metric = metric(jobs[leaf.ctx].job, leaf.ped, leaf.labels);
+
+  a_leaf_metric :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leaf_valid |-> leaf_metric == (MET_W + 2)'(leaf_lambda));
+
+  a_leaf_in_radius :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leaf_valid && leaf_accept |-> leaf_metric <= (MET_W + 2)'(leaf.radius));
+
+  for (genvar c = 0; c < CTX_PER_PE; c++) begin : g_ctx
+    logic init;
+    assign init = start_accept && start_ctx == CTX_LOCAL_W'(c);
+
+    // RADIUS METRICS NEVER GROW
+    // The previous values are kept in flops, because $past inside these
+    // generate blocks did not return the previous cycle's value in Verilator.
+    logic init_previous_q;
+    logic signed [MET_W-1:0] lam_ml_previous_q;
+    logic signed [MET_W-1:0] lam_bar_previous_q[MAX_BITS];
+    logic signed [MET_W-1:0] lam_ml_now;
+
+    assign lam_ml_now = lam_ml[c];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        init_previous_q <= 1'b1;
+      end else begin
+        init_previous_q <= init;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      lam_ml_previous_q <= lam_ml_now;
+      for (int b = 0; b < MAX_BITS; b++) begin
+        lam_bar_previous_q[b] <= lam_bar[c][b];
+      end
+    end
+
+    a_lam_ml_shrinks :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !init_previous_q |-> lam_ml_now <= lam_ml_previous_q);
+
+    for (genvar b = 0; b < MAX_BITS; b++) begin : g_bit
+      logic signed [MET_W-1:0] lam_bar_now;
+      assign lam_bar_now = lam_bar[c][b];
+
+      a_lam_bar_shrinks :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !init_previous_q |-> lam_bar_now <= lam_bar_previous_q[b]);
+    end
+
+    // PER-LAYER MAXIMA MATCH THE METRICS
+    for (genvar l = 0; l < MAX_LAYERS; l++) begin : g_level
+      a_layer_max :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ctx_busy[c] && l < int'(jobs[c].job.layers) |->
+          $signed(
+          layer_max[c][l]
+      ) == used_max(
+          CTX_LOCAL_W'(c), l
+      ));
+    end
+
+    // HARD DECISION IS THE MINIMUM LEAF VISITED
+    a_hard_decision :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        result_write && result_ctx == CTX_LOCAL_W'(c) && !kill_ctx[c] &&
+        lam_ml[c] != MET_INF && widen_covers(
+        jobs[c].job
+    ) |-> (MET_W + 2)'(lam_ml[c]) == min_lambda_q[c] && x_ml[c] == min_labels_q[c]);
+
+    a_erasure_without_leaf :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        result_write && result_ctx == CTX_LOCAL_W'(c) && !kill_ctx[c] &&
+        widen_covers(
+        jobs[c].job
+    ) && lam_ml[c] == MET_INF |-> min_lambda_q[c] == (MET_W + 2)'(MET_INF));
+  end
+  /* verilator lint_on SYNCASYNCNET */
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
