@@ -21,9 +21,9 @@ module asd_qr
   localparam int INPUT_SHIFT = 5;  // Q2.13 to 18 fraction bits
   localparam logic [Q_INT_W-1:0] Q_ONE = Q_INT_W'(1 << 18);
   localparam int META_DEPTH = 20;  // groups between start and output, 146 / 8 rounded up
-  localparam int LEVEL0_DEPTH = 8;
-  localparam int LEVEL1_DEPTH = 5;
-  localparam int LEVEL2_DEPTH = 3;
+  localparam int LEVEL0_DEPTH = 9;  // a push and a pop meet on one cycle, so one spare entry each
+  localparam int LEVEL1_DEPTH = 6;
+  localparam int LEVEL2_DEPTH = 4;
 
   typedef logic [ENTRY_W-1:0] entry_t;
   typedef iq_t [MAX_LAYERS-1:0] h_row_t;

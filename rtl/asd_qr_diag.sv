@@ -27,8 +27,12 @@ module asd_qr_diag #(
     logic signed [W-1:0] x_shift;
     logic signed [W-1:0] y_shift;
     logic dir;
-    x_shift = skip ? '0 : (x >>> k);
-    y_shift = skip ? '0 : (y >>> k);
+    x_shift = x >>> k;
+    y_shift = y >>> k;
+    if (skip) begin
+      x_shift = '0;
+      y_shift = '0;
+    end
     dir = y[W-1];
     if (dir) begin
       return {dir, x - y_shift, y + x_shift};

@@ -29,8 +29,12 @@ module asd_qr_rot #(
                                                  input logic dir, input logic skip);
     logic signed [W-1:0] a_shift;
     logic signed [W-1:0] b_shift;
-    a_shift = skip ? '0 : (a >>> k);
-    b_shift = skip ? '0 : (b >>> k);
+    a_shift = a >>> k;
+    b_shift = b >>> k;
+    if (skip) begin
+      a_shift = '0;
+      b_shift = '0;
+    end
     if (dir) begin
       return {a - b_shift, b + a_shift};
     end

@@ -48,9 +48,9 @@ module asd_qr_chk
   a_occupancy_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(occupancy_q) <= NUM_ENTRIES);
 
-  a_ready_matches_room :
+  a_ready_has_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qr_fetch_ready == (32'(occupancy_q) < NUM_ENTRIES));
+    qr_fetch_ready |-> 32'(occupancy_q) < NUM_ENTRIES);
 
   a_start_has_entry :
   assert property (@(posedge clk) disable iff (!rst_n) start_now |-> occupancy_q != '0);

@@ -1,0 +1,14 @@
+rtl/asd_pkg.sv
+rtl/asd_fifo.sv
+rtl/asd_qr_diag.sv
+rtl/asd_qr_rot.sv
+rtl/asd_qr_level.sv
+rtl/asd_qr_array.sv
+rtl/asd_qr_sort.sv
+rtl/asd_qr_noise.sv
+rtl/asd_qr.sv
+rtl/chk/asd_fifo_chk.sv
+rtl/chk/asd_qr_chk.sv
+dv/bind/asd_fifo_bind.sv
+dv/bind/asd_qr_bind.sv
+dv/unit/qr/tb_qr.sv
