@@ -2,9 +2,11 @@
 module asd_dispatch
   import asd_pkg::*;
 #(
-    parameter  int NUM_PE  = NUM_PE_MAX,
+    parameter int NUM_PE = NUM_PE_MAX,
+    parameter int QUEUE_DEPTH = READY_QUEUE_DEPTH,  // reduced only for proofs
+    parameter int BUDGET_ENTRIES = ROB_DEPTH,
     localparam int NUM_CTX = NUM_PE * CTX_PER_PE,
-    localparam int CTX_W   = $clog2(NUM_CTX)
+    localparam int CTX_W = $clog2(NUM_CTX)
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,8 +40,8 @@ module asd_dispatch
 
   localparam int POOL_W = BUDGET_W + 8;  // A * N
   localparam int WIDE_W = POOL_W + 2;  // signed pool arithmetic
-  localparam int QUEUE_COUNT_W = $clog2(READY_QUEUE_DEPTH + 1);
-  localparam int TABLE_INDEX_W = $clog2(ROB_DEPTH);
+  localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int TABLE_INDEX_W = $clog2(BUDGET_ENTRIES);
   localparam logic [BUDGET_W-1:0] LIMIT_MAX = '1;
   localparam cycle_t SLACK_OFFSET = cycle_t'(SEARCH_FIXED_LAT + 2);
 
@@ -54,7 +56,7 @@ module asd_dispatch
   /* verilator lint_on UNUSEDSIGNAL */
 
   asd_dispatch_queue #(
-      .DEPTH(READY_QUEUE_DEPTH)
+      .DEPTH(QUEUE_DEPTH)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -276,7 +278,7 @@ module asd_dispatch
   end
 
   asd_ram_1r1w #(
-      .DEPTH(ROB_DEPTH),
+      .DEPTH(BUDGET_ENTRIES),
       .WIDTH(BUDGET_W)
   ) u_budget_table (
       .clk  (clk),

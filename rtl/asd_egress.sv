@@ -1,7 +1,10 @@
 // Timed egress: reorder buffer read on each output slot, delay to O_k and elastic FIFO.
 module asd_egress
   import asd_pkg::*;
-(
+#(
+    parameter int ROB_ENTRIES = ROB_DEPTH,  // reduced only for proofs
+    parameter int FIFO_DEPTH = EGRESS_FIFO_DEPTH
+) (
     input logic clk,
     input logic rst_n,
 
@@ -42,8 +45,8 @@ module asd_egress
 );
 
   localparam int KEEP_W = AXI_DATA_W / 8;
-  localparam int ROB_INDEX_W = $clog2(ROB_DEPTH);
-  localparam int BANK_DEPTH = ROB_DEPTH / 2;
+  localparam int ROB_INDEX_W = $clog2(ROB_ENTRIES);
+  localparam int BANK_DEPTH = ROB_ENTRIES / 2;
   localparam int BANK_ADDR_W = ROB_INDEX_W - 1;
   localparam int LAP_W = SEQ_W - ROB_INDEX_W;
   localparam int NUM_BANKS = 2;
@@ -95,9 +98,9 @@ module asd_egress
   assign disp_index = disp_egr_erase.seq[ROB_INDEX_W-1:0];
 
   // ENTRY STATE
-  logic [ROB_DEPTH-1:0] entry_valid_q;
-  logic [ROB_DEPTH-1:0] entry_erasure_q;
-  logic [ROB_DEPTH-1:0][LAP_W-1:0] entry_lap_q;
+  logic [ROB_ENTRIES-1:0] entry_valid_q;
+  logic [ROB_ENTRIES-1:0] entry_erasure_q;
+  logic [ROB_ENTRIES-1:0][LAP_W-1:0] entry_lap_q;
   logic [ROB_INDEX_W-1:0] read_index;
 
   assign read_index = tim_egr_slot.seq[ROB_INDEX_W-1:0];
@@ -108,7 +111,7 @@ module asd_egress
     end else if (tim_abort) begin
       entry_valid_q <= '0;
     end else begin
-      for (int entry = 0; entry < ROB_DEPTH; entry++) begin
+      for (int entry = 0; entry < ROB_ENTRIES; entry++) begin
         if ((word_write && word_index == ROB_INDEX_W'(entry)) ||
             (rot_egr_erase_valid && rot_index == ROB_INDEX_W'(entry)) ||
             (disp_egr_erase_valid && disp_index == ROB_INDEX_W'(entry))) begin
@@ -122,7 +125,7 @@ module asd_egress
   end
 
   always_ff @(posedge clk) begin
-    for (int entry = 0; entry < ROB_DEPTH; entry++) begin
+    for (int entry = 0; entry < ROB_ENTRIES; entry++) begin
       if (word_write && word_index == ROB_INDEX_W'(entry)) begin
         entry_erasure_q[entry] <= llr_egr_word.erasure;
         entry_lap_q[entry] <= llr_egr_word.seq[SEQ_W-1:ROB_INDEX_W];
@@ -323,7 +326,7 @@ module asd_egress
   out_word_t out_word;
   logic push_drop;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(EGRESS_FIFO_DEPTH + 1)-1:0] fifo_count;  // observed by the checker only
+  logic [$clog2(FIFO_DEPTH + 1)-1:0] fifo_count;  // observed by the checker only
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign push_valid = delay_valid_q[DELAY_STAGES-1];
@@ -331,7 +334,7 @@ module asd_egress
 
   asd_egress_fifo #(
       .WIDTH($bits(out_word_t)),
-      .DEPTH(EGRESS_FIFO_DEPTH)
+      .DEPTH(FIFO_DEPTH)
   ) u_fifo (
       .clk       (clk),
       .rst_n     (rst_n),

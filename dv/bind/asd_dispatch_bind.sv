@@ -1,5 +1,6 @@
 bind asd_dispatch asd_dispatch_chk #(
-    .NUM_PE(NUM_PE)
+    .NUM_PE(NUM_PE),
+    .QUEUE_DEPTH(QUEUE_DEPTH)
 ) u_asd_dispatch_chk (
     .clk(clk),
     .rst_n(rst_n),

@@ -2,10 +2,11 @@
 module asd_dispatch_chk
   import asd_pkg::*;
 #(
-    parameter  int NUM_PE  = NUM_PE_MAX,
+    parameter int NUM_PE = NUM_PE_MAX,
+    parameter int QUEUE_DEPTH = READY_QUEUE_DEPTH,
     localparam int NUM_CTX = NUM_PE * CTX_PER_PE,
-    localparam int CTX_W   = $clog2(NUM_CTX),
-    localparam int POOL_W  = BUDGET_W + 8
+    localparam int CTX_W = $clog2(NUM_CTX),
+    localparam int POOL_W = BUDGET_W + 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,7 +21,7 @@ module asd_dispatch_chk
     input logic [CTX_W-1:0] disp_pe_ctx,
     input logic [BUDGET_W-1:0] disp_pe_start_budget,
     input logic disp_egr_erase_valid,
-    input logic [$clog2(READY_QUEUE_DEPTH+1)-1:0] queue_count,
+    input logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count,
     input logic head_valid_q,
     input logic head_dispatch,
     input logic head_erase,
@@ -59,7 +60,7 @@ module asd_dispatch_chk
   // READY QUEUE
   a_queue_not_full_at_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rot_disp_job_valid |-> 32'(queue_count) + 32'(head_valid_q) < READY_QUEUE_DEPTH);
+    rot_disp_job_valid |-> 32'(queue_count) + 32'(head_valid_q) < QUEUE_DEPTH);
 
   // DISPATCH
   a_one_outcome :
