@@ -1,3 +1,4 @@
+import functools
 import heapq
 import itertools
 
@@ -19,6 +20,7 @@ def axis_levels(mod):
     return levels / np.sqrt(2.0 * (points * points - 1) / 3.0)
 
 
+@functools.lru_cache(maxsize=None)
 def axis_labels(mod):
     """Binary-reflected Gray label bits per axis point, label bit 0 the MSB."""
     count = bits_per_axis(mod)
@@ -30,6 +32,7 @@ def axis_labels(mod):
     return labels
 
 
+@functools.lru_cache(maxsize=None)
 def constellation(mod):
     """Points indexed by re_point * M + im_point and their label bits (real axis first)."""
     levels = axis_levels(mod)

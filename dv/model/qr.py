@@ -49,6 +49,7 @@ def compensate(value, width):
 
 
 def vector(x, y, width):
+    half, mask = 1 << (width - 1), (1 << width) - 1
     flip = x < 0
     if flip:
         x, y = wrap(-x, width), wrap(-y, width)
@@ -60,20 +61,29 @@ def vector(x, y, width):
             x, y = x + (y >> step), y - (x >> step)
         else:
             x, y = x - (y >> step), y + (x >> step)
-        x, y = wrap(x, width), wrap(y, width)
+        if not -half <= x < half:
+            x = ((x + half) & mask) - half
+        if not -half <= y < half:
+            y = ((y + half) & mask) - half
     return x, (flip, directions)
 
 
 def rotate(a, b, rotation, width):
+    half, mask = 1 << (width - 1), (1 << width) - 1
     flip, directions = rotation
     if flip:
         a, b = wrap(-a, width), wrap(-b, width)
-    for step, negative in enumerate(directions):
+    step = 0
+    for negative in directions:
         if not negative:
             a, b = a + (b >> step), b - (a >> step)
         else:
             a, b = a - (b >> step), b + (a >> step)
-        a, b = wrap(a, width), wrap(b, width)
+        if not -half <= a < half:
+            a = ((a + half) & mask) - half
+        if not -half <= b < half:
+            b = ((b + half) & mask) - half
+        step += 1
     return a, b
 
 

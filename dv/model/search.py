@@ -141,6 +141,7 @@ class Search:
         self.lambda_ml = INF
         self.x_ml = [(0, 0)] * 4
         self.counter = [INF] * 32
+        self.level_max = [INF] * self.layers
         self.pending = None
         self.nodes = 0
         self.trace = []
@@ -169,14 +170,15 @@ class Search:
     # Soft-output state
 
     def layer_max(self, level):
-        return max(self.counter[b] for b in self.level_bits[level])
+        return self.level_max[level]
 
     def radius(self, level, path):
-        limit = None
-        for other in range(self.top + 1):
-            if other <= level or path[other] != self.x_ml[other]:
-                candidate = self.layer_max(other)
-                limit = candidate if limit is None else max(limit, candidate)
+        level_max = self.level_max
+        limit = max(level_max[:level + 1])
+        x_ml = self.x_ml
+        for other in range(level + 1, self.top + 1):
+            if path[other] != x_ml[other] and level_max[other] > limit:
+                limit = level_max[other]
         return limit
 
     def bias_sum(self, path):
@@ -191,13 +193,26 @@ class Search:
         axis = (b % 8) // 4
         return label_bit(symbol[axis], self.bits[level], b % 4)
 
+    def differing_bits(self, leaf):
+        differs = []
+        for level in range(self.layers):
+            mine, theirs = leaf[level], self.x_ml[level]
+            if mine == theirs:
+                continue
+            bits = self.bits[level]
+            for axis in (0, 1):
+                flipped = gray(mine[axis]) ^ gray(theirs[axis])
+                for j in range(bits):
+                    if (flipped >> (bits - 1 - j)) & 1:
+                        differs.append(8 * level + 4 * axis + j)
+        return differs
+
     def apply_pending(self):
         if self.pending is None:
             return
         metric, leaf = self.pending
         self.pending = None
-        differs = [b for b in self.used
-                   if self.label(b // 8, leaf[b // 8], b) != self.label(b // 8, self.x_ml[b // 8], b)]
+        differs = self.differing_bits(leaf)
         if metric < self.lambda_ml:
             for b in differs:
                 self.counter[b] = self.lambda_ml
@@ -207,8 +222,11 @@ class Search:
             for b in differs:
                 self.counter[b] = min(self.counter[b], metric)
         ceiling = self.lambda_ml + self.job["clip"]
+        counter = self.counter
         for b in self.used:
-            self.counter[b] = min(self.counter[b], ceiling)
+            if counter[b] > ceiling:
+                counter[b] = ceiling
+        self.level_max = [max(counter[b] for b in self.level_bits[level]) for level in range(self.layers)]
 
     def leaf_visit(self, path, radius, ped):
         metric = ped - self.bias_sum(path)
