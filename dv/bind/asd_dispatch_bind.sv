@@ -11,6 +11,7 @@ bind asd_dispatch asd_dispatch_chk #(
     .disp_pe_start_valid(disp_pe_start_valid),
     .disp_pe_ctx(disp_pe_ctx),
     .disp_pe_start_budget(disp_pe_start.budget),
+    .disp_pe_start_deadline(disp_pe_start.job.deadline),
     .disp_egr_erase_valid(disp_egr_erase_valid),
     .queue_count(queue_count),
     .head_valid_q(head_valid_q),

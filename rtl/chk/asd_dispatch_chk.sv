@@ -10,16 +10,14 @@ module asd_dispatch_chk
 ) (
     input logic clk,
     input logic rst_n,
-    // Only the issue phase of the cycle count is checked.
-    /* verilator lint_off UNUSEDSIGNAL */
     input cycle_t tim_now,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic tim_abort,
     input logic rot_disp_job_valid,
     input logic [NUM_CTX-1:0] pe_disp_ctx_free,
     input logic disp_pe_start_valid,
     input logic [CTX_W-1:0] disp_pe_ctx,
     input logic [BUDGET_W-1:0] disp_pe_start_budget,
+    input cycle_t disp_pe_start_deadline,
     input logic disp_egr_erase_valid,
     input logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count,
     input logic head_valid_q,
@@ -74,6 +72,12 @@ module asd_dispatch_chk
   a_context_was_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     disp_pe_start_valid |-> free_before_q[disp_pe_ctx]);
+
+  a_start_before_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_pe_start_valid |-> $signed(
+      disp_pe_start_deadline - tim_now - cycle_t'(SEARCH_FIXED_LAT) -
+        (cycle_t'(disp_pe_start_budget) << 2)
+  ) >= 0);
 
   a_budget_positive :
   assert property (@(posedge clk) disable iff (!rst_n)
