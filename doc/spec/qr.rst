@@ -56,7 +56,8 @@ Ports
 
 The output has no backpressure. ``bank``, ``group``, ``error`` and
 ``inv_noise`` are passed through unchanged. ``qr_fetch_ready`` is low in
-reset.
+reset and in the first cycle after it. A reset drops every group in flight,
+and no group taken before it ever leaves.
 
 Input masking
 ~~~~~~~~~~~~~
@@ -284,6 +285,40 @@ The unit holds ten groups in its input buffer, from the cycle a group is
 taken until its last row is fed. With a group offered every 8 cycles,
 ``qr_fetch_ready`` stays high. Faster offers are held off once the ten
 entries are full.
+
+Structure
+~~~~~~~~~
+
+.. list-table:: Modules of the QR engine
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``asd_qr``
+     - input register, masking, input buffer, start schedule, row feed,
+       deskew and output formatting
+   * - ``asd_qr_sort``
+     - column keys in two stages and the rank logic
+   * - ``asd_qr_noise``
+     - inverse square root table, sigma and ``noise``
+   * - ``asd_qr_array``
+     - four levels chained
+   * - ``asd_qr_level``
+     - one diagonal cell, its rotation cells, sideband delay and result
+       capture
+   * - ``asd_qr_diag``
+     - phase vectoring (10 stages) and the Givens vectoring loop (9 stages)
+   * - ``asd_qr_rot``
+     - phase rotation and the Givens rotation loop, replaying the diagonal
+       cell's directions one cycle later
+
+A CORDIC stage holds two iterations, and the gain multiply has a stage of
+its own. The rotation cells of a level run one cycle behind the diagonal
+cell and take its direction bits from its stage registers, so every
+direction bit crosses the level in a full cycle. A level passes its row to
+the next one 20 cycles after it took it. The input buffer is eight row
+banks of ten entries in flops, and the level results wait in FIFOs of 9, 6
+and 4 entries for the last level.
 
 Value bounds
 ~~~~~~~~~~~~

@@ -1,6 +1,8 @@
 bind asd_qr asd_qr_chk u_asd_qr_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .fetch_qr_valid  (fetch_qr_valid),
+    .fetch_qr_group  (fetch_qr_group),
     .take            (take),
     .qr_fetch_ready  (qr_fetch_ready),
     .qr_store_valid  (qr_store_valid),

@@ -5,22 +5,24 @@ module asd_qr_chk
     localparam int NUM_ENTRIES = 10,
     localparam int GRID = 8
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           take,
-    input logic                           qr_fetch_ready,
-    input logic                           qr_store_valid,
-    input logic [MAX_LAYERS-1:0][R_W-1:0] store_diag,
-    input logic [           3:0]          occupancy_q,
-    input logic                           start_now,
-    input logic                           release_entry,
-    input logic                           feed_valid,
-    input logic [           2:0]          grid_q,
-    input logic [           3:0]          level_valid,
-    input logic [           2:0]          level_push_ready,
-    input logic [           2:0]          level_head_valid,
-    input logic                           meta_push_ready,
-    input logic                           out_meta_valid
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             fetch_qr_valid,
+    input qr_in_t                           fetch_qr_group,
+    input logic                             take,
+    input logic                             qr_fetch_ready,
+    input logic                             qr_store_valid,
+    input logic   [MAX_LAYERS-1:0][R_W-1:0] store_diag,
+    input logic   [           3:0]          occupancy_q,
+    input logic                             start_now,
+    input logic                             release_entry,
+    input logic                             feed_valid,
+    input logic   [           2:0]          grid_q,
+    input logic   [           3:0]          level_valid,
+    input logic   [           2:0]          level_push_ready,
+    input logic   [           2:0]          level_head_valid,
+    input logic                             meta_push_ready,
+    input logic                             out_meta_valid
 );
 
   // BOOKKEEPING
@@ -43,6 +45,13 @@ module asd_qr_chk
   // Assertions are disabled in reset, which Verilator reads as a synchronous use of the
   // asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
+
+  // HANDSHAKE
+  a_offer_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_qr_valid && !qr_fetch_ready |=> fetch_qr_valid && $stable(
+      fetch_qr_group
+  ));
 
   // INPUT BUFFER
   a_occupancy_range :
