@@ -1,0 +1,23 @@
+bind asd_regs asd_regs_chk u_asd_regs_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_apb_psel(s_apb_psel),
+    .s_apb_penable(s_apb_penable),
+    .s_apb_pready(s_apb_pready),
+    .s_apb_pslverr(s_apb_pslverr),
+    .irq(irq),
+    .irq_raw_q(irq_raw_q),
+    .irq_enable_q(irq_enable_q),
+    .desc_count_q(desc_count_q),
+    .fetch_regs_desc_pop(fetch_regs_desc_pop),
+    .regs_fetch_desc_valid(regs_fetch_desc_valid),
+    .commit(commit),
+    .staged_write(staged_write),
+    .write_arm(write_arm),
+    .s_apb_pstrb0(s_apb_pstrb[0]),
+    .s_apb_pwdata0(s_apb_pwdata[0]),
+    .arm_q(arm_q),
+    .staged_q(staged_q),
+    .active_q(active_q),
+    .regs_tim_abort(regs_tim_abort)
+);
