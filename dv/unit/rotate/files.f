@@ -1,0 +1,6 @@
+rtl/asd_pkg.sv
+rtl/asd_const_table.sv
+rtl/asd_rotate.sv
+rtl/chk/asd_rotate_chk.sv
+dv/bind/asd_rotate_bind.sv
+dv/unit/rotate/tb_rotate.sv
