@@ -44,3 +44,5 @@ failures as known.
 - The RE ingest unit test checks the RTL against a cycle model in its own testbench, written by the designer of the unit from the specification. No independent model of the ingest rules exists yet, and the unit has directed scenarios only, with no random mix of errors.
 - ``make elab`` finds undriven signals from the slang analysis and the Yosys check, which see whole signals only. Partly undriven vectors are caught by the Verilator lint alone.
 - ``make syn-unit`` reports the setup slack at the end of the flow's floorplan stage, after its timing repair, and not that of the raw synthesized netlist.
+- The egress write buffer of a reorder-buffer bank holds eight words. Words for one bank arriving on nearly every cycle for about 32 cycles would overflow it, and the lost word's read would then miss. A bound checker asserts that this never happens, and no unit test reaches it.
+- The ready queue keeps whole jobs (661 bits) in its RAM, 512 entries, instead of compact entries with a group cache, so it is large.
