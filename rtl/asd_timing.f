@@ -1,0 +1,6 @@
+rtl/asd_pkg.sv
+rtl/asd_timing_slot.sv
+rtl/asd_timing_cut.sv
+rtl/asd_timing.sv
+rtl/chk/asd_timing_chk.sv
+dv/bind/asd_timing_bind.sv
