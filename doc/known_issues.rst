@@ -13,7 +13,7 @@ failures as known.
 - ``top_context_burst``: asd_top not integrated yet
 - ``top_easy_then_hard``: asd_top not integrated yet
 - ``top_egress_overflow``: asd_top not integrated yet
-- ``top_flush_mid_symbol``: asd_top not integrated yet
+- ``top_flush_mid_symbol``: asd_top not integrated yet, and the model's case writer stops with a reorder-buffer miss for symbol 0 after the abort
 - ``top_garbage``: asd_top not integrated yet
 - ``top_granularity_change``: asd_top not integrated yet
 - ``top_ignored_strobe_buffered``: asd_top not integrated yet
@@ -28,14 +28,14 @@ failures as known.
 - ``top_one_pe``: asd_top not integrated yet
 - ``top_partial_config``: asd_top not integrated yet
 - ``top_rank_deficient``: asd_top not integrated yet
-- ``top_reset_traffic``: asd_top not integrated yet
+- ``top_reset_traffic``: asd_top not integrated yet, and the model's case writer stops on the reset event (it does not yet predict a reset in mid-run)
 - ``top_sigma_extremes``: asd_top not integrated yet
-- ``top_slot0_aborted``: asd_top not integrated yet
+- ``top_slot0_aborted``: asd_top not integrated yet, and the model's case writer stops with a reorder-buffer miss for symbol 0 after the abort
 - ``top_slot0_ignored``: asd_top not integrated yet
 - ``top_slot_reuse``: asd_top not integrated yet
 - ``top_throughput``: asd_top not integrated yet
 - ``accuracy``: asd_top and the PE array are not integrated yet, so no accuracy figure is measured
-- The top-level tests and the accuracy runner call the model's case writer ``dv/model/top_case.py`` and accuracy script ``dv/model/accuracy.py``, which are not written yet.
+- The accuracy runner calls the model's accuracy script ``dv/model/accuracy.py``, which is not written yet.
 - The port checker counts the 256-cycle quiet time before the first channel read from the first edge with ``rst_n`` high, so it accepts a read up to two cycles early, and it checks ``rready`` from one cycle after the other ports leave reset.
 - The APB master holds an access through a reset until ``pready``, so no test abandons an access at reset and starts it again.
 - The sink's cycle rule under backpressure assumes no word is dropped, so random backpressure runs are kept below the rate that fills the egress FIFO, and overflow is tested only with scheduled ``ready`` levels.
