@@ -340,7 +340,8 @@ it.
      - entries in the queue
 
 A push is accepted when the queue holds fewer than two entries, or when the
-fetch unit pops on the same cycle. A push to a full queue with no pop is
+fetch unit pops on the same cycle. The fetch unit pops only while
+``regs_fetch_desc_valid`` is high. A push to a full queue with no pop is
 refused: the queue is unchanged, the push has no other effect and
 ``DESC_FULL`` is set. The access still completes without ``pslverr``.
 
@@ -495,6 +496,79 @@ Requests that meet
      - the bit stays set
    * - abort and strobe on the same cycle
      - the strobe is processed in full (see the timing section)
+
+Module ports
+~~~~~~~~~~~~
+
+The APB ports of ``asd_regs`` are those of the top level without
+``s_apb_pprot``. Every event input is a one-cycle pulse.
+
+.. list-table:: Other ports of ``asd_regs``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``irq``
+     - out
+     - 1
+     - interrupt
+   * - ``tim_regs_commit``
+     - in
+     - 1
+     - accepted strobe
+   * - ``regs_tim_cfg``
+     - out
+     - ``sym_cfg_t``
+     - active set
+   * - ``regs_tim_input_lead``, ``regs_tim_enable``, ``regs_tim_abort``
+     - out
+     - 16, 1, 1
+     - F, ENABLE, abort pulse on W + 1
+   * - ``tim_regs_idle``, ``tim_regs_live``
+     - in
+     - 1, 4
+     - STATUS fields
+   * - ``tim_regs_cfg_error``, ``tim_regs_refused``, ``tim_regs_desc_miss``,
+       ``tim_regs_flush``, ``tim_regs_abort``, ``tim_regs_symbol``
+     - in
+     - 1 each
+     - timing events
+   * - ``regs_fetch_desc_valid``, ``regs_fetch_desc``
+     - out
+     - 1, ``chan_desc_t``
+     - queue head
+   * - ``fetch_regs_desc_pop``
+     - in
+     - 1
+     - pop the head
+   * - ``fetch_regs_desc_discard``, ``fetch_regs_axi_error``
+     - in
+     - 1 each
+     - fetch events
+   * - ``ing_regs_late``, ``ing_regs_duplicate``, ``ing_regs_sequence``,
+       ``ing_regs_past_limit``
+     - in
+     - 1 each
+     - ingest events
+   * - ``rot_regs_late_channel``
+     - in
+     - 1
+     - late-channel erasure
+   * - ``disp_regs_deadline_miss``
+     - in
+     - 1
+     - search deadline miss
+   * - ``llr_regs_nodes_valid``, ``llr_regs_nodes``
+     - in
+     - 1, 9
+     - node count of a result
+   * - ``egr_regs_erasure``, ``egr_regs_drop``, ``egr_regs_word``,
+       ``egr_regs_fatal``
+     - in
+     - 1 each
+     - egress events
 
 Software header
 ~~~~~~~~~~~~~~~

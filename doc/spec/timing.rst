@@ -232,8 +232,8 @@ A slot record (``re_slot_t``) holds the tag, k, the sequence number
 the live limit on the cycle of the pulse. ``tim_ing_expired[t]`` is the
 number of REs of tag t whose ingest deadline has passed. A beat for RE k of
 tag t is late if it is accepted on a cycle on which k <
-``tim_ing_expired[t]``. The count is 0 after the decision and never passes
-the live limit.
+``tim_ing_expired[t]``. The count is 0 after the decision, reads 0 while the
+entry is not valid and never passes the live limit.
 
 Channel binding
 ~~~~~~~~~~~~~~~
@@ -293,6 +293,7 @@ and ends at the decision of a strobe that reloads for another slot or of a
 per-symbol strobe that passed its checks. ``tim_hold_valid`` and
 ``tim_hold_bank`` show it, so the channel store keeps that bank.
 
+An ignored entry that sent no request has bank 0 and ``channel_miss`` set.
 On a miss the entry has ``channel_miss`` set, every group of the symbol is
 treated as invalid and its REs leave as late-channel erasures. The miss
 raises ``DESC_MISS`` and the descriptor-miss counter, for the reloading
@@ -309,7 +310,9 @@ sampled on the cycle after the APB access phase of the write.
 
 - Every entry valid on A, and every symbol whose strobe was sampled before A
   and is still in its check, gets live limit 0 (flushed from k = 0).
-- ``tim_abort`` is pulsed on A + 1, and the limits read 0 from A + 1.
+- ``tim_abort`` is pulsed on A + 1, and the limits read 0 from A + 1. No
+  slot of a flushed tag is pulsed from A + 1 on, and its
+  ``tim_ing_expired`` count reads 0.
 - ``ABORT`` is set, and ``FATAL`` as well for a fatal error.
 - Every unit must drop the items of the flushed tags within 1,024 cycles
   (``ABORT_DRAIN_CYCLES``) and must have killed its search contexts by then.
@@ -348,3 +351,94 @@ Errors recorded by the timing unit
 
 Every accepted symbol that is not ignored increments the symbol counter on
 its decision cycle, whether or not it is flushed later.
+
+Module ports
+~~~~~~~~~~~~
+
+``asd_timing`` has one parameter, ``NUM_PE`` (default 24), which sets the
+collection delay of the capacity checks to ``NUM_PE * 4`` cycles.
+
+.. list-table:: Ports of ``asd_timing``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock, synchronized reset
+   * - ``sym_strobe``, ``sym_slot``, ``sym_index``
+     - in
+     - 1, 8, 4
+     - symbol strobe from the top level
+   * - ``regs_tim_cfg``
+     - in
+     - ``sym_cfg_t``
+     - active configuration
+   * - ``regs_tim_input_lead``
+     - in
+     - 16
+     - F
+   * - ``regs_tim_enable``
+     - in
+     - 1
+     - CTRL.ENABLE
+   * - ``regs_tim_abort``
+     - in
+     - 1
+     - software abort pulse
+   * - ``tim_regs_commit``
+     - out
+     - 1
+     - accepted strobe, combinational on T
+   * - ``tim_regs_idle``, ``tim_regs_live``
+     - out
+     - 1, 4
+     - status
+   * - ``tim_regs_cfg_error``, ``tim_regs_refused``, ``tim_regs_desc_miss``,
+       ``tim_regs_flush``, ``tim_regs_abort``, ``tim_regs_symbol``
+     - out
+     - 1 each
+     - event pulses for counters and interrupts
+   * - ``egr_tim_fatal``
+     - in
+     - 1
+     - fatal error pulse
+   * - ``tim_bind_*``, ``fetch_tim_bind_*``
+     - out, in
+     - see the bind table
+     - channel binding
+   * - ``tim_hold_valid``, ``tim_hold_bank``
+     - out
+     - 1, 1
+     - held per-slot load
+   * - ``tim_now``
+     - out
+     - ``cycle_t``
+     - cycle counter
+   * - ``tim_sym_table``
+     - out
+     - ``sym_entry_t`` x 4
+     - symbol table
+   * - ``tim_rot_slot_valid``, ``tim_rot_slot``
+     - out
+     - 1, ``re_slot_t``
+     - rotation slot
+   * - ``tim_egr_slot_valid``, ``tim_egr_slot``
+     - out
+     - 1, ``re_slot_t``
+     - egress slot
+   * - ``tim_ing_expired``
+     - out
+     - 13 x 4
+     - expired ingest deadlines per tag
+   * - ``tim_flush_valid``, ``tim_flush_tag``, ``tim_flush_k``
+     - out
+     - 1, ``sym_tag_t``, ``re_index_t``
+     - overlap flush
+   * - ``tim_abort``
+     - out
+     - 1
+     - abort pulse
