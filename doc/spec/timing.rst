@@ -13,7 +13,8 @@ Cycle counter and strobe time
 
 ``tim_now`` is a 32-bit counter. It is 0 on the first cycle after the
 synchronized reset is released and increments by one every cycle, wrapping
-at 2^32. All cycle arithmetic below is modulo 2^32, and a difference is read
+at 2^32. With ``rst_n`` high from cycle r, the synchronized reset is
+released on cycle r + 2, so ``tim_now`` is 0 on cycle r + 2. All cycle arithmetic below is modulo 2^32, and a difference is read
 as a signed 32-bit number.
 
 T is the value of ``tim_now`` on the cycle on which ``sym_strobe`` is
@@ -288,7 +289,9 @@ as a miss and fails an assertion.
 A per-slot strobe that does not reload takes the held load (bank, miss flag
 and counts) without a request. The held load starts at the decision of the
 first per-slot strobe of a slot that reloads, even if that strobe is then
-ignored for its bank counts. It is kept through ignored strobes and aborts
+ignored for its bank counts. A strobe that fails any other check sends no
+request and leaves the held load as it is, so the next per-slot strobe of
+the slot reloads and binds symbol 0. It is kept through ignored strobes and aborts
 and ends at the decision of a strobe that reloads for another slot or of a
 per-symbol strobe that passed its checks. ``tim_hold_valid`` and
 ``tim_hold_bank`` show it, so the channel store keeps that bank.
