@@ -41,7 +41,7 @@ failures as known.
 - The sink's cycle rule under backpressure assumes no word is dropped, so random backpressure runs are kept below the rate that fills the egress FIFO, and overflow is tested only with scheduled ``ready`` levels.
 - ``unit-pe-kbest``: the PE runs every job depth-first, because the K-best survivor list is specified but not built in the RTL
 - ``s_axis_re_tready`` can also fall when the write buffer of an RE buffer bank is full, which needs a run of beats that skip subcarriers so that one bank takes a beat on most cycles. The architecture allows back-pressure only for an entry that still holds an RE.
-- The RE ingest unit test checks the RTL against a cycle model in its own testbench, written by the designer of the unit from the specification. No independent model of the ingest rules exists yet, and the unit has directed scenarios only, with no random mix of errors.
+- The RE ingest unit test checks the RTL against a cycle model in its own testbench, written by the designer of the unit from the specification. No independent model of the ingest rules exists yet, and the random error mix runs on one seed.
 - ``make elab`` finds undriven signals from the slang analysis and the Yosys check, which see whole signals only. Partly undriven vectors are caught by the Verilator lint alone.
 - ``make syn-unit`` reports the setup slack at the end of the flow's floorplan stage, after its timing repair, and not that of the raw synthesized netlist.
 - The egress write buffer of a reorder-buffer bank holds eight words. Words for one bank arriving on nearly every cycle for about 32 cycles would overflow it, and the lost word's read would then miss. A bound checker asserts that this never happens, and no unit test reaches it.

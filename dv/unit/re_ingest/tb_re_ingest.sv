@@ -752,6 +752,66 @@ module tb_re_ingest;
     expect_count("past limit", seen_past_limit, 1);
     release_all();
 
+    // SKIPPED SUBCARRIERS
+    // Only even REs arrive, one per cycle from the first rotation slots on, so bank 0 takes a
+    // write on every cycle and a read on every fourth. Its write buffer fills and holds
+    // tready low.
+    start_scenario("even REs only");
+    base = cycle + 2;
+    id_first = add_symbol(3, 12, base, 128, P_2, 3000, 1'b0);
+    for (int k = 0; k < 3000; k += 2) add_beat(base + STROBE_TO_VISIBLE, 12, k);
+    run_until(slot_of(3, 2999) + 8);
+    for (int k = 0; k < 3000; k++) begin
+      if (hit_map[id_first][k] != (k % 2 == 0))
+        $fatal(1, "even REs only: RE %0d hit %0b", k, hit_map[id_first][k]);
+      checks++;
+    end
+    expect_count("sequence", seen_sequence, 0);
+    expect_count("late", seen_late, 0);
+    release_all();
+
+    // RANDOM ERROR MIX
+    // Skips, repeats, steps back and stalls up to the deadline, from a fixed seed. Every
+    // cycle is checked against the model, and each error kind must have occurred.
+    start_scenario("random error mix");
+    base = cycle + 2;
+    id_first = add_symbol(0, 13, base, 300, P_2 + 64'h8000, 2500, 1'b0);
+    begin
+      int k;
+      int choice;
+      longint earliest;
+      k = 0;
+      earliest = base + STROBE_TO_VISIBLE;
+      while (k < 2500) begin
+        choice = $urandom_range(99);
+        if (choice < 8) begin
+          k += 1 + $urandom_range(3);
+        end else if (choice < 12 && k > 0) begin
+          add_beat(earliest, 13, k - 1);
+        end else if (choice < 15 && k > 20) begin
+          add_beat(earliest, 13, k - 1 - $urandom_range(20));
+        end else if (choice < 18) begin
+          earliest = slot_of(0, k) - INGEST_LEAD - 2 + longint'($urandom_range(4));
+          add_beat(earliest, 13, k);
+          k++;
+        end else begin
+          add_beat(earliest, 13, k);
+          k++;
+        end
+      end
+    end
+    run_until(slot_of(0, 2499) + 8);
+    if (seen_late == 0 || seen_duplicate == 0 || seen_sequence == 0)
+      $fatal(
+          1,
+          "random mix: late %0d, duplicate %0d, sequence %0d",
+          seen_late,
+          seen_duplicate,
+          seen_sequence
+      );
+    checks++;
+    release_all();
+
     run_until(cycle + 20);
     $display("TEST PASSED (%0d checks)", checks);
     $finish;
