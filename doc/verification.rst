@@ -50,13 +50,13 @@ own self-test.
      - handshake rules, reset behaviour and the output invariant as
        concurrent assertions
 
-Every random choice comes from a seeded generator in the model that makes
-it, so a run is repeated exactly by its seeds. The memory model keeps its
-pending responses across a reset of the block, as the interconnect of a real
-system would. Its own reset is asserted only at the start of a run. The
-block's ``rst_n`` falls before the first clock edge, so every asynchronous
-reset acts, and the design starts from random register contents
-(``--x-initial unique`` and ``+verilator+rand+reset+2``).
+Every random choice comes from a seeded generator in the bus-functional
+model that makes it, so a run is repeated exactly by its seeds. The memory
+model keeps its pending responses across a reset of the block, as the
+interconnect of a real system would. Its own reset is asserted only at the
+start of a run. The block's ``rst_n`` falls before the first clock edge, so
+every asynchronous reset acts, and the design starts from random register
+contents (``--x-initial unique`` and ``+verilator+rand+reset+2``).
 
 Cycle numbering
 ~~~~~~~~~~~~~~~
