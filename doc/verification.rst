@@ -154,9 +154,12 @@ every strobe was driven.
 Test plan
 ---------
 
-The self-test of the bus-functional models runs now. Every top-level test
-waits for ``asd_top``, which does not exist yet, and is listed in the known
-issues until it passes.
+The self-tests of the bus-functional models, the port checker and the case
+file helpers pass. Every top-level test waits for ``asd_top``, which does
+not exist yet, and is listed in the known issues until it passes. The
+model writes a case for 25 of the 28 tests that agrees with the test's
+intent and replays through the testbench. For the other three it stops on
+a reset or an abort that it cannot yet predict.
 
 Bus-functional model self-test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -169,8 +172,8 @@ counterparts written for the test:
   taken. The sink takes the words with 30 percent random stalls and must
   match the expected file in value and cycle.
 - Four more sinks watch the same stream, each against an expected file with
-  one planted fault (a wrong data bit, a cycle three late, a missing word,
-  an extra word), and each must report exactly its fault.
+  one planted fault (a wrong data bit, a cycle moved by three, a missing
+  word, an extra word), and each must report exactly its fault.
 - The AXI memory answers 300 random bursts from a master that keeps up to 12
   in flight with random ``rready``. The master checks every beat's data,
   ``rresp`` and ``rlast``, the minimum latency, per-ID order, that at most
@@ -229,134 +232,134 @@ it covers, by number.
    * - ``top_normal``
      - one symbol
      -
-     - waits for asd_top
+     - model case ready, waits for asd_top
    * - ``top_back_to_back``
      - two symbols, no flush and no deadline miss
      -
-     - waits for asd_top
+     - model case ready, waits for asd_top
    * - ``top_mixed_mod``
      - QPSK, 16-QAM, 64-QAM and 256-QAM on layers 0 to 3
      -
-     - waits for asd_top
+     - model case ready, waits for asd_top
    * - ``top_garbage``
      - 2 layers over 4 ports with nonzero garbage in the unused H columns
        and rows and in the unused sample ports
      - 6
-     - waits for asd_top
+     - model case ready, waits for asd_top
    * - ``top_slot_reuse``
      - one per-slot descriptor serves symbols 0 to 2
      - 2
-     - waits for asd_top
+     - model case ready, waits for asd_top
    * - ``top_one_pe``
      - ``NUM_PE`` = 1 with 16-QAM, P = 48.0 and 256 REs, no deadline miss
      -
-     - waits for asd_top
+     - model case ready, waits for asd_top
    * - ``top_throughput``
      - 20 symbols across a slot boundary, four at each SNR from 15 to 35 dB,
        no flush, no deadline miss, no erasure, no refused strobe
      - 1
-     - waits for asd_top
+     - model case ready, waits for asd_top
    * - ``top_mode_switch``
      - L and the reload pattern change on consecutive strobes with searches
        in flight, then K-best
      - 2
-     - waits for asd_top
+     - model case ready, waits for asd_top
    * - ``top_easy_then_hard``
      - easy groups then hard groups with carry-over, no deadline miss
      - 3
-     - waits for asd_top
+     - model case ready, waits for asd_top
    * - ``top_budget_policy``
      - allowance, floor, cap, window, share shift, carry-over and K = 8
        varied per symbol
      - 4
-     - waits for asd_top
+     - model case ready, waits for asd_top
    * - ``top_sigma_extremes``
      - 1/sigma^2 at its extreme codes, LLRs saturate at the clip
      - 5
-     - waits for asd_top
+     - model case ready, waits for asd_top
    * - ``top_b2b_min_p``
      - P = 2.0, W = 924, second strobe 6,600 cycles after the first
      - 7
-     - waits for asd_top
+     - model case ready, waits for asd_top
    * - ``top_late_one_cycle``
      - samples exactly on their ingest deadline and one cycle after it,
        including k = 1,024 and the last RE
      - 8
-     - waits for asd_top
+     - model case ready, waits for asd_top
    * - ``top_flush_mid_symbol``
      - an abort in mid-symbol and an overlap flush from an early strobe,
        each followed by a full symbol
      - 8
-     - waits for asd_top
+     - waits for asd_top and the model
    * - ``top_late_descriptor``
      - a descriptor pushed after its reload strobe, later symbols keep their
        own channels
      - 9
-     - waits for asd_top
+     - model case ready, waits for asd_top
    * - ``top_granularity_change``
      - per slot for symbols 0 and 1, then per symbol
      - 9
-     - waits for asd_top
+     - model case ready, waits for asd_top
    * - ``top_reset_traffic``
      - reset during a channel load and mid-symbol, a descriptor pushed on
        the first cycle after reset, then a full symbol
      - 10
-     - waits for asd_top
+     - waits for asd_top and the model
    * - ``top_late_burst``
      - late samples make an erasure at every rotation slot for 600 REs
      - 12
-     - waits for asd_top
+     - model case ready, waits for asd_top
    * - ``top_slot0_ignored``
      - review case 1, symbol 0 of a per-slot slot ignored for an invalid
        configuration
      - 9
-     - waits for asd_top
+     - model case ready, waits for asd_top
    * - ``top_slot0_aborted``
      - review case 1, symbol 0 of a per-slot slot aborted
      - 9
-     - waits for asd_top
+     - waits for asd_top and the model
    * - ``top_mmse_bias``
      - review case 2, see below
      -
-     - waits for asd_top
+     - model case ready, waits for asd_top
    * - ``top_ignored_strobe_buffered``
      - review case 3, an ignored strobe with 1,024 buffered REs, then a full
        symbol without erasures
      - 8
-     - waits for asd_top
+     - model case ready, waits for asd_top
    * - ``top_partial_config``
      - review case 4, a strobe after a partial configuration write without
        ARM keeps the old set
      -
-     - waits for asd_top
+     - model case ready, waits for asd_top
    * - ``top_context_burst``
      - review case 5, 96 contexts finish within four cycles while easy jobs
        wait, no result lost or overwritten
      -
-     - waits for asd_top
+     - model case ready, waits for asd_top
    * - ``top_omitted_re``
      - review case 6, RE 5 never sent with a fast source, REs 1,029 and
        2,053 are not erasures
      - 8
-     - waits for asd_top
+     - model case ready, waits for asd_top
    * - ``top_rank_deficient``
      - a zero column, two equal columns and a column far below the noise
      -
-     - waits for asd_top
+     - model case ready, waits for asd_top
    * - ``top_axi_errors``
      - error responses on one group's H and one noise beat, with 20 percent
        backpressure
      -
-     - waits for asd_top
+     - model case ready, waits for asd_top
    * - ``top_backpressure``
      - three symbols with 25 percent random backpressure, no drop
      -
-     - waits for asd_top
+     - model case ready, waits for asd_top
    * - ``top_egress_overflow``
      - ``tready`` low for 100 output slots, the FIFO fills and drops are
        counted
      -
-     - waits for asd_top
+     - model case ready, waits for asd_top
 
 Finding 11 (the PE loop timing) is covered by synthesis and timing of one
 PE, not by simulation. Finding 4 also has the dispatcher's unit test.
