@@ -157,7 +157,7 @@ Test plan
 The self-tests of the bus-functional models, the port checker and the case
 file helpers pass. Every top-level test waits for ``asd_top``, which does
 not exist yet, and is listed in the known issues until it passes. The
-model writes a case for 25 of the 28 tests that agrees with the test's
+model writes a case for 26 of the 29 tests that agrees with the test's
 intent and replays through the testbench. For the other three it stops on
 a reset or an abort that it cannot yet predict.
 
