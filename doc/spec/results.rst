@@ -116,6 +116,7 @@ nothing. The pool is updated on every cycle:
 
 So the credit of a result taken on cycle e is first seen by a turn on cycle
 e + 4.
+
 Nodes cut by the time limit reach the pool through delta, because B < A
 then gives a positive delta. With carry-over disabled M is 0, so S stays 0.
 After a job of a carry-over symbol, S never exceeds that symbol's A times
@@ -123,7 +124,9 @@ N. S and M reset to 0. S is 17 bits and never wraps.
 
 An abort (``tim_abort`` on cycle a) empties the ready queue on cycle a,
 including a job presented on cycle a, so no job leaves on cycle a + 1, and
-later only jobs presented after a leave. It also sets S_(a+2) = 0 and
+later only jobs presented after a leave. The turn on cycle a itself runs as
+usual, because it was decided on the cycle before. A start on cycle a is
+dropped by the same abort in the PE array. It also sets S_(a+2) = 0 and
 M_(a+2) = 0, and results taken on cycle a or earlier return no credit.
 
 Queue bound
@@ -407,6 +410,8 @@ bank's port, and a word still in the write buffer is served from there.
   word, and the egress pulses ``egr_regs_fatal`` and ``egr_tim_fatal`` on
   cycle O_k - EGRESS_LEAD + 1.
 
+A word whose search accepted no leaf (``erasure`` set in the LLR word) is
+an erasure word too, and so is every word read from an erasure record.
 An erasure word has all-zero data, the erasure flag, and ``keep`` formed
 from the symbol's configuration (``cfg.layers`` and ``cfg.mods``, one byte
 per label bit) as in the LLR unit. Every word carries ``tuser`` =
