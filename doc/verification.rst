@@ -333,8 +333,9 @@ it covers, by number.
      -
      - model case ready, waits for asd_top
    * - ``top_context_burst``
-     - review case 5, 96 contexts finish within four cycles while easy jobs
-       wait, no result lost or overwritten
+     - review case 5, the one-PE build at P = 2.0 with a backlog, so all
+       four contexts finish within four cycles while jobs wait, no result
+       lost or overwritten
      -
      - model case ready, waits for asd_top
    * - ``top_omitted_re``
