@@ -23,6 +23,9 @@ COUNTER_OFFSETS = {
     "RES_OUT": 0x130, "NODES": 0x134, "CFG_ERRORS": 0x138, "REFUSED": 0x13C,
     "DESC_DISCARDS": 0x140,
 }
+X_ING = 8
+F_DEFAULT = 128
+P_DEFAULT = 0x0003A000
 CTRL_OFFSET = 0x004
 CTRL_ABORT = 0x2
 PASSED = re.compile(r"^TEST PASSED \((\d+) checks\)$")
@@ -79,6 +82,32 @@ def check_intent(test, definition, case):
             fail(test, "the case holds no write of CTRL.ABORT")
     if definition.get("sink_ready") and not list(records(case / "stimulus.txt", "ready")):
         fail(test, "the case holds no ready records")
+
+    # Samples placed on their ingest deadline R_k - X_ING, or one cycle after it, are checked
+    # against the timeline of the interface specification.
+    strobes = []
+    for fields in records(case / "stimulus.txt", "strobe"):
+        strobes.append(int(fields[1]))
+    for fields in records(case / "stimulus.txt", "nr"):
+        strobes += [cycle for cycle, _, _ in
+                    nr_train(int(fields[1]), int(fields[2]), int(fields[3]), int(fields[4]))]
+    strobes.sort()
+    offered = {}
+    for fields in records(case / "stimulus.txt", "re"):
+        offered.setdefault(int(fields[2], 16), []).append(int(fields[1]))
+    pacing = P_DEFAULT
+    lead = int(definition.get("input_lead", F_DEFAULT))
+    for index, symbol in enumerate(definition["symbols"]):
+        pacing = int(str(symbol.get("config", {}).get("pacing", pacing)), 0)
+        samples = symbol.get("samples", {})
+        for key, late in (("on_deadline", 0), ("one_cycle_late", 1)):
+            for k in samples.get(key, []):
+                if index >= len(strobes):
+                    fail(test, f"no strobe for symbol {index}")
+                due = strobes[index] + lead + ((k * pacing) >> 16) - X_ING + late
+                user = symbol["symbol"] << 12 | k
+                if due not in offered.get(user, []):
+                    fail(test, f"RE {k} of symbol {index} is not offered on cycle {due}")
 
     llr_check = definition.get("llr_check")
     if llr_check:
