@@ -476,9 +476,11 @@ three case files, and the testbench reads only those.
 
 The case must end with a full read (mask ``ffffffff``) of every counter
 named in ``counters``. Before simulation the runner fails the test if the
-model's value of such a counter differs from the intended one, or if a
+model's value of such a counter differs from the intended one, if a
 directed reset, abort or ``sink_ready`` level has no record in the
-stimulus.
+stimulus, or if a sample named in ``on_deadline``, ``one_cycle_late``,
+``omit`` or ``late_run`` is not offered as the key says, measured against
+R_k - X_ING.
 
 File formats
 ------------

@@ -108,6 +108,17 @@ def check_intent(test, definition, case):
                 user = symbol["symbol"] << 12 | k
                 if due not in offered.get(user, []):
                     fail(test, f"RE {k} of symbol {index} is not offered on cycle {due}")
+        unique = [other["symbol"] for other in definition["symbols"]].count(symbol["symbol"]) == 1
+        for k in samples.get("omit", []):
+            if unique and offered.get(symbol["symbol"] << 12 | k):
+                fail(test, f"RE {k} of symbol {index} is offered although it is omitted")
+        if "late_run" in samples and unique:
+            first, count = samples["late_run"]
+            for k in range(first, first + count):
+                deadline = strobes[index] + lead + ((k * pacing) >> 16) - X_ING
+                cycles = offered.get(symbol["symbol"] << 12 | k, [])
+                if not cycles or not all(cycle > deadline for cycle in cycles):
+                    fail(test, f"RE {k} of symbol {index} is not offered after its ingest deadline")
 
     llr_check = definition.get("llr_check")
     if llr_check:
