@@ -571,7 +571,6 @@ class TopModel:
                     for context in list(store):
                         del store[context]
                         free_from[context] = t + 1
-                rob = {key: value for key, value in rob.items() if value[0] > t}
         return rob
 
     # EGRESS
@@ -588,7 +587,8 @@ class TopModel:
                 if k >= limit or not symbol.valid(pulse):
                     continue
                 entry = rob.get(symbol.seq(k))
-                if entry is None or entry[1] != symbol.seq(k) or entry[0] > pulse - 1:
+                cleared = entry is not None and any(entry[0] <= cycle + 1 < pulse for cycle in self.control.aborts)
+                if entry is None or entry[1] != symbol.seq(k) or entry[0] > pulse - 1 or cleared:
                     raise Unsupported(f"reorder-buffer miss for symbol {symbol.index} k {k}")
                 word = entry[2]
                 if word is None:
