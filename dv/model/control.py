@@ -127,7 +127,7 @@ class Control:
             self.armed = False
         cfg = dict(self.active)
         symbol = self.model.new_symbol(spec_index, spec, tag, cycle, cfg, self.input_lead)
-        failures = timing.check_config(cfg, self.input_lead)
+        failures = timing.check_config(cfg, self.input_lead, self.model.num_pe)
         symbol.ignored = bool(failures)
         symbol.failures = failures
         symbol.reloads = not cfg["per_slot"] or self.hold is None or self.hold["slot"] != spec["slot"]

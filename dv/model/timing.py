@@ -7,7 +7,6 @@ STROBE_CHECK_CYCLES = 48
 IGNORED_HOLD = 16384
 F_MIN = 64
 W_MIN = 192
-COLLECT_WORST = 96
 READY_QUEUE_DEPTH = 512
 ROB_DEPTH = 512
 MAX_RE = 3276
@@ -66,9 +65,10 @@ class Symbol:
         return (self.seq_base + k) & 0xFFFF
 
 
-def check_config(cfg, input_lead):
+def check_config(cfg, input_lead, num_pe=24):
     """Names of the strobe checks that fail, bank counts excepted."""
     failures = []
+    collect = 4 * num_pe
     layers, ports = cfg["layers"], cfg["ports"]
     window = cfg["latency"] - input_lead
     pacing = cfg["pacing"]
@@ -86,9 +86,9 @@ def check_config(cfg, input_lead):
         failures.append("input lead")
     if window < W_MIN:
         failures.append("search window")
-    if (window + COLLECT_WORST) * 65536 > (READY_QUEUE_DEPTH - 2) * pacing:
+    if (window + collect) * 65536 > (READY_QUEUE_DEPTH - 2) * pacing:
         failures.append("ready queue")
-    if (window + COLLECT_WORST) * 65536 > (ROB_DEPTH - 2) * pacing:
+    if (window + collect) * 65536 > (ROB_DEPTH - 2) * pacing:
         failures.append("reorder buffer")
     kbest = cfg["search_mode"] == 1
     if kbest and not 1 <= cfg["kbest_k"] <= 8:

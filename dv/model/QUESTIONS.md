@@ -3,33 +3,6 @@
 Each entry names the section, the question, and the assumption the model makes until the
 section owner settles it in the specification.
 
-## Interface: cycle numbering of `tim_now`
-
-The issue phase of every search context is `tim_now mod 4`, so the model must know which
-testbench cycle has `tim_now` = 0. The interface says the logic leaves reset on the second
-rising edge after `rst_n` rises, and the timing section says `tim_now` is 0 on the first cycle
-after the synchronized reset is released.
-
-Assumption: with `rst_n` high from cycle r (the `rst r 1` record), `tim_now` is 0 on cycle
-r + 2 and counts from there. Only the context choice and the budgets of scarce-context runs
-(the one-PE build) depend on it.
-
-## Results: dispatcher turn on the abort cycle
-
-"An abort empties the ready queue on cycle a ... so no job leaves on cycle a + 1 or later."
-It is not said whether the head job can still leave on cycle a itself.
-
-Assumption: the turn on cycle a runs as usual (the head can be dispatched or erased), and the
-queue is emptied at the end of the cycle. A start on cycle a is killed by the same abort in the
-PE array, and its context is free from a + 1.
-
-## Search: collector pointer after reset
-
-The collector picks "the first full slot after the last one it picked". The value of "the last
-one it picked" after reset is not given.
-
-Assumption: it resets to the highest context index, so the first scan starts at context 0.
-
 ## Channel: discard of a queue head that is not newer than the last request
 
 The fetch unit pops and discards a head that is not newer than the last bind request. The
@@ -37,23 +10,6 @@ section does not say whether this pulses `fetch_regs_desc_discard` (the DESC_DIS
 which the register section describes as "descriptors discarded at a reload strobe".
 
 Assumption: it does, one count per discarded head.
-
-## Timing: slot hold for a per-slot strobe ignored for a reason other than bank counts
-
-A hold starts at the decision of the first per-slot strobe of a slot that reloads, "even if
-that strobe is then ignored for its bank counts". A strobe that fails another check sends no
-bind request.
-
-Assumption: such a strobe starts no hold and leaves an existing hold as it is. The next
-per-slot strobe of the slot then reloads and binds symbol 0 of the slot.
-
-## Results: erasure flag of an LLR word
-
-The LLR unit copies `result.erasure` into the word, and the egress counts "an erasure word" on
-entry to the FIFO.
-
-Assumption: a word from a search that accepted no leaf counts as an erasure word (ERASURES and
-the ERASURE interrupt), the same as a word formed from an erasure record.
 
 ## Channel: when a group counts as on chip
 
