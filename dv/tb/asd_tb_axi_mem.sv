@@ -52,12 +52,9 @@ module asd_tb_axi_mem
   burst_t pending[$];
 
   // Statistics read by the self-test
-  int unsigned ar_count;
-  int unsigned r_beats;
   int unsigned max_pending;
   int unsigned reordered;
   int unsigned error_beats;
-  int unsigned fill_beats;
 
   // LOADING
   task automatic load(string path);
@@ -90,14 +87,6 @@ module asd_tb_axi_mem
     $fclose(fd);
   endtask
 
-  task automatic add_error_range(logic [31:0] first, logic [31:0] last, logic [1:0] resp);
-    error_range_t range;
-    range.first = first;
-    range.last  = last;
-    range.resp  = resp;
-    error_ranges.push_back(range);
-  endtask
-
   function automatic logic [255:0] fill_pattern(logic [31:0] addr);
     logic [255:0] data;
     for (int lane = 0; lane < 8; lane++) data[32*lane+:32] = addr ^ (32'h9e37_79b9 * (lane + 1));
@@ -106,7 +95,6 @@ module asd_tb_axi_mem
 
   function automatic logic [255:0] read_beat(logic [31:0] addr);
     if (image.exists(addr)) return image[addr];
-    fill_beats++;
     return fill_pattern(addr);
   endfunction
 
@@ -128,7 +116,6 @@ module asd_tb_axi_mem
   initial begin
     random_state = SEED;
     void'($value$plusargs("mem_seed=%d", random_state));
-    ar_count = 0;
     max_pending = 0;
     forever begin
       @(posedge clk);
@@ -145,7 +132,6 @@ module asd_tb_axi_mem
         latency = latency_min + random_state % (latency_max - latency_min + 1);
         burst.eligible = cycle + tb_cycle_t'(latency);
         pending.push_back(burst);
-        ar_count++;
         if (pending.size() > max_pending) max_pending = pending.size();
       end
     end
@@ -176,10 +162,8 @@ module asd_tb_axi_mem
     gap_state = ~gap_state;
     active = 1'b0;
     beat = 0;
-    r_beats = 0;
     reordered = 0;
     error_beats = 0;
-    fill_beats = 0;
     arready = 1'b0;
     rvalid = 1'b0;
     rdata = '0;
@@ -201,7 +185,6 @@ module asd_tb_axi_mem
 
       // retire the beat taken at the last edge
       if (rvalid && r_taken) begin
-        r_beats++;
         if (rlast) begin
           void'(pending.pop_front());
           active = 1'b0;

@@ -44,10 +44,6 @@ module asd_tb_re_source
     return beats.size();
   endfunction
 
-  function automatic tb_cycle_t accept_cycle(int unsigned index);
-    return taken_cycle[index];
-  endfunction
-
   // HANDSHAKE
   initial begin
     forever begin

@@ -72,10 +72,6 @@ module asd_tb_strobe
     $fclose(fd);
   endtask
 
-  function automatic tb_cycle_t strobe_cycle(int unsigned index);
-    return strobes[index].cycle;
-  endfunction
-
   function automatic int unsigned strobe_count();
     return strobes.size();
   endfunction
