@@ -39,7 +39,6 @@ failures as known.
 - The port checker counts the 256-cycle quiet time before the first channel read from the first edge with ``rst_n`` high, so it accepts a read up to two cycles early, and it checks ``rready`` from one cycle after the other ports leave reset.
 - The APB master holds an access through a reset until ``pready``, so no test abandons an access at reset and starts it again.
 - The sink's cycle rule under backpressure assumes no word is dropped, so random backpressure runs are kept below the rate that fills the egress FIFO, and overflow is tested only with scheduled ``ready`` levels.
-- ``unit-pe-kbest``: the PE runs every job depth-first, because the K-best survivor list is specified but not built in the RTL
 - ``s_axis_re_tready`` can also fall when the write buffer of an RE buffer bank is full, which needs a run of beats that skip subcarriers so that one bank takes a beat on most cycles. The architecture allows back-pressure only for an entry that still holds an RE.
 - The RE ingest unit test checks the RTL against a cycle model in its own testbench, written by the designer of the unit from the specification. No independent model of the ingest rules exists yet, and the random error mix runs on one seed.
 - ``make elab`` finds undriven signals from the slang analysis and the Yosys check, which see whole signals only. Partly undriven vectors are caught by the Verilator lint alone.

@@ -35,6 +35,9 @@ module asd_pe
 
   localparam int NUM_LOWER = MAX_LAYERS - 1;
   localparam int INC_W = PED_W + 1;
+  localparam logic signed [RADIUS_W-1:0] RADIUS_OPEN = RADIUS_W'(PED_MAX);
+  localparam int KBEST_INDEX_W = $clog2(KBEST_MAX);
+  localparam int KBEST_COUNT_W = $clog2(KBEST_MAX + 1);
 
   // CONTEXT STATE
   ctx_state_e ctx_state_q[CTX_PER_PE];
@@ -47,6 +50,7 @@ module asd_pe
   logic [BIAS_SUM_W-1:0] bias_sum_q[CTX_PER_PE][MAX_LAYERS];
   logic [CTX_PER_PE-1:0] slot_valid_q;
   result_t slot_q[CTX_PER_PE];
+  logic [KBEST_INDEX_W-1:0] parent_q[CTX_PER_PE];  // K-best survivor being expanded
 
   pe_start_t jobs[CTX_PER_PE];
 
@@ -78,11 +82,13 @@ module asd_pe
 
   // Sample of level l's children along the current path
   function automatic b_cplx_t level_source(logic [CTX_LOCAL_W-1:0] c, logic [LEVEL_W-1:0] level,
-                                           int j);
+                                           b_cplx_t [MAX_LAYERS-2:0] survivor_psum, int j);
     b_cplx_t source;
     if (level == LEVEL_W'(jobs[c].job.layers - 3'd1)) begin
       source.i = B_W'(jobs[c].job.y[j].i);
       source.q = B_W'(jobs[c].job.y[j].q);
+    end else if (jobs[c].search_mode == SEARCH_KBEST) begin
+      source = survivor_psum[(j>2)?2 : j];
     end else begin
       source = psum_q[c][(level>2'd2)?2 : int'(level)][(j>2)?2 : j];
     end
@@ -92,6 +98,54 @@ module asd_pe
   function automatic logic at_top(logic [CTX_LOCAL_W-1:0] c, logic [LEVEL_W-1:0] level);
     return level == LEVEL_W'(jobs[c].job.layers - 3'd1);
   endfunction
+
+  // K-BEST LISTS
+  b_cplx_t [MAX_LAYERS-2:0] s1_survivor_psum;
+  b_cplx_t [MAX_LAYERS-2:0] s2_survivor_psum;
+  b_cplx_t [MAX_LAYERS-2:0] s3_survivor_psum;
+  logic [BIAS_SUM_W-1:0] s3_survivor_bias_sum;
+  logic [MAX_LAYERS-1:0][1:0][3:0] s3_survivor_labels;
+  logic [PED_W-1:0] s4_survivor_ped;
+  logic [MAX_LAYERS-1:0][1:0][3:0] s4_survivor_labels;
+  logic s3_cand_full;
+  logic [PED_W-1:0] s3_cand_last_ped;
+  logic [KBEST_COUNT_W-1:0] s4_survivor_count;
+  logic kbest_insert;
+  survivor_t kbest_entry;
+  logic kbest_swap;
+  logic [CTX_LOCAL_W-1:0] s2_ctx_q;
+  logic [CTX_LOCAL_W-1:0] s3_ctx_q;
+  logic [CTX_LOCAL_W-1:0] s4_ctx_q;
+
+  asd_pe_kbest u_kbest (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_valid(start_accept),
+      .init_ctx(start_ctx),
+      .s1_ctx(phase),
+      .s1_parent(parent_q[phase]),
+      .s1_psum(s1_survivor_psum),
+      .s2_ctx(s2_ctx_q),
+      .s2_parent(parent_q[s2_ctx_q]),
+      .s2_psum(s2_survivor_psum),
+      .s3_ctx(s3_ctx_q),
+      .s3_parent(parent_q[s3_ctx_q]),
+      .s3_psum(s3_survivor_psum),
+      .s3_bias_sum(s3_survivor_bias_sum),
+      .s3_labels(s3_survivor_labels),
+      .s4_ctx(s4_ctx_q),
+      .s4_parent(parent_q[s4_ctx_q]),
+      .s4_ped(s4_survivor_ped),
+      .s4_labels(s4_survivor_labels),
+      .s3_cand_full(s3_cand_full),
+      .s3_cand_last_ped(s3_cand_last_ped),
+      .s3_k(jobs[s3_ctx_q].kbest_k),
+      .s4_survivor_count(s4_survivor_count),
+      .insert_valid(kbest_insert),
+      .insert_entry(kbest_entry),
+      .insert_k(jobs[s4_ctx_q].kbest_k),
+      .swap_valid(kbest_swap)
+  );
 
   // S1 SLICE OR NEXT CHILD
   logic s1_valid;
@@ -107,7 +161,7 @@ module asd_pe
   assign s1_ctx = phase;
   assign s1_valid = (ctx_state_q[s1_ctx] == CTX_SEARCH) && !kill_ctx[s1_ctx];
   assign s1_level = level_q[s1_ctx];
-  assign s1_b = level_source(s1_ctx, s1_level, int'(s1_level));
+  assign s1_b = level_source(s1_ctx, s1_level, s1_survivor_psum, int'(s1_level));
   assign s1_mod = jobs[s1_ctx].job.level_mods[s1_level];
 
   asd_pe_slicer #(
@@ -131,7 +185,6 @@ module asd_pe
   );
 
   logic s2_valid_q;
-  logic [CTX_LOCAL_W-1:0] s2_ctx_q;
   logic [LEVEL_W-1:0] s2_level_q;
   logic s2_first_q;
   label_t s2_sym_re_q;
@@ -172,7 +225,7 @@ module asd_pe
   prod_cplx_t s2_product[NUM_LOWER];
   logic [8:0] s2_norm;
 
-  assign s2_b = level_source(s2_ctx_q, s2_level_q, int'(s2_level_q));
+  assign s2_b = level_source(s2_ctx_q, s2_level_q, s2_survivor_psum, int'(s2_level_q));
   assign s2_mod = jobs[s2_ctx_q].job.level_mods[s2_level_q];
   assign s2_top = top_label(s2_mod);
 
@@ -228,7 +281,6 @@ module asd_pe
   assign s2_norm = 9'(point_square(s2_sym_re_q, s2_mod)) + 9'(point_square(s2_sym_im_q, s2_mod));
 
   logic s3_valid_q;
-  logic [CTX_LOCAL_W-1:0] s3_ctx_q;
   logic [LEVEL_W-1:0] s3_level_q;
   logic s3_first_q;
   label_t s3_sym_re_q;
@@ -279,6 +331,8 @@ module asd_pe
   logic [MAX_LAYERS-1:0] s3_path_differs;
   logic signed [MET_W-1:0] s3_radius;
   logic signed [RADIUS_W-1:0] s3_radius_widened;
+  logic signed [RADIUS_W-1:0] s3_tree_radius_widened;
+  logic s3_kbest;
   b_cplx_t s3_psum_next[NUM_LOWER];
   logic [BIAS_SUM_W-1:0] s3_bias_parent;
   logic [BIAS_SUM_W-1:0] s3_bias_sum;
@@ -297,9 +351,17 @@ module asd_pe
 
   always_comb begin
     for (int l = 0; l < MAX_LAYERS; l++) begin
+      label_t path_re;
+      label_t path_im;
+      if (s3_kbest) begin
+        path_re = s3_survivor_labels[l][0];
+        path_im = s3_survivor_labels[l][1];
+      end else begin
+        path_re = enum_q[s3_ctx_q][l].sym_re;
+        path_im = enum_q[s3_ctx_q][l].sym_im;
+      end
       s3_path_differs[l] = (l > int'(s3_level_q)) && (l < int'(jobs[s3_ctx_q].job.layers)) &&
-          ((enum_q[s3_ctx_q][l].sym_re != s3_x_ml[l][0]) ||
-           (enum_q[s3_ctx_q][l].sym_im != s3_x_ml[l][1]));
+          ((path_re != s3_x_ml[l][0]) || (path_im != s3_x_ml[l][1]));
     end
   end
 
@@ -309,24 +371,30 @@ module asd_pe
       .path_differs(s3_path_differs),
       .widen(jobs[s3_ctx_q].job.widen),
       .radius(s3_radius),
-      .radius_widened(s3_radius_widened)
+      .radius_widened(s3_tree_radius_widened)
   );
+
+  // Above the leaves a K-best child must beat the K-th candidate
+  assign s3_kbest = (jobs[s3_ctx_q].search_mode == SEARCH_KBEST);
+  assign s3_radius_widened = (!s3_kbest || s3_level_q == '0) ? s3_tree_radius_widened :
+      s3_cand_full ? RADIUS_W'(s3_cand_last_ped) - RADIUS_W'(1) : RADIUS_OPEN;
 
   always_comb begin
     for (int j = 0; j < NUM_LOWER; j++) begin
       b_cplx_t source;
-      source = level_source(s3_ctx_q, s3_level_q, j);
+      source = level_source(s3_ctx_q, s3_level_q, s3_survivor_psum, j);
       s3_psum_next[j].i = source.i - B_W'(s3_product_q[j].i);
       s3_psum_next[j].q = source.q - B_W'(s3_product_q[j].q);
     end
   end
 
-  assign s3_bias_parent = at_top(s3_ctx_q, s3_level_q) ? '0 : bias_sum_q[s3_ctx_q][s3_level_q+2'd1];
+  assign s3_bias_parent = at_top(
+      s3_ctx_q, s3_level_q
+  ) ? '0 : s3_kbest ? s3_survivor_bias_sum : bias_sum_q[s3_ctx_q][s3_level_q+2'd1];
   assign s3_bias_sum = s3_bias_parent +
       BIAS_SUM_W'(jobs[s3_ctx_q].job.bias[s3_level_q] * BIAS_SUM_W'(s3_norm_q));
 
   logic s4_valid_q;
-  logic [CTX_LOCAL_W-1:0] s4_ctx_q;
   logic [LEVEL_W-1:0] s4_level_q;
   logic s4_first_q;
   label_t s4_sym_re_q;
@@ -371,6 +439,7 @@ module asd_pe
   // S4 PED, COMPARE AND NEXT POSITION
   logic s4_live;
   logic s4_top;
+  logic s4_kbest;
   logic [PED_W-1:0] s4_increment;
   logic [PED_W-1:0] s4_ped_parent;
   logic [INC_W-1:0] s4_ped_sum;
@@ -390,7 +459,8 @@ module asd_pe
 
   assign s4_increment = (s4_saturated_q || (s4_square_scaled_q[SUM_W-9:PED_W] != '0)) ?
       PED_MAX : s4_square_scaled_q[PED_W-1:0];
-  assign s4_ped_parent = s4_top ? '0 : ped_q[s4_ctx_q][s4_level_q+2'd1];
+  assign s4_kbest = (jobs[s4_ctx_q].search_mode == SEARCH_KBEST);
+  assign s4_ped_parent = s4_top ? '0 : s4_kbest ? s4_survivor_ped : ped_q[s4_ctx_q][s4_level_q+2'd1];
   assign s4_ped_sum = INC_W'(s4_ped_parent) + INC_W'(s4_increment);
   assign s4_ped = s4_ped_sum[PED_W] ? PED_MAX : s4_ped_sum[PED_W-1:0];
   assign s4_inside = $signed(RADIUS_W'({1'b0, s4_ped})) <= s4_radius_widened_q;
@@ -431,16 +501,30 @@ module asd_pe
   end
 
   // Next position
-  typedef enum logic [1:0] {
-    MOVE_DESCEND = 2'd0,
-    MOVE_STAY    = 2'd1,
-    MOVE_ASCEND  = 2'd2,
-    MOVE_STOP    = 2'd3
+  typedef enum logic [2:0] {
+    MOVE_DESCEND = 3'd0,
+    MOVE_STAY    = 3'd1,
+    MOVE_ASCEND  = 3'd2,
+    MOVE_PARENT  = 3'd3,
+    MOVE_LEVEL   = 3'd4,
+    MOVE_STOP    = 3'd5
   } move_e;
 
   move_e s4_move;
+  logic s4_reserve_ok;
   level_enum_t s4_stay_enum;
   logic [LEVEL_W-1:0] s4_ascend_level;
+
+  // A further child of this survivor must leave one node for the first child
+  // of every later survivor here and K nodes for every lower level.
+  always_comb begin
+    int remaining;
+    int reserve;
+    remaining = int'(jobs[s4_ctx_q].budget) - int'(s4_nodes_next) - 1;
+    reserve = int'(s4_survivor_count) - int'(parent_q[s4_ctx_q]) - 1 +
+        int'(jobs[s4_ctx_q].kbest_k) * int'(s4_level_q);
+    s4_reserve_ok = (remaining >= reserve);
+  end
 
   always_comb begin
     logic stay_ok;
@@ -466,6 +550,16 @@ module asd_pe
 
     if (s4_budget_done) begin
       s4_move = MOVE_STOP;
+    end else if (s4_kbest) begin
+      if (stay_ok && s4_reserve_ok) begin
+        s4_move = MOVE_STAY;
+      end else if (KBEST_COUNT_W'(parent_q[s4_ctx_q]) + 1'b1 < s4_survivor_count) begin
+        s4_move = MOVE_PARENT;
+      end else if (s4_level_q != '0) begin
+        s4_move = MOVE_LEVEL;
+      end else begin
+        s4_move = MOVE_STOP;
+      end
     end else if (s4_inside && s4_level_q != '0) begin
       s4_move = MOVE_DESCEND;
     end else if (stay_ok) begin
@@ -500,6 +594,8 @@ module asd_pe
         if (l == 0) begin
           s4_leaf.labels[l][0] = s4_sym_re_q;
           s4_leaf.labels[l][1] = s4_sym_im_q;
+        end else if (s4_kbest) begin
+          s4_leaf.labels[l] = s4_survivor_labels[l];
         end else begin
           s4_leaf.labels[l][0] = enum_q[s4_ctx_q][l].sym_re;
           s4_leaf.labels[l][1] = enum_q[s4_ctx_q][l].sym_im;
@@ -513,6 +609,21 @@ module asd_pe
           end
         end
       end
+    end
+  end
+
+  // K-BEST CANDIDATE
+  assign kbest_insert = s4_live && s4_kbest && s4_inside && (s4_level_q != '0);
+  assign kbest_swap   = s4_live && s4_kbest && (s4_move == MOVE_LEVEL);
+
+  always_comb begin
+    kbest_entry.ped = s4_ped;
+    kbest_entry.bias_sum = s4_bias_sum_q;
+    kbest_entry.labels = s4_top ? '0 : s4_survivor_labels;
+    kbest_entry.labels[s4_level_q][0] = s4_sym_re_q;
+    kbest_entry.labels[s4_level_q][1] = s4_sym_im_q;
+    for (int j = 0; j < NUM_LOWER; j++) begin
+      kbest_entry.psum[j] = s4_psum_next_q[j];
     end
   end
 
@@ -583,6 +694,7 @@ module asd_pe
         level_q[c] <= '0;
         first_q[c] <= 1'b0;
         nodes_q[c] <= '0;
+        parent_q[c] <= '0;
       end
     end else begin
       for (int c = 0; c < CTX_PER_PE; c++) begin
@@ -593,6 +705,7 @@ module asd_pe
           level_q[c] <= LEVEL_W'(start.job.layers - 3'd1);
           first_q[c] <= 1'b1;
           nodes_q[c] <= '0;
+          parent_q[c] <= '0;
         end else if (s4_live && s4_ctx_q == CTX_LOCAL_W'(c)) begin
           nodes_q[c] <= s4_nodes_next;
           case (s4_move)
@@ -606,6 +719,15 @@ module asd_pe
             MOVE_ASCEND: begin
               level_q[c] <= s4_ascend_level;
               first_q[c] <= 1'b0;
+            end
+            MOVE_PARENT: begin
+              parent_q[c] <= parent_q[c] + 1'b1;
+              first_q[c]  <= 1'b1;
+            end
+            MOVE_LEVEL: begin
+              level_q[c]  <= s4_level_q - 2'd1;
+              parent_q[c] <= '0;
+              first_q[c]  <= 1'b1;
             end
             default: begin
               ctx_state_q[c] <= CTX_WAIT;

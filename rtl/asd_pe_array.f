@@ -8,5 +8,6 @@ rtl/asd_pe_radius.sv
 rtl/asd_pe_psum.sv
 rtl/asd_pe_leaf.sv
 rtl/asd_pe_job_store.sv
+rtl/asd_pe_kbest.sv
 rtl/asd_pe.sv
 rtl/asd_pe_array.sv

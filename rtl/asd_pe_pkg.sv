@@ -61,6 +61,14 @@ package asd_pe_pkg;
     logic [PED_W-1:0] clip;
   } leaf_t;
 
+  // K-best survivor or candidate: a path with the partial sums of its lower levels
+  typedef struct packed {
+    logic [PED_W-1:0] ped;
+    logic [BIAS_SUM_W-1:0] bias_sum;
+    logic [MAX_LAYERS-1:0][1:0][3:0] labels;
+    b_cplx_t [MAX_LAYERS-2:0] psum;
+  } survivor_t;
+
   function automatic label_t to_gray(logic [3:0] index);
     return index ^ (index >> 1);
   endfunction

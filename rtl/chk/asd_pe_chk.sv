@@ -15,13 +15,11 @@ module asd_pe_chk
     input logic      [ CTX_PER_PE-1:0] kill_ctx,
 
     // S4 visit
-    input logic                          s4_live,
-    input logic        [CTX_LOCAL_W-1:0] s4_ctx,
-    input logic        [    LEVEL_W-1:0] s4_level,
-    input logic        [      PED_W-1:0] s4_ped,
-    input label_t                        s4_sym_re,
-    input label_t                        s4_sym_im,
-    input level_enum_t                   enum_state[CTX_PER_PE][MAX_LAYERS],
+    input logic                             s4_live,
+    input logic [CTX_LOCAL_W-1:0]           s4_ctx,
+    input logic [    LEVEL_W-1:0]           s4_level,
+    input logic [      PED_W-1:0]           s4_ped,
+    input logic [ MAX_LAYERS-1:0][1:0][3:0] s4_labels, // leaf path, valid at level 0
 
     // Leaf pipeline L1
     input logic                    leaf_valid,
@@ -75,21 +73,6 @@ module asd_pe_chk
     return longint'(job.widen) >= largest;
   endfunction
 
-  function automatic logic [MAX_LAYERS-1:0][1:0][3:0] path_labels(
-      logic [CTX_LOCAL_W-1:0] ctx, label_t re, label_t im, int layers);
-    logic [MAX_LAYERS-1:0][1:0][3:0] labels;
-    labels = '0;
-    labels[0][0] = re;
-    labels[0][1] = im;
-    for (int level_index = 1; level_index < MAX_LAYERS; level_index++) begin
-      if (level_index < layers) begin
-        labels[level_index][0] = enum_state[ctx][level_index].sym_re;
-        labels[level_index][1] = enum_state[ctx][level_index].sym_im;
-      end
-    end
-    return labels;
-  endfunction
-
   function automatic logic signed [MET_W-1:0] used_max(logic [CTX_LOCAL_W-1:0] ctx, int level);
     logic signed [MET_W-1:0] largest;
     int unsigned bits;
@@ -111,7 +94,7 @@ module asd_pe_chk
   logic [MAX_LAYERS-1:0][1:0][3:0] visit_labels;
   logic signed [MET_W+1:0] visit_lambda;
 
-  assign visit_labels = path_labels(s4_ctx, s4_sym_re, s4_sym_im, int'(jobs[s4_ctx].job.layers));
+  assign visit_labels = s4_labels;
   assign visit_lambda = metric(jobs[s4_ctx].job, s4_ped, visit_labels);
 
   always_ff @(posedge clk or negedge rst_n) begin
