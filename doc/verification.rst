@@ -151,6 +151,12 @@ At the end of the run the testbench also requires that every expected word
 has left, every RE beat was taken, every register access completed and
 every strobe was driven.
 
+The checker also holds the test plan's cover points at the ports: a stalled
+RE beat, an APB error, eight bursts outstanding, an error response, a reset
+with bursts outstanding, a stalled LLR word, an erasure word and a word with
+unused bytes. They are read from the coverage data of a run with
+``--coverage-user``.
+
 Test plan
 ---------
 

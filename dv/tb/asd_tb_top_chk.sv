@@ -274,6 +274,31 @@ module asd_tb_top_chk
   assert property (@(posedge clk) m_axis_llr_tvalid |-> (m_axis_llr_tdata & ~keep_mask) == '0)
   else failed("a_llr_unused_bytes_zero");
 
+  // TEST PLAN COVER POINTS
+  c_re_stalled :
+  cover property (@(posedge clk) ports_live && s_axis_re_tvalid && !s_axis_re_tready);
+
+  c_apb_error :
+  cover property (@(posedge clk) s_apb_pready && s_apb_pslverr);
+
+  c_ar_eight_outstanding :
+  cover property (@(posedge clk) bus_outstanding == AXI_MAX_OUTSTANDING);
+
+  c_r_error_response :
+  cover property (@(posedge clk) m_axi_ch_rvalid && m_axi_ch_rready && m_axi_ch_rresp != 2'b00);
+
+  c_reset_with_bursts_outstanding :
+  cover property (@(posedge clk) !rst_n && bus_outstanding != 0);
+
+  c_llr_stalled :
+  cover property (@(posedge clk) m_axis_llr_tvalid && !m_axis_llr_tready);
+
+  c_llr_erasure :
+  cover property (@(posedge clk) m_axis_llr_tvalid && m_axis_llr_tready && m_axis_llr_tuser[16]);
+
+  c_llr_partial_keep :
+  cover property (@(posedge clk) m_axis_llr_tvalid && m_axis_llr_tkeep != '1);
+
   // OUTPUT INVARIANT
   // Every RE of the expected stream leaves once, in the stream's order, and first becomes valid
   // on its expected cycle, or on the cycle after the previous word was taken when that is later.
