@@ -14,8 +14,9 @@ Cycle counter and strobe time
 ``tim_now`` is a 32-bit counter. It is 0 on the first cycle after the
 synchronized reset is released and increments by one every cycle, wrapping
 at 2^32. With ``rst_n`` high from cycle r, the synchronized reset is
-released on cycle r + 2, so ``tim_now`` is 0 on cycle r + 2. All cycle arithmetic below is modulo 2^32, and a difference is read
-as a signed 32-bit number.
+released on cycle r + 2, so ``tim_now`` is 0 on cycle r + 2. All cycle
+arithmetic below is modulo 2^32, and a difference is read as a signed
+32-bit number.
 
 T is the value of ``tim_now`` on the cycle on which ``sym_strobe`` is
 sampled high while ``ENABLE`` is set. A strobe while the block is in reset
@@ -118,7 +119,7 @@ table is ignored (invalid configuration).
 The constant 96 is the worst-case result-collection delay, one result a
 cycle over NUM_PE * 4 contexts, for the default build of 24 PEs. Both depths
 are 512, so the capacity checks read (W + 96) * 65,536 <= 510 * P, and the
-hardware forms 510 * P as (P << 9) - (P << 1). At the default settings
+product 510 * P equals (P << 9) - (P << 1). At the default settings
 (W = 896, P = 3.625) the largest legal W is 1,752. At P = 2.0 it is 924.
 
 F_MIN covers the 48-cycle check, the bind and the rotation unit's read of
@@ -129,8 +130,9 @@ reaches the reorder buffer before O_k - EGRESS_LEAD.
 Overlap check and flush
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-An accepted, not ignored strobe is also checked against every older entry e
-that is valid, not ignored and has a live limit above 0 on cycle T + 48.
+An accepted strobe that is neither ignored nor aborted during its check is
+also checked against every older entry e that is valid, not ignored and has
+a live limit above 0 on cycle T + 48, and is not released on T + 49.
 With the new symbol's first slots R_0 = T + F and O_0 = T + L, and e's first
 slots e.R_0 = e.T + e.F and e.O_0 = e.T + e.L:
 
@@ -171,8 +173,8 @@ Strobe pipeline
 ~~~~~~~~~~~~~~~
 
 The check takes a fixed 48 cycles after the strobe. Every product in it is
-split into 13 x 16-bit partial products and at most one 45-bit add per
-cycle.
+split into 13 x 16-bit partial products, and no pipeline stage holds more
+than one add.
 
 .. list-table:: Strobe pipeline
    :header-rows: 1
@@ -184,13 +186,17 @@ cycle.
        staged set
    * - T + 1
      - snapshot of the active configuration and F
-   * - T + 2 to T + 6
+   * - T + 2 to T + 4
      - configuration checks, span floor((re_count - 1) * P), overlap
        distances
-   * - T + 4 to T + 45
+   * - T + 5 to T + 44
      - overlap search, one engine per older entry
    * - T + 8
      - bind request (reload strobes that passed the checks so far)
+   * - T + 8 to T + 40
+     - bind answer taken
+   * - T + 41
+     - bank counts compared
    * - T + 48
      - decision: entry written, older live limits lowered, slot generators
        started
@@ -291,9 +297,9 @@ and counts) without a request. The held load starts at the decision of the
 first per-slot strobe of a slot that reloads, even if that strobe is then
 ignored for its bank counts. A strobe that fails any other check sends no
 request and leaves the held load as it is, so the next per-slot strobe of
-the slot reloads and binds symbol 0. It is kept through ignored strobes and aborts
-and ends at the decision of a strobe that reloads for another slot or of a
-per-symbol strobe that passed its checks. ``tim_hold_valid`` and
+the slot reloads and binds symbol 0. The held load is kept through ignored
+strobes and aborts. It ends at the decision of a strobe that reloads for
+another slot or of a per-symbol strobe that passed its checks. ``tim_hold_valid`` and
 ``tim_hold_bank`` show it, so the channel store keeps that bank.
 
 An ignored entry that sent no request has bank 0 and ``channel_miss`` set.
@@ -323,8 +329,9 @@ sampled on the cycle after the APB access phase of the write.
   and it is not touched by the abort.
 
 Entries keep their release time, so after an abort the tags come free on
-their usual cycles. Because NR symbols overlap by one at most, a strobe
-that follows an abort finds a free tag.
+their usual cycles. At NR strobe spacing at most two entries are valid at
+once, so a strobe that follows an abort finds a free tag unless ignored
+strobes hold the other two.
 
 Errors recorded by the timing unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
