@@ -1,4 +1,4 @@
-bind asd_top asd_tb_top_chk u_top_chk (
+bind asd_top asd_tb_top_chk u_tb_top_chk (
     .clk(clk),
     .rst_n(rst_n),
     .s_apb_paddr(s_apb_paddr),

@@ -284,7 +284,7 @@ module tb_asd_top
     while (cycle < end_cycle) @(posedge clk);
 
     u_sink.finish();
-    missing = u_dut.u_top_chk.words_missing();
+    missing = u_dut.u_tb_top_chk.words_missing();
     if (missing != 0) $fatal(1, "top checker: %0d expected words never left the block", missing);
     if (u_apb.pending_count() != 0)
       $fatal(1, "%0d register accesses not completed", u_apb.pending_count());
