@@ -21,6 +21,11 @@ module asd_dispatch_chk
     input logic disp_egr_erase_valid,
     input logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count,
     input logic head_valid_q,
+    input cycle_t head_deadline,
+    input logic [2:0] head_layers,
+    input logic head_kbest_mode,
+    input logic [3:0] head_kbest_q,
+    input logic [BUDGET_W-1:0] head_limit_q,
     input logic head_dispatch,
     input logic head_erase,
     input logic [BUDGET_W-1:0] budget,
@@ -34,6 +39,13 @@ module asd_dispatch_chk
   typedef logic signed [POOL_W+2:0] wide_t;
 
   wide_t plain_sum;
+  logic [6:0] head_need;
+  logic signed [TIME_W-1:0] head_slack;
+
+  // Need and slack of the head for the turn on the next cycle
+  assign head_need  = head_kbest_mode ? 7'(head_kbest_q * head_layers) : 7'(head_layers);
+  assign head_slack = head_deadline - tim_now - cycle_t'(SEARCH_FIXED_LAT + 1);
+
   logic [NUM_CTX-1:0] free_before_q;
 
   always_ff @(posedge clk) begin
@@ -90,6 +102,15 @@ module asd_dispatch_chk
   // POOL
   a_pool_formula :
   assert property (@(posedge clk) disable iff (!rst_n) head_dispatch |-> pool_next == plain_next);
+
+  a_erase_only_late :
+  assert property (@(posedge clk) disable iff (!rst_n) head_erase |-> head_slack < $signed(
+      32'(head_need) << 2
+  ));
+
+  a_budget_covers_need :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_dispatch |-> 7'(budget) >= head_need && budget <= head_limit_q);
 
   a_pool_within_cap :
   assert property (@(posedge clk) disable iff (!rst_n) pool_next <= pool_cap_next);
