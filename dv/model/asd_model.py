@@ -113,9 +113,12 @@ class TopModel:
         self.notes = []
         self.counters = {name: 0 for name in plan.COUNTERS}
         self.group_cache = {}
+        self.resets = [(0, 0), (plan.RESET_RELEASE, 1)]
         for event in definition.get("events", []):
-            if event["action"] not in ("abort",):
+            if event["action"] not in ("abort", "reset", "push_descriptor_after_reset"):
                 raise Unsupported(f"event {event['action']}")
+        if len([event for event in definition.get("events", []) if event["action"] == "reset"]) > 1:
+            raise Unsupported("more than one reset")
 
     # APB SCHEDULE
 
@@ -152,62 +155,90 @@ class TopModel:
 
     def build(self):
         symbols = self.definition["symbols"]
-        staged = dict(plan.DEFAULT_CFG)
+        events = self.definition.get("events", [])
+        reset = next((event for event in events if event["action"] == "reset"), None)
+        after_reset = [index for index, spec in enumerate(symbols)
+                       if isinstance(spec.get("strobe"), dict) and "after_reset" in spec["strobe"]]
+        if after_reset and reset is None:
+            raise Unsupported("a strobe after a reset without a reset event")
+        split = after_reset[0] if after_reset else len(symbols)
+        if reset is not None and reset["symbol"] >= split:
+            raise Unsupported("a reset in a symbol that follows the reset")
+        self.epochs = [list(range(split))] + ([list(range(split, len(symbols)))] if split < len(symbols) else [])
+        late_push = {event["symbol"] for event in events if event["action"] == "push_descriptor_after_reset"}
+
+        # Staged sets, commits and loads; a reset returns the staged set to its defaults
         self.planned_cfg = []
+        self.committed_cfg = []
         self.load_of = []
         config_accesses = []
-        for index, spec in enumerate(symbols):
-            before = plan.register_values(staged)
-            staged.update(self.config_fields(spec.get("config", {})))
-            after = plan.register_values(staged)
-            accesses = [(address, value) for address, value in after.items()
-                        if value != before[address] or (index == 0 and "config" in spec)]
-            if accesses and spec.get("arm", True):
-                accesses.append((plan.CFG_ARM, 1))
-            config_accesses.append(accesses)
-            self.planned_cfg.append(dict(staged))
-            descriptor = spec.get("descriptor", "ahead")
-            if descriptor in ("reuse", "none"):
-                self.load_of.append(None)
-                continue
-            channel = spec.get("channel", {"model": "rayleigh", "snr_db": 25})
-            symbol_index = 0 if staged["per_slot"] else spec["symbol"]
-            load = plan.Load(len(self.loads), spec["slot"], symbol_index, staged, channel, self.rng)
-            load.spec_index = index
-            load.push_rule = descriptor
-            self.loads.append(load)
-            self.load_of.append(load)
+        for members in self.epochs:
+            staged = dict(plan.DEFAULT_CFG)
+            active = dict(plan.DEFAULT_CFG)
+            for position, index in enumerate(members):
+                spec = symbols[index]
+                before = plan.register_values(staged)
+                staged.update(self.config_fields(spec.get("config", {})))
+                after = plan.register_values(staged)
+                accesses = [(address, value) for address, value in after.items()
+                            if value != before[address] or (position == 0 and "config" in spec)]
+                if accesses and spec.get("arm", True):
+                    accesses.append((plan.CFG_ARM, 1))
+                    active = dict(staged)
+                config_accesses.append(accesses)
+                self.planned_cfg.append(dict(staged))
+                self.committed_cfg.append(dict(active))
+                descriptor = spec.get("descriptor", "ahead")
+                if descriptor in ("reuse", "none"):
+                    self.load_of.append(None)
+                    continue
+                channel = spec.get("channel", {"model": "rayleigh", "snr_db": 25})
+                symbol_index = 0 if staged["per_slot"] else spec["symbol"]
+                load = plan.Load(len(self.loads), spec["slot"], symbol_index, staged, channel, self.rng)
+                load.spec_index = index
+                load.push_rule = "after_reset" if index in late_push else descriptor
+                self.loads.append(load)
+                self.load_of.append(load)
 
-        # Commits follow the arm writes, so each strobe's configuration is the last armed set
-        active = dict(plan.DEFAULT_CFG)
-        committed = []
-        for index, spec in enumerate(symbols):
-            if config_accesses[index] and spec.get("arm", True):
-                active = dict(self.planned_cfg[index])
-            committed.append(dict(active))
-        self.committed_cfg = committed
-
-        # Strobe cycles
-        groups = sum(load.groups for load in self.loads[:2])
-        first = self.epoch_start + 600 + fetch_slow(groups)
+        # Strobe cycles, epoch by epoch
         cycles = []
-        slot_base = None
-        for index, spec in enumerate(symbols):
-            rule = spec.get("strobe", "nr")
-            if rule == "nr":
-                if index == 0:
-                    slot_base = first - plan.nr_offset(spec["symbol"])
+        self.epoch_bounds = []
+        epoch_start = self.epoch_start
+        for number, members in enumerate(self.epochs):
+            if number > 0:
+                first_index = reset["symbol"]
+                cfg = self.committed_cfg[first_index]
+                reset_cycle = cycles[first_index] + plan.INPUT_LEAD_DEFAULT + timing.pace(int(reset["k"]), cfg["pacing"])
+                release = reset_cycle + int(reset["cycles"])
+                self.resets += [(reset_cycle, 0), (release, 1)]
+                self.epoch_bounds[-1][1] = reset_cycle
+                epoch_start = plan.logic_start(release)
+            epoch_loads = [self.load_of[index] for index in members if self.load_of[index] is not None]
+            groups = sum(load.groups for load in epoch_loads[:2])
+            first = epoch_start + 600 + fetch_slow(groups)
+            slot_base = None
+            for position, index in enumerate(members):
+                spec = symbols[index]
+                rule = spec.get("strobe", "nr")
+                if isinstance(rule, dict) and "after_reset" in rule:
+                    cycle = epoch_start - 2 + int(rule["after_reset"])
+                    slot_base = cycle - plan.nr_offset(spec["symbol"])
+                elif rule == "nr":
+                    if position == 0:
+                        slot_base = first - plan.nr_offset(spec["symbol"])
+                    else:
+                        slot_base += ((spec["slot"] - symbols[index - 1]["slot"]) % 256) * plan.SLOT_CYCLES
+                    cycle = slot_base + plan.nr_offset(spec["symbol"])
+                elif isinstance(rule, dict) and "after" in rule:
+                    cycle = (cycles[-1] if position > 0 else first) + int(rule["after"])
                 else:
-                    slot_base += ((spec["slot"] - symbols[index - 1]["slot"]) % 256) * plan.SLOT_CYCLES
-                cycles.append(slot_base + plan.nr_offset(spec["symbol"]))
-            elif isinstance(rule, dict) and "after" in rule:
-                cycles.append((cycles[-1] if cycles else first) + int(rule["after"]))
-            else:
-                raise Unsupported(f"strobe rule {rule}")
+                    raise Unsupported(f"strobe rule {rule}")
+                cycles.append(cycle)
+            self.epoch_bounds.append([epoch_start, None])
         self.strobe_cycles = cycles
 
-        # Register writes: aborts first, on their exact cycles
-        for event in self.definition.get("events", []):
+        # Aborts first, on their exact cycles
+        for event in events:
             if event["action"] == "abort":
                 index = event["symbol"]
                 cfg = self.committed_cfg[index]
@@ -215,38 +246,51 @@ class TopModel:
                 self.writes.append((sampled - 2, plan.CTRL, 3))
                 self.aborts.append(sampled)
 
-        start = self.epoch_start + 2
-        ahead = [load for load in self.loads if load.push_rule == "ahead"]
-        initial = []
-        for load in ahead[:2]:
-            initial += load.descriptor_writes()
-        initial += config_accesses[0]
-        initial.append((plan.CTRL, 1))
-        placed = self.place_writes(start, initial, cycles[0] - 2)
-        for load in ahead[:2]:
-            push = [cycle for cycle, address, _ in placed if address == plan.DESC_PUSH][ahead.index(load)]
-            self.pushes.append((push, load))
-
-        for index in range(1, len(symbols)):
-            window_start = cycles[index - 1] + 60
-            accesses = list(config_accesses[index])
-            self.place_writes(window_start, accesses, cycles[index] - 2)
-        for load in self.loads:
-            if load in ahead[:2]:
-                continue
-            index = load.spec_index
-            if load.push_rule == "ahead":
-                earliest = cycles[index - 1] + 60 if index > 0 else start
-                latest = cycles[index] - 2
-            else:
-                earliest = cycles[index] + int(load.push_rule["after_strobe"])
-                latest = None
-            placed = self.place_writes(earliest, load.descriptor_writes(), latest)
-            self.pushes.append((placed[-1][0], load))
+        # Register writes of each epoch
+        for number, members in enumerate(self.epochs):
+            epoch_start, epoch_end = self.epoch_bounds[number]
+            release = epoch_start - 2
+            epoch_loads = [self.load_of[index] for index in members if self.load_of[index] is not None]
+            early = [load for load in epoch_loads if load.push_rule == "after_reset"]
+            ahead = [load for load in epoch_loads if load.push_rule == "ahead"][:2]
+            for load in early:
+                placed = self.place_writes(release, load.descriptor_writes())
+                self.pushes.append((placed[-1][0], load, number))
+            initial = []
+            for load in ahead:
+                initial += load.descriptor_writes()
+            initial += config_accesses[members[0]]
+            initial.append((plan.CTRL, 1))
+            placed = self.place_writes(epoch_start + 2, initial, cycles[members[0]] - 2)
+            pushes = [cycle for cycle, address, _ in placed if address == plan.DESC_PUSH]
+            for load, push in zip(ahead, pushes):
+                self.pushes.append((push, load, number))
+            for position in range(1, len(members)):
+                index = members[position]
+                self.place_writes(cycles[index - 1] + 60, list(config_accesses[index]), cycles[index] - 2)
+            for load in epoch_loads:
+                if load in ahead or load in early:
+                    continue
+                index = load.spec_index
+                if load.push_rule == "ahead":
+                    earliest = cycles[index - 1] + 60 if index > members[0] else epoch_start + 2
+                    latest = cycles[index] - 2
+                else:
+                    earliest = cycles[index] + int(load.push_rule["after_strobe"])
+                    latest = None
+                placed = self.place_writes(earliest, load.descriptor_writes(), latest)
+                self.pushes.append((placed[-1][0], load, number))
+            if epoch_end is not None and any(epoch_start <= cycle < epoch_end and cycle + 2 > epoch_end - 1
+                                             for cycle, _, _ in self.writes):
+                raise Unsupported("a register write meets the reset")
 
         # RE beats
         for index, spec in enumerate(symbols):
             self.plan_beats(index, spec)
+        for number, (epoch_start, epoch_end) in enumerate(self.epoch_bounds):
+            if epoch_end is not None:
+                self.beats = [beat for beat in self.beats
+                              if beat["spec_index"] not in self.epochs[number] or beat["cycle"] < epoch_end - 2]
 
     def plan_beats(self, index, spec):
         cfg = self.committed_cfg[index]
@@ -292,22 +336,36 @@ class TopModel:
     def new_symbol(self, index, spec, tag, cycle, cfg, input_lead):
         return SymbolState(index, spec, tag, cycle, cfg, input_lead)
 
-    def control_run(self, fetch_time):
-        end = max(self.strobe_cycles) + 40000
-        return control.Control(self, fetch_time, self.epoch_start, self.writes,
-                               [(cycle, index) for index, cycle in enumerate(self.strobe_cycles)],
-                               self.pushes, []).run(end)
+    def control_run(self, fetch_time, number, quiet):
+        members = set(self.epochs[number])
+        epoch_start, epoch_end = self.epoch_bounds[number]
+        end = epoch_end if epoch_end is not None else max(self.strobe_cycles) + 40000
+        writes = [write for write in self.writes if epoch_start - 2 <= write[0] < end]
+        strobes = [(cycle, index) for index, cycle in enumerate(self.strobe_cycles) if index in members]
+        pushes = [(cycle, load) for cycle, load, epoch in self.pushes if epoch == number]
+        return control.Control(self, fetch_time, epoch_start, writes, strobes, pushes, [], quiet).run(end)
 
     def run(self):
         self.build()
-        slow = self.control_run(fetch_slow)
-        fast = self.control_run(fetch_fast)
+        self.expected = []
+        for number in range(len(self.epochs)):
+            self.run_epoch(number)
+        return self
+
+    def run_epoch(self, number):
+        # Responses to reads issued before a reset keep the bus busy for a while after it
+        quiet_slow = control.QUIET_CYCLES + (0 if number == 0 else 2 * 256 + 256)
+        slow = self.control_run(fetch_slow, number, quiet_slow)
+        fast = self.control_run(fetch_fast, number, control.QUIET_CYCLES)
         if slow.binds != fast.binds or slow.counters != fast.counters:
             raise Unsupported("channel binding depends on memory latency "
                               f"(slow {slow.binds} {slow.counters}, fast {fast.binds} {fast.counters})")
+        self.epoch_start, self.epoch_end = self.epoch_bounds[number]
+        self.epoch_beats = [beat for beat in self.beats if beat["spec_index"] in self.epochs[number]]
         self.control = slow
         self.fast_control = fast
         self.symbols = slow.symbols
+        self.counters = {name: 0 for name in plan.COUNTERS}
         for name, value in slow.counters.items():
             self.counters[name] += value
         self.counters["AXI_ERRORS"] += self.axi_errors(slow)
@@ -319,7 +377,6 @@ class TopModel:
         jobs, erasures = self.rotate_all()
         rob = self.dispatch(jobs, erasures)
         self.egress(rob)
-        return self
 
     def axi_errors(self, control_run):
         """Error bursts of every load that was fetched and not discarded."""
@@ -352,7 +409,7 @@ class TopModel:
         highest = {}
         accepted = None
         free_at = {}
-        for beat in sorted(self.beats, key=lambda item: item["cycle"]):
+        for beat in sorted(self.epoch_beats, key=lambda item: item["cycle"]):
             offer = beat["cycle"] if accepted is None else max(beat["cycle"], accepted + 1)
             cycle = max(offer, free_at.get("ready", offer))
             accepted = cycle
@@ -604,7 +661,7 @@ class TopModel:
         levels = self.sink_levels()
         held = []
         taken_last = None
-        self.expected = []
+        words = 0
         for slot, tuser, last, keep, data, erasure in offers:
             offer_cycle = slot - 1
             held = [taken for taken in held if taken > offer_cycle - 1]
@@ -617,8 +674,11 @@ class TopModel:
             taken = next_ready(levels, present)
             held.append(taken)
             taken_last = taken
+            if self.epoch_end is not None and taken >= self.epoch_end:
+                continue
             self.expected.append((slot, tuser, last, keep, data, taken))
-        self.counters["RES_OUT"] += len(self.expected)
+            words += 1
+        self.counters["RES_OUT"] += words
 
     def sink_levels(self):
         levels = []
@@ -636,7 +696,7 @@ class TopModel:
         reads_start = last_output + 40
         stimulus = [f"# written by dv/model/asd_model.py for {self.definition.get('description', '')}".rstrip()]
         records = []
-        for cycle, level in ((0, 0), (plan.RESET_RELEASE, 1)):
+        for cycle, level in self.resets:
             records.append((cycle, 0, f"rst {cycle} {level}"))
         for cycle, address, data in sorted(self.writes):
             records.append((cycle, 1, f"wr {cycle} {address:x} {data:x} 0"))

@@ -30,7 +30,7 @@ class Control:
     made once with each, and a decision that differs between the two cannot be predicted.
     """
 
-    def __init__(self, model, fetch_time, epoch_start, writes, strobes, pushes, aborts):
+    def __init__(self, model, fetch_time, epoch_start, writes, strobes, pushes, aborts, quiet=QUIET_CYCLES):
         self.model = model
         self.fetch_time = fetch_time
         self.epoch_start = epoch_start
@@ -44,7 +44,8 @@ class Control:
             self.schedule(cycle + 2, "push", load)
         for cycle in aborts:
             self.schedule(cycle, "abort", None)
-        self.schedule(epoch_start + QUIET_CYCLES, "poll", None)
+        self.quiet = quiet
+        self.schedule(epoch_start + quiet, "poll", None)
 
         self.enabled = False
         self.input_lead = 128
@@ -270,7 +271,7 @@ class Control:
         if request or cycle in self.request_cycles:
             self.schedule(cycle + 1, "poll", None)
             return
-        if cycle < self.epoch_start + QUIET_CYCLES:
+        if cycle < self.epoch_start + self.quiet:
             return
         while self.queue:
             push_cycle, load = self.queue[0]
