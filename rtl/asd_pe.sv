@@ -1,4 +1,4 @@
-// Depth-first search PE with four interleaved contexts on a four-stage loop.
+// Tree-search PE with four interleaved contexts on a four-stage loop.
 module asd_pe
   import asd_pkg::*;
   import asd_pe_pkg::*;

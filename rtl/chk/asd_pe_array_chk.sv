@@ -38,6 +38,29 @@ module asd_pe_array_chk
     held_result_q <= pe_llr_result;
   end
 
+  // ROUND-ROBIN BOUND
+  // Cycles on which the collector was free to pick and passed a full slot
+  logic [$clog2(NUM_CTX+1)-1:0] passed_q[NUM_CTX];
+  logic collector_free;
+
+  assign collector_free = !pe_llr_result_valid || pe_llr_result_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        passed_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (!slot_valid[c] || slot_take[c]) begin
+          passed_q[c] <= '0;
+        end else if (collector_free) begin
+          passed_q[c] <= passed_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
   // Assertions are disabled in reset, which Verilator reads as a synchronous
   // use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
@@ -79,6 +102,11 @@ module asd_pe_array_chk
   a_result_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       held_q |-> pe_llr_result_valid && pe_llr_result == held_result_q);
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_fair
+    a_round_robin :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(passed_q[c]) < NUM_CTX);
+  end
 
   /* verilator lint_on SYNCASYNCNET */
 
