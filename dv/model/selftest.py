@@ -186,9 +186,66 @@ def test_maxlog(args):
     checks.finish()
 
 
+# TOP-LEVEL MODEL
+
+def test_top(args, Checks):
+    import json
+    import tempfile
+
+    import asd_model
+
+    checks = Checks("model-top")
+    root = Path(__file__).resolve().parents[2]
+    definition = json.loads((root / "dv" / "tests" / "cases" / "model_smoke.json").read_text())
+    model = asd_model.TopModel(definition).run()
+    with tempfile.TemporaryDirectory() as directory:
+        model.write_case(directory)
+        stimulus = (Path(directory) / "stimulus.txt").read_text().splitlines()
+        expected = (Path(directory) / "expected.txt").read_text().splitlines()
+    strobes = [line.split() for line in stimulus if line.startswith("strobe ")]
+    words = [line.split() for line in expected if line.startswith("llr ")]
+    checks.check(len(strobes) == 2, "two strobes")
+
+    # Expected cycles, keep and hard decisions from the definition alone
+    rows = []
+    staged = {"layers": 4, "mods": [3, 3, 3, 3], "latency": 1024, "bit_order": 0}
+    for spec, strobe in zip(definition["symbols"], strobes):
+        staged.update({key: value for key, value in spec["config"].items() if key in staged})
+        for k in range(spec["config"]["re_count"]):
+            rows.append((int(strobe[1]) + staged["latency"] + (k * 0x3A000 >> 16), spec["symbol"], k, dict(staged)))
+    checks.check(len(words) == len(rows), f"{len(words)} words for {len(rows)} REs")
+    sent = {(beat["symbol"], beat["k"]): beat["indices"] for beat in model.beats}
+    for word, (cycle, symbol, k, cfg) in zip(words, rows):
+        checks.check(int(word[1]) == cycle, f"symbol {symbol} k {k} on cycle {word[1]}, not {cycle}")
+        checks.check(int(word[2], 16) == symbol << 12 | k, f"symbol {symbol} k {k} tuser {word[2]}")
+        widths = [2 * (cfg["mods"][layer] + 1) for layer in range(cfg["layers"])]
+        checks.check(int(word[4], 16) == (1 << sum(widths)) - 1, f"symbol {symbol} k {k} keep {word[4]}")
+        data = int(word[5], 16)
+        offset = 0
+        for layer, width in enumerate(widths):
+            bits = width // 2
+            side = 1 << bits
+            index = sent[(symbol, k)][layer]
+            labels = [index // side ^ (index // side >> 1), index % side ^ (index % side >> 1)]
+            for axis in (0, 1):
+                for bit in range(bits):
+                    order = cfg["bit_order"]
+                    position = {0: axis * bits + bit, 1: 2 * bit + axis,
+                                2: (1 - axis) * bits + bit, 3: 2 * bit + 1 - axis}[order]
+                    value = (data >> (8 * (offset + position))) & 0xFF
+                    value = value - 256 if value >= 128 else value
+                    sent_bit = (labels[axis] >> (bits - 1 - bit)) & 1
+                    checks.check(value != 0 and (value > 0) == bool(sent_bit),
+                                 f"symbol {symbol} k {k} layer {layer} axis {axis} bit {bit}: LLR {value}")
+            offset += width
+    for name, value in (("SYMBOLS", 2), ("RES_OUT", len(rows)), ("ERASURES", 0), ("DEADLINE_MISS", 0)):
+        checks.check(model.counters[name] == value, f"{name} is {model.counters[name]}")
+    checks.finish()
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("test", choices=["pack", "layout", "maxlog", "qr", "search"])
+    parser.add_argument("test", choices=["pack", "layout", "maxlog", "qr", "search", "top"])
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     if args.test == "pack":
@@ -197,6 +254,8 @@ def main():
         test_layout(args)
     elif args.test == "maxlog":
         test_maxlog(args)
+    elif args.test == "top":
+        test_top(args, Checks)
     elif args.test == "qr":
         import selftest_fixed
         selftest_fixed.test_qr(args, Checks)
