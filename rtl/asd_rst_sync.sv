@@ -5,7 +5,11 @@ module asd_rst_sync (
     output logic rst_sync_n
 );
 
+  // The last stage is the block's reset, so it is both a data flop here and an
+  // asynchronous reset downstream.
+  /* verilator lint_off SYNCASYNCNET */
   logic [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
