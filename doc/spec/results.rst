@@ -253,8 +253,8 @@ LLR unit
 
 The collector in the PE array presents at most one result per cycle on
 ``pe_llr_result_valid`` and ``pe_llr_result`` (``result_t``). The LLR unit
-holds ``pe_llr_result_ready`` high on every cycle after reset, so a result
-is taken on the cycle it is presented. Its word ``llr_egr_word`` is on
+holds ``pe_llr_result_ready`` high from the second cycle after reset on, so
+a result is taken on the cycle it is presented. Its word ``llr_egr_word`` is on
 ``llr_egr_word_valid`` exactly 4 cycles later, and ``llr_regs_nodes_valid``
 with ``llr_regs_nodes`` passes the node count to the NODES counter on the
 cycle the result is taken. The
@@ -353,7 +353,7 @@ Ports
    * - ``pe_llr_result_ready``
      - out
      - 1
-     - high after reset
+     - high from the second cycle after reset
    * - ``llr_regs_nodes_valid``
      - out
      - 1

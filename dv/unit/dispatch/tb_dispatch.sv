@@ -309,10 +309,12 @@ module tb_dispatch;
     pe_disp_ctx_free = '0;
     rst_n = 1'b0;
     drive(-1);
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    // Cycle 0 is the first cycle after reset.
     for (longint cycle = 0; cycle <= end_cycle; cycle++) begin
       @(negedge clk);
+      rst_n = 1'b1;
       drive(cycle);
       #1;
       check(cycle);
@@ -341,7 +343,7 @@ module tb_dispatch;
     entry_at[0][0] = '{valid: 1, seq_base: 0, live_limit: 3276};
     entry_at[0][1] = '{valid: 0, seq_base: 5000, live_limit: 3276};
     free_at[0] = '0;
-    job_at[1] = '{seq: 0, tag: 0, k: 0, deadline: 1000, layers: 2};
+    job_at[0] = '{seq: 0, tag: 0, k: 0, deadline: 1000, layers: 2};
     for (longint index = 0; index < BACKLOG; index++) begin
       job_at[2+index] = '{
           seq: 5000 + int'(index),

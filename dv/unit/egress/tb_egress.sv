@@ -185,7 +185,7 @@ module tb_egress;
         return plan[other].out_cycle - LEAD + 1;
       end
     end
-    return 1;
+    return 0;
   endfunction
 
   // Places a write on a free cycle of its source within [low, high], or fails the plan.
@@ -324,13 +324,14 @@ module tb_egress;
 
     rst_n = 1'b0;
     drive(-1);
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
 
+    // Cycle 0 is the first cycle after reset.
     for (longint cycle = 0; cycle <= end_cycle; cycle++) begin
       bit offered;
       bit dropped;
       @(negedge clk);
+      rst_n = 1'b1;
       drive(cycle);
       #1;
 
@@ -407,12 +408,14 @@ module tb_egress;
   endtask
 
   // SCENARIOS
+  // The first write lands on the first cycle after reset.
   task automatic scenario_basic();
     int first;
     clear_plan();
     set_tag(0, 4, 32'hE4, 3);
     first = add_symbol(0, 20, 300, 32'h0003_A000, 400, 100);
-    for (int index = first; index < plan.size(); index++) begin
+    place_write(first, SOURCE_LLR, 0, 0);
+    for (int index = first + 1; index < plan.size(); index++) begin
       place_write(index, SOURCE_LLR, plan[index].out_cycle - LEAD - 250,
                   plan[index].out_cycle - LEAD - 1);
     end

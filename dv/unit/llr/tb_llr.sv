@@ -185,6 +185,11 @@ module tb_llr;
       errors++;
     end
     rst_n = 1'b1;
+    #1;
+    if (pe_llr_result_ready) begin
+      $error("ready high on the first cycle after reset");
+      errors++;
+    end
     repeat (LATENCY + 2) begin
       @(negedge clk);
       if (llr_egr_word_valid) begin
