@@ -8,16 +8,14 @@ from pathlib import Path
 
 import numpy as np
 
+import asd_model
 import float_ref
-import llr
-import qr
-import rotate
-import search
 import stimulus
 import top_plan
 
 DEFAULT = top_plan.DEFAULT_CFG
-GROUP_RES = 12  # REs that share one channel, as in a group of 12 subcarriers
+GROUP_RES = 12  # REs that share one channel group at the default group size
+LLR_STRIDE = 8  # the floating-point single-tree search is slow, so LLRs are checked on a subset
 TARGET_VER = 1e-2
 NOT_MEASURED = "not yet measured"
 
@@ -29,92 +27,91 @@ FIGURES = {
 }
 
 
-# FIXED-POINT DETECTION
+# RUNS OF THE TOP-LEVEL MODEL
 
-def fixed_group(h, power, layers, ports):
-    item = stimulus.qr_item(h, stimulus.inv_noise_code(power), layers, ports, 1)
-    return qr.sorted_qr(item)
-
-
-def fixed_detect(group, y, cfg, budget):
-    """Hard decision (indices per original layer) and the LLR word of the bit-exact model."""
-    sample = stimulus.sample_vector(y)
-    job = rotate.form_job(group, sample, cfg, 1, 0, 0, 0, 0)
-    result, _, _ = search.run_search({"job": job, "budget": budget, "search_mode": cfg["search_mode"],
-                                      "kbest_k": cfg["kbest_k"]})
-    decided = [0] * cfg["layers"]
-    for level in range(cfg["layers"]):
-        side = 1 << (result["level_mods"][level] + 1)
-        decided[group["perm"][level]] = result["x_ml"][level][0] * side + result["x_ml"][level][1]
-    return decided, result, llr.llr_word(result, cfg)
+def definition(layers, ports, mods, snr, seed):
+    return {"num_pe": 24, "seed": seed, "symbols": [{
+        "slot": 0, "symbol": 0, "strobe": "nr",
+        "config": {"layers": layers, "ports": ports, "mods": list(mods) + [0] * (4 - len(mods))},
+        "channel": {"model": "rayleigh", "snr_db": snr}}]}
 
 
-def config(layers, ports, mods):
-    cfg = dict(DEFAULT)
-    cfg.update(layers=layers, ports=ports, mods=list(mods) + [0] * (4 - len(mods)))
-    return cfg
+def symbol_run(layers, ports, mods, snr, seed):
+    """One symbol through the bit-exact model with the default budget policy and timeline."""
+    model = asd_model.TopModel(definition(layers, ports, mods, snr, seed)).run()
+    load = model.loads[0]
+    size = top_plan.GROUP_SIZES[load.group_size]
+    words = {tuser & 0xFFF: (tuser, data) for _, tuser, _, _, data, _ in model.expected}
+    res = []
+    for beat in sorted(model.beats, key=lambda item: item["k"]):
+        k = beat["k"]
+        group = k // size
+        h = np.array([[complex(*quantized(load.h[group][row, col])) for col in range(layers)]
+                      for row in range(ports)])
+        y = np.array([(beat["sample"][port]["i"] + 1j * beat["sample"][port]["q"]) / 8192.0
+                      for port in range(ports)])
+        result = model.results.get((0, k))
+        decided = None
+        if result is not None and not result["erasure"]:
+            decided = [0] * layers
+            for level in range(layers):
+                side = 1 << (result["level_mods"][level] + 1)
+                decided[result["perm"][level]] = result["x_ml"][level][0] * side + result["x_ml"][level][1]
+        res.append({"k": k, "group": group, "h": h, "y": y, "sent": [int(i) for i in beat["indices"]],
+                    "decided": decided, "word": words.get(k), "inv_noise": load.inv_noise[group]})
+    return res
+
+
+def quantized(value):
+    word = stimulus.iq(value)
+    return word["i"] / 8192.0, word["q"] / 8192.0
 
 
 # WORKERS
 
-def hard_chunk(task):
-    """Vector errors of the model and of the floating-point reference for one chunk."""
-    kind, snr, count, seed = task
-    rng = np.random.default_rng(seed)
+def hard_task(task):
+    """Vector errors of the model and of the floating-point reference over one symbol."""
+    kind, snr, seed = task
     if kind == "16qam":
         layers, ports, mods = 4, 4, [1, 1, 1, 1]
     else:
         layers, ports, mods = 4, 8, [3, 3, 3, 3]
-    cfg = config(layers, ports, mods)
-    power = stimulus.noise_power(snr, layers)
-    model_errors = reference_errors = vectors = 0
-    while vectors < count:
-        h = stimulus.channel_matrix(rng, ports, layers)
-        group = fixed_group(h, power, layers, ports)
-        batch = min(GROUP_RES, count - vectors)
-        sent, received = [], []
-        for _ in range(batch):
-            indices, y = stimulus.transmit(rng, h, mods, power)
-            sent.append(indices)
-            received.append(y)
-            decided, _, _ = fixed_detect(group, y, cfg, DEFAULT["allowance"])
-            model_errors += int(decided != [int(i) for i in indices])
-        if kind == "16qam":
-            reference, _ = float_ref.exhaustive_ml_batch(np.repeat(h[None], batch, axis=0), np.array(received), mods)
-            for row, indices in zip(reference, sent):
-                reference_errors += int([int(value) for value in row] != [int(i) for i in indices])
-        else:
-            for y, indices in zip(received, sent):
-                decided, _, _ = float_ref.sphere_decode(h, y, mods)
-                reference_errors += int([int(value) for value in decided] != [int(i) for i in indices])
-        vectors += batch
-    return kind, snr, vectors, model_errors, reference_errors
+    res = symbol_run(layers, ports, mods, snr, seed)
+    model_errors = sum(int(re["decided"] != re["sent"]) for re in res)
+    reference_errors = 0
+    if kind == "16qam":
+        for start in range(0, len(res), GROUP_RES):
+            batch = res[start:start + GROUP_RES]
+            h = np.array([re["h"] for re in batch])
+            y = np.array([re["y"] for re in batch])
+            reference, _ = float_ref.exhaustive_ml_batch(h, y, mods)
+            reference_errors += sum(int([int(v) for v in row] != re["sent"]) for row, re in zip(reference, batch))
+    else:
+        for re in res:
+            decided, _, _ = float_ref.sphere_decode(re["h"], re["y"], mods)
+            reference_errors += int([int(v) for v in decided] != re["sent"])
+    return kind, snr, len(res), model_errors, reference_errors
 
 
-def llr_chunk(task):
-    """LLR bits of the default configuration within 2 LSB of clipped floating-point max-log."""
-    snr, count, seed = task
-    rng = np.random.default_rng(seed)
+def llr_task(task):
+    """LLR bytes within 2 LSB of clipped floating-point max-log, on every LLR_STRIDE-th RE."""
+    snr, seed = task
     layers, ports, mods = 4, 8, [3, 3, 3, 3]
-    cfg = config(layers, ports, mods)
-    power = stimulus.noise_power(snr, layers)
-    clip_llr = min(cfg["search_clip"] / 16.0 * cfg["llr_scale"] / 16.0, cfg["llr_clip"])
-    within = total = vectors = 0
-    while vectors < count:
-        h = stimulus.channel_matrix(rng, ports, layers)
-        group = fixed_group(h, power, layers, ports)
-        sigma2 = 16.0 / group["inv_noise"]
-        for _ in range(min(GROUP_RES, count - vectors)):
-            _, y = stimulus.transmit(rng, h, mods, power)
-            _, result, word = fixed_detect(group, y, cfg, DEFAULT["allowance"])
-            x_float, diff = float_ref.single_tree_search(h, y, mods, clip=cfg["search_clip"] / 16.0 * sigma2)
-            bits = np.concatenate([float_ref.constellation(m)[1][x] for m, x in zip(mods, x_float)])
-            reference = np.where(bits == 1, 1.0, -1.0) * np.minimum(diff / sigma2 * cfg["llr_scale"] / 16.0, clip_llr)
-            fixed = [(word["data"] >> (8 * byte)) & 0xFF for byte in range(len(reference))]
-            fixed = np.array([value - 256 if value >= 128 else value for value in fixed])
-            within += int(np.sum(np.abs(fixed - reference) <= 2.0))
-            total += len(reference)
-            vectors += 1
+    res = symbol_run(layers, ports, mods, snr, seed)
+    clip = DEFAULT["search_clip"] / 16.0
+    scale = DEFAULT["llr_scale"] / 16.0
+    within = total = 0
+    for re in res[::LLR_STRIDE]:
+        sigma2 = 16.0 / max(re["inv_noise"], 1)
+        x_float, diff = float_ref.single_tree_search(re["h"], re["y"], mods, clip=clip * sigma2)
+        bits = np.concatenate([float_ref.constellation(m)[1][x] for m, x in zip(mods, x_float)])
+        reference = np.where(bits == 1, 1.0, -1.0) * np.minimum(diff / sigma2 * scale,
+                                                                 min(clip * scale, DEFAULT["llr_clip"]))
+        data = re["word"][1] if re["word"] is not None else 0
+        fixed = np.array([(data >> (8 * byte)) & 0xFF for byte in range(len(reference))])
+        fixed = np.where(fixed >= 128, fixed - 256, fixed)
+        within += int(np.sum(np.abs(fixed - reference) <= 2.0))
+        total += len(reference)
     return snr, within, total
 
 
@@ -132,18 +129,18 @@ def crossing(snrs, rates, target=TARGET_VER):
 
 def run(args):
     tasks = []
-    chunk = args.chunk
     seed = args.seed
+    per_symbol = top_plan.DEFAULT_CFG["re_count"]
     hard = {"16qam": (args.snr_16qam, args.vectors_16qam), "256qam": (args.snr_256qam, args.vectors_256qam)}
     for kind, (snrs, count) in hard.items():
         for snr in snrs:
-            for start in range(0, count, chunk):
+            for _ in range(math.ceil(count / per_symbol)):
                 seed += 1
-                tasks.append(("hard", (kind, snr, min(chunk, count - start), seed)))
+                tasks.append(("hard", (kind, snr, seed)))
     for snr in args.snr_llr:
-        for start in range(0, args.vectors_llr, chunk):
+        for _ in range(args.symbols_llr):
             seed += 1
-            tasks.append(("llr", (snr, min(chunk, args.vectors_llr - start), seed)))
+            tasks.append(("llr", (snr, seed)))
 
     with multiprocessing.Pool(args.jobs) as pool:
         outcomes = pool.map(run_task, tasks, chunksize=1)
@@ -180,15 +177,14 @@ def run(args):
     total = sum(entry[1] for entry in llr_counts.values())
     results["llr_within_2lsb"] = within / total if total else NOT_MEASURED
     results["llr_by_snr"] = {str(snr): entry[0] / entry[1] for snr, entry in sorted(llr_counts.items())}
-    results["budget"] = DEFAULT["allowance"]
     return results
 
 
 def run_task(task):
     kind, arguments = task
     if kind == "hard":
-        return kind, hard_chunk(arguments)
-    return kind, llr_chunk(arguments)
+        return kind, hard_task(arguments)
+    return kind, llr_task(arguments)
 
 
 def report(results):
@@ -216,10 +212,9 @@ def main():
     parser.add_argument("--out", help="JSON results file")
     parser.add_argument("--seed", type=int, default=1000)
     parser.add_argument("--jobs", type=int, default=multiprocessing.cpu_count())
-    parser.add_argument("--chunk", type=int, default=500)
     parser.add_argument("--vectors-16qam", type=int, default=20000)
     parser.add_argument("--vectors-256qam", type=int, default=4000)
-    parser.add_argument("--vectors-llr", type=int, default=300)
+    parser.add_argument("--symbols-llr", type=int, default=1)
     parser.add_argument("--snr-16qam", type=float, nargs="+", default=[16.0, 18.0, 20.0, 22.0, 24.0])
     parser.add_argument("--snr-256qam", type=float, nargs="+", default=[24.0, 26.0, 28.0, 30.0, 32.0])
     parser.add_argument("--snr-llr", type=float, nargs="+", default=[20.0, 25.0, 30.0, 35.0])
