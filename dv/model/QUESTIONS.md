@@ -25,8 +25,9 @@ message instead of guessing.
 SNR, channel or clip. The share of bits that meet it depends strongly on the SNR at 256-QAM,
 because at low SNR a budget of 84 nodes leaves many bits without a counter-hypothesis.
 
-Assumption in `accuracy.py`: 4 layers, 8 ports, 256-QAM, i.i.d. Rayleigh channels shared by 12
-REs, the register defaults (search clip 8.0, LLR scale 1.0, clip 127), a fixed budget equal to
-the default allowance of 84 nodes, and SNRs of 20, 25, 30 and 35 dB pooled. The reference is
-the exact max-log of the same vector with each difference clipped to the search clip, from an
-unconstrained floating-point single-tree search. The figure per SNR is written as well.
+Assumption in `accuracy.py`: whole symbols through the top-level model with the register
+defaults (4 layers, 8 ports, 256-QAM, search clip 8.0, LLR scale 1.0, clip 127, and the budget
+pool of the default timeline), i.i.d. Rayleigh channels per group of 12 REs, and SNRs of 20, 25,
+30 and 35 dB pooled. The reference is the exact max-log of the same quantized vector with each
+difference clipped to the search clip, from an unconstrained floating-point single-tree search,
+on every eighth RE. The figure per SNR is written as well.
