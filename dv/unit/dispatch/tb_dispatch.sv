@@ -84,6 +84,7 @@ module tb_dispatch;
   bit abort_at[longint];
   job_t driven_of_seq[int];
   longint end_cycle;
+  bit cut_short;
   int checks;
   int errors;
 
@@ -297,22 +298,26 @@ module tb_dispatch;
     driven_of_seq.delete();
   endtask
 
-  task automatic replay(input string path);
+  task automatic replay(input string path, input longint stop);
     clear_run();
     load(path);
-    play(path);
+    play(path, stop);
   endtask
 
-  task automatic play(input string name);
+  // Every run starts with a reset, so a run cut short by stop leaves traffic in flight for it.
+  task automatic play(input string name, input longint stop);
+    #2 rst_n = 1'b0;
+    #1;
+    if (cut_short && (disp_pe_start_valid || disp_egr_erase_valid)) fail("output valid in reset");
+    cut_short = (stop >= 0);
     tim_sym_table = '0;
     for (int tag = 0; tag < NUM_SYM_TAGS; tag++) tim_sym_table[tag].cfg = cfg_of_tag[tag];
     pe_disp_ctx_free = '0;
-    rst_n = 1'b0;
     drive(-1);
     repeat (2) @(negedge clk);
 
     // Cycle 0 is the first cycle after reset.
-    for (longint cycle = 0; cycle <= end_cycle; cycle++) begin
+    for (longint cycle = 0; cycle <= end_cycle && (stop < 0 || cycle <= stop); cycle++) begin
       @(negedge clk);
       rst_n = 1'b1;
       drive(cycle);
@@ -377,7 +382,7 @@ module tb_dispatch;
       cycle++;
     end
     end_cycle = cycle + 20;
-    play("directed_burst");
+    play("directed_burst", end_cycle);
   endtask
 
   initial begin
@@ -386,6 +391,7 @@ module tb_dispatch;
     int start;
     checks = 0;
     errors = 0;
+    cut_short = 1'b0;
     rst_n = 1'b0;
     tim_sym_table = '0;
     for (int tag = 0; tag < NUM_SYM_TAGS; tag++) cfg_of_tag[tag] = '0;
@@ -394,7 +400,9 @@ module tb_dispatch;
     for (int index = 0; index <= list.len(); index++) begin
       if (index == list.len() || list[index] == ",") begin
         path = list.substr(start, index - 1);
-        replay(path);
+        // The first run is also cut in mid-traffic once before it runs in full.
+        if (start == 0) replay(path, 400);
+        replay(path, -1);
         start = index + 1;
       end
     end
