@@ -293,6 +293,18 @@ module asd_chan_fetch
     end
   end
 
+  // OUTSTANDING BURST STATE
+  burst_t [MAX_OUTSTANDING-1:0] burst_q;
+  logic [OUT_PTR_W-1:0] burst_head_q;
+  logic [OUT_PTR_W-1:0] burst_tail_q;
+  logic [BEATS_W-1:0] beat_index_q;
+  logic burst_error_q;
+  logic beat_arrive;
+  logic beat_last;
+  logic beat_keep;
+  logic beat_error;
+  burst_t head_burst;
+
   // ISSUE DECISION
   logic [OUT_COUNT_W-1:0] outstanding_q;
   logic [BUFFER_COUNT_W-1:0] reserved_q;
@@ -334,12 +346,14 @@ module asd_chan_fetch
     if (group_count_q - noise_next_q < noise_groups) noise_groups = group_count_q - noise_next_q;
   end
 
+  // A burst slot freed by a last beat is reused on the same cycle, so eight bursts that are
+  // each outstanding for 256 cycles keep the read channel at 0.5 beat per cycle.
   assign ar_free = !m_axi_ch_arvalid || m_axi_ch_arready;
   assign issue_noise = (noise_next_q <= h_next_q) && (noise_next_q < group_count_q);
   assign issue_h = !issue_noise && (h_next_q < group_count_q);
   assign issue_beats = issue_noise ? noise_beats : BEATS_W'({h_groups, 2'b00});
   assign issue = active_q && !active_discard && quiet_done && ar_free &&
-      (issue_noise || issue_h) && (outstanding_q < OUT_COUNT_W'(MAX_OUTSTANDING)) &&
+      (issue_noise || issue_h) && (outstanding_q - OUT_COUNT_W'(beat_last) < OUT_COUNT_W'(MAX_OUTSTANDING)) &&
       (32'(reserved_q) + 32'(issue_beats) <= BUFFER_BEATS);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -387,16 +401,6 @@ module asd_chan_fetch
 
   // ---------------------------------------------------------------------------
   // OUTSTANDING BURSTS
-  burst_t [MAX_OUTSTANDING-1:0] burst_q;
-  logic [OUT_PTR_W-1:0] burst_head_q;
-  logic [OUT_PTR_W-1:0] burst_tail_q;
-  logic [BEATS_W-1:0] beat_index_q;
-  logic burst_error_q;
-  logic beat_arrive;
-  logic beat_last;
-  logic beat_keep;
-  logic beat_error;
-  burst_t head_burst;
 
   assign head_burst  = burst_q[burst_head_q];
   assign beat_arrive = m_axi_ch_rvalid && m_axi_ch_rready && (outstanding_q != '0);

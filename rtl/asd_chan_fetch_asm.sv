@@ -123,16 +123,21 @@ module asd_chan_fetch_asm
   // ---------------------------------------------------------------------------
   // READ SCHEDULING
   // A beat is read only when the cycle after can take it, so the RAM output never needs a
-  // holding register.
+  // holding register. A fourth beat can follow at full rate when the output register will
+  // be empty to take the finished group.
   logic read_pending_q;
   logic read_noise_q;
   logic read_error_q;
   logic [1:0] assembly_count_q;
   logic assembly_full_q;
   logic fourth_beat_pending;
+  logic output_busy_next;
+  logic move_to_output;
 
   assign fourth_beat_pending = read_pending_q && !read_noise_q && (assembly_count_q == 2'd3);
-  assign read_issue = (count_q != '0) && !load_flush && !assembly_full_q && !fourth_beat_pending;
+  assign output_busy_next = move_to_output || (fetch_qr_valid && !qr_fetch_ready);
+  assign read_issue = (count_q != '0) && !load_flush && !assembly_full_q &&
+      !(fourth_beat_pending && output_busy_next);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -210,7 +215,6 @@ module asd_chan_fetch_asm
   logic [INV_NOISE_W-1:0] assembly_inv_noise_q;
   logic group_complete;
   logic output_free;
-  logic move_to_output;
   qr_in_t assembled_group;
 
   assign group_complete = consume_h && (assembly_count_q == 2'd3);

@@ -1,0 +1,22 @@
+bind asd_chan_fetch asd_chan_fetch_chk u_asd_chan_fetch_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .m_axi_ch_arvalid(m_axi_ch_arvalid),
+    .m_axi_ch_arready(m_axi_ch_arready),
+    .m_axi_ch_araddr(m_axi_ch_araddr),
+    .m_axi_ch_arlen(m_axi_ch_arlen),
+    .m_axi_ch_rlast(m_axi_ch_rlast),
+    .m_axi_ch_rid(m_axi_ch_rid),
+    .fetch_qr_valid(fetch_qr_valid),
+    .qr_fetch_ready(qr_fetch_ready),
+    .fetch_qr_group(fetch_qr_group),
+    .quiet_done(quiet_done),
+    .outstanding_q(outstanding_q),
+    .beat_arrive(beat_arrive),
+    .beat_last(beat_last),
+    .reserved_q(reserved_q),
+    .buffer_count(buffer_count),
+    .claim(claim),
+    .claim_bank(claim_bank),
+    .claimable(claimable)
+);
