@@ -442,6 +442,18 @@ module asd_timing
   assign tim_hold_valid = hold_valid_q;
   assign tim_hold_bank  = hold_bank_q;
 
+  // The generators judge a pulse one cycle ahead, so they must see the limit that this edge
+  // writes, or an RE cut on the decision cycle would still get its next slot.
+  logic [NUM_SYM_TAGS-1:0][COUNT_W-1:0] limit_next;
+
+  always_comb begin
+    for (int tag = 0; tag < NUM_SYM_TAGS; tag++) begin
+      if (abort_now) limit_next[tag] = '0;
+      else if (cut_apply[tag]) limit_next[tag] = COUNT_W'(cut_count[tag]);
+      else limit_next[tag] = table_q[tag].live_limit;
+    end
+  end
+
   // TABLE UPDATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -470,11 +482,7 @@ module asd_timing
           if (releasing[tag]) begin
             table_q[tag].valid <= 1'b0;
           end
-          if (abort_now) begin
-            table_q[tag].live_limit <= '0;
-          end else if (cut_apply[tag]) begin
-            table_q[tag].live_limit <= COUNT_W'(cut_count[tag]);
-          end
+          table_q[tag].live_limit <= limit_next[tag];
         end
       end
     end
@@ -503,7 +511,7 @@ module asd_timing
         .start_time(new_first_rot_q),
         .clear(releasing[tag]),
         .pacing(table_q[tag].cfg.pacing),
-        .limit(table_q[tag].live_limit),
+        .limit(limit_next[tag]),
         .halt(abort_now),
         .now_next(now_next_q),
         .fire(rot_fire[tag]),
@@ -517,7 +525,7 @@ module asd_timing
         .start_time(new_first_out_q - cycle_t'(EGRESS_LEAD)),
         .clear(releasing[tag]),
         .pacing(table_q[tag].cfg.pacing),
-        .limit(table_q[tag].live_limit),
+        .limit(limit_next[tag]),
         .halt(abort_now),
         .now_next(now_next_q),
         .fire(egr_fire[tag]),
@@ -533,7 +541,7 @@ module asd_timing
         .start_time(new_first_rot_q - cycle_t'(X_ING) + 1'b1),
         .clear(releasing[tag]),
         .pacing(table_q[tag].cfg.pacing),
-        .limit(table_q[tag].live_limit),
+        .limit(limit_next[tag]),
         .halt(abort_now),
         .now_next(now_next_q),
         .fire(ing_fire_unused[tag]),
@@ -547,6 +555,7 @@ module asd_timing
   // SLOT OUTPUTS
   function automatic re_slot_t slot_record(input logic [NUM_SYM_TAGS-1:0] fire,
                                            input logic [NUM_SYM_TAGS-1:0][COUNT_W-1:0] count,
+                                           input logic [NUM_SYM_TAGS-1:0][COUNT_W-1:0] limit,
                                            input sym_entry_t [NUM_SYM_TAGS-1:0] entries);
     re_slot_t record;
     record = '0;
@@ -555,7 +564,7 @@ module asd_timing
         record.tag  = sym_tag_t'(tag);
         record.k    = re_index_t'(count[tag]);
         record.seq  = entries[tag].seq_base + re_seq_t'(count[tag]);
-        record.last = (count[tag] + 1'b1) == entries[tag].live_limit;
+        record.last = (count[tag] + 1'b1) == limit[tag];
       end
     end
     return record;
@@ -575,8 +584,8 @@ module asd_timing
     end else begin
       rot_valid_q <= |rot_fire;
       egr_valid_q <= |egr_fire;
-      if (|rot_fire) rot_slot_q <= slot_record(rot_fire, rot_count, table_q);
-      if (|egr_fire) egr_slot_q <= slot_record(egr_fire, egr_count, table_q);
+      if (|rot_fire) rot_slot_q <= slot_record(rot_fire, rot_count, limit_next, table_q);
+      if (|egr_fire) egr_slot_q <= slot_record(egr_fire, egr_count, limit_next, table_q);
     end
   end
 
