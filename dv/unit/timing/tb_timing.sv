@@ -639,7 +639,87 @@ module tb_timing;
     return symbols[index].egr_k;
   endfunction
 
+  // RANDOM PHASE
+  // Configuration and bind settings change only when the previous check is over, because the
+  // model reads them at the strobe and the responder when it answers.
+  function automatic int unsigned below(int unsigned range);
+    return $urandom % range;
+  endfunction
+
+  function automatic sym_cfg_t random_cfg(longint lead);
+    sym_cfg_t c;
+    longint   window_max;
+    longint   window;
+    c = default_cfg();
+    c.pacing = 32'h0002_0000 + ($urandom % 32'h0006_0000);
+    if ($urandom % 20 == 0) c.pacing = 32'h0001_F000;
+    c.re_count = 13'(1 + $urandom % MAX_RE);
+    window_max = (510 * longint'(c.pacing)) / 65536 - 96;
+    window = 192 + longint'(below(32'(window_max - 192 + 1)));
+    if ($urandom % 20 == 0) window = window_max + 1;
+    c.latency = 16'(lead + window);
+    c.per_slot = ($urandom % 4 == 0);
+    c.search_mode = ($urandom % 2 == 0) ? SEARCH_DF : SEARCH_KBEST;
+    c.layers = 3'(1 + $urandom % 4);
+    c.ports = 4'(c.layers) + 4'($urandom % (9 - 32'(c.layers)));
+    if (c.ports < 4'd2) c.ports = 4'd2;
+    c.kbest_k = 4'(1 + $urandom % 8);
+    c.floor_nodes = 9'(32'(c.kbest_k) * 32'(c.layers) + $urandom % 8);
+    if ($urandom % 20 == 0) c.llr_clip = 7'd0;
+    return c;
+  endfunction
+
+  task automatic random_phase(int count);
+    longint at;
+    longint lead;
+    longint previous;
+    int slot;
+    int symbol;
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 20261;
+    void'($urandom(seed));
+    wait_idle();
+    enable <= 1'b0;
+    @(posedge clk);
+    lead = 64 + longint'(below(200));
+    input_lead <= LAT_W'(lead);
+    enable <= 1'b1;
+    @(posedge clk);
+    at = cyc + 10;
+    previous = -1000;
+    slot = 20;
+    symbol = 0;
+    for (int strobe = 0; strobe < count; strobe++) begin
+      longint spacing;
+      wait_until(at);
+      if (at - previous > 50) begin
+        sym_cfg_t next_cfg;
+        next_cfg = random_cfg(lead);
+        cfg <= next_cfg;
+        bind_hit = (below(5) != 0);
+        bind_bank = 1'(below(2));
+        bind_delay = 2 + int'(below(30));
+        bind_layers = int'(next_cfg.layers);
+        bind_ports = int'(next_cfg.ports);
+        if (below(10) == 0) bind_ports = 2;
+      end
+      previous = at;
+      strobe_at(at, SLOT_W'(slot), SYMIDX_W'(symbol));
+      symbol = (symbol + 1) % 14;
+      if (symbol == 0) slot++;
+      case ($urandom % 8)
+        0: spacing = 20 + longint'(below(40));
+        1: spacing = 100 + longint'(below(2000));
+        default: spacing = 9000 + longint'(below(5000));
+      endcase
+      if (below(8) == 0) abort_at(at + 3 + longint'(below(32'(spacing - 4))), 1'b0);
+      at += spacing;
+    end
+    wait_idle();
+  endtask
+
   // SCENARIOS
+  int random_strobes;
   longint base;
   int first_symbol;
   int flushes_before;
@@ -848,6 +928,10 @@ module tb_timing;
           && symbols[first_symbol+3].bank,
         "slot load is bank 1 through the abort");
     check(!symbols[first_symbol+4].bank, "next slot reloads");
+
+    // Random strobes, configurations, bind answers and aborts on a fixed seed
+    if (!$value$plusargs("random=%d", random_strobes)) random_strobes = 40;
+    random_phase(random_strobes);
 
     $display("model: %0d symbols, %0d flushes, %0d ignored, %0d refused", num_symbols,
              model_flushes, model_ignored, model_refusals);
