@@ -122,6 +122,7 @@ format-check:
 
 # UNIT SYNTHESIS
 # make syn-unit UNIT=<module> FILES=<file list>
+# The flow stops after the first floorplan step, whose timing report is all that is read.
 SYN_WORK = $(abspath $(BUILD))/syn/$(UNIT)
 syn-unit:
 	@test -n "$(UNIT)" -a -f "$(FILES)" || { echo "usage: make syn-unit UNIT=<module> FILES=<file list>"; exit 1; }
@@ -130,5 +131,5 @@ syn-unit:
 	@files=$$(grep -v -E '^\s*(#|$$|\+define|rtl/chk/|dv/bind/|rtl/sim_models/)' $(FILES) | sed 's#^#$(CURDIR)/#' | tr '\n' ' '); \
 	$(MAKE) --no-print-directory -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(SYN_WORK) SYN_UNIT=$(UNIT) SYN_DIR=$(CURDIR)/syn SYN_VERILOG_FILES="$$files" \
-	  NUM_CORES=$(JOBS) floorplan > $(SYN_WORK)/flow.log 2>&1 || { tail -30 $(SYN_WORK)/flow.log; echo "syn-unit $(UNIT): flow FAIL"; exit 1; }
+	  NUM_CORES=$(JOBS) $(SYN_WORK)/results/asap7/$(UNIT)/base/2_1_floorplan.odb > $(SYN_WORK)/flow.log 2>&1 || { tail -30 $(SYN_WORK)/flow.log; echo "syn-unit $(UNIT): flow FAIL"; exit 1; }
 	@$(PYTHON) syn/report.py $(SYN_WORK) $(UNIT)

@@ -24,7 +24,7 @@ def main():
         print(f"syn-unit {unit}: no setup timing in {metrics_path.name} FAIL")
         return 1
 
-    match = re.search(r"^\s*(\d+)\s+[\d.]+\s+cells$", stat_path.read_text(), re.MULTILINE)
+    match = re.search(r"^\s*(\d+)\s+\S+\s+cells$", stat_path.read_text(), re.MULTILINE)
     if not match:
         print(f"syn-unit {unit}: no cell count in {stat_path.name} FAIL")
         return 1
