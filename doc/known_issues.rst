@@ -52,3 +52,4 @@ failures as known.
 - The reference model bounds the cycle on which each channel group reaches the store (fastest and slowest fetch) instead of following the fetch unit cycle by cycle. Its case writer stops on a definition whose descriptor binding or group presence at a rotation read falls between the two bounds, so no top-level test places a group's arrival close to its first rotation read.
 - The reference model assumes that the write buffer of an RE buffer bank never fills, so it does not predict the ``tready`` drop of a stream of beats that skip subcarriers into one bank.
 - The reference model's counters assume that every channel load it binds is fetched to its end, so an AXI error on a load that is discarded in mid-fetch would be miscounted. No test has one.
+- ``asd_re_ingest`` synthesizes to about 78,000 cells besides its four RAM macros, most of them in the (tag, k) flops of the 1,024 buffer entries, their two lookups and the flush compare. A tag RAM would be much smaller but needs another way to free a flushed symbol's entries.
