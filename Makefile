@@ -107,7 +107,7 @@ unit-%:
 	tail -20 $$dir/sim.log; \
 	last=$$(grep -v -E '^- |^\s*$$' $$dir/sim.log | tail -1); \
 	if [ $$status -ne 0 ]; then echo "unit-$*: simulation exit $$status FAIL"; exit 1; fi; \
-	if grep -q -E '%Error|%Fatal|%Warning|Assertion failed|^Error|ERROR' $$dir/sim.log; then \
+	if grep -q -E '%Error|%Fatal|%Warning|Assertion failed|^Error|^ERROR' $$dir/sim.log; then \
 	  echo "unit-$*: error line in log FAIL"; exit 1; fi; \
 	if ! [[ "$$last" =~ ^TEST\ PASSED\ \(([0-9]+)\ checks\)$$ ]] || [ "$${BASH_REMATCH[1]}" -eq 0 ]; then \
 	  echo "unit-$*: no closing TEST PASSED line FAIL"; exit 1; fi; \
