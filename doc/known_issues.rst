@@ -53,3 +53,4 @@ failures as known.
 - The reference model assumes that the write buffer of an RE buffer bank never fills, so it does not predict the ``tready`` drop of a stream of beats that skip subcarriers into one bank.
 - The reference model's counters assume that every channel load it binds is fetched to its end, so an AXI error on a load that is discarded in mid-fetch would be miscounted. No test has one.
 - ``asd_re_ingest`` synthesizes to about 78,000 cells besides its four RAM macros, most of them in the (tag, k) flops of the 1,024 buffer entries, their two lookups and the flush compare. A tag RAM would be much smaller but needs another way to free a flushed symbol's entries.
+- The LLR accuracy figure from ``dv/model/accuracy.py`` is 0.931 of bits within 2 LSB of clipped max-log, below the requirement's 0.95. It is 0.73 at 20 dB, 0.99 at 25 dB and 1.0 at 30 and 35 dB (4 layers, 8 ports, 256-QAM, default registers), because at low SNR the default budget leaves bits without a counter-hypothesis. The hard-decision gaps are 0.05 dB (4x4 16-QAM) and 0.0 dB (4-layer 256-QAM).
