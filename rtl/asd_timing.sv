@@ -79,6 +79,8 @@ module asd_timing
   localparam logic [STEP_W-1:0] STEP_BIND = 6'd8;
   localparam logic [STEP_W-1:0] STEP_BIND_LAST = 6'd40;
   localparam logic [STEP_W-1:0] STEP_COUNTS = 6'd41;
+  localparam logic [STEP_W-1:0] STEP_CUT_TAKE = 6'd45;
+  localparam logic [STEP_W-1:0] STEP_CUT_COMPARE = 6'd46;
   localparam logic [STEP_W-1:0] STEP_DECIDE = 6'd48;
 
   // CYCLE COUNTER
@@ -326,6 +328,29 @@ module asd_timing
     );
   end
 
+  // The search result and its compare with the live limit are registered ahead of the decision,
+  // so the decision cycle only selects. A limit can only fall to 0 in between, by an abort,
+  // and an abort cancels every cut anyway.
+  logic [NUM_SYM_TAGS-1:0][CUT_W-1:0] cut_count_q;
+  logic [NUM_SYM_TAGS-1:0] cut_below_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_count_q <= '0;
+      cut_below_q <= '0;
+    end else if (busy_q) begin
+      for (int tag = 0; tag < NUM_SYM_TAGS; tag++) begin
+        if (step_q == STEP_CUT_TAKE) begin
+          cut_count_q[tag] <= cut_count[tag];
+        end
+        if (step_q == STEP_CUT_COMPARE) begin
+          cut_below_q[tag] <= !cut_busy[tag]
+              && (cut_count_q[tag] < CUT_W'(table_q[tag].live_limit));
+        end
+      end
+    end
+  end
+
   // CHANNEL BINDING
   logic bind_valid_q;
   logic bind_wait_q;
@@ -408,8 +433,7 @@ module asd_timing
     new_limit = (accepted_ok && !killed) ? pend_cfg_q.re_count : '0;
     for (int tag = 0; tag < NUM_SYM_TAGS; tag++) begin
       cut_apply[tag] = decide && accepted_ok && !killed && (sym_tag_t'(tag) != pend_tag_q)
-          && table_q[tag].valid && !table_q[tag].ignored && !releasing[tag] && !cut_busy[tag]
-          && (cut_count[tag] < CUT_W'(table_q[tag].live_limit));
+          && table_q[tag].valid && !table_q[tag].ignored && !releasing[tag] && cut_below_q[tag];
     end
   end
 
@@ -449,7 +473,7 @@ module asd_timing
   always_comb begin
     for (int tag = 0; tag < NUM_SYM_TAGS; tag++) begin
       if (abort_now) limit_next[tag] = '0;
-      else if (cut_apply[tag]) limit_next[tag] = COUNT_W'(cut_count[tag]);
+      else if (cut_apply[tag]) limit_next[tag] = COUNT_W'(cut_count_q[tag]);
       else limit_next[tag] = table_q[tag].live_limit;
     end
   end
@@ -622,7 +646,7 @@ module asd_timing
         flush_step_q <= '0;
         flush_pending_q <= cut_apply;
         for (int tag = 0; tag < NUM_SYM_TAGS; tag++) begin
-          flush_k_q[tag] <= re_index_t'(cut_count[tag]);
+          flush_k_q[tag] <= re_index_t'(cut_count_q[tag]);
         end
       end else if (flush_run_q) begin
         flush_step_q <= flush_step_q + 1'b1;
