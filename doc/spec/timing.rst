@@ -197,6 +197,8 @@ than one add.
      - bind answer taken
    * - T + 41
      - bank counts compared
+   * - T + 45 to T + 46
+     - search results registered and compared with the live limits
    * - T + 48
      - decision: entry written, older live limits lowered, slot generators
        started
