@@ -64,15 +64,23 @@ group's 1/sigma^2 has arrived before its first H beat.
 
 The unit may issue when a load is active and not all of it is issued, fewer
 than eight bursts are outstanding, and its beat buffer (128 beats) has room
-for every beat it has reserved plus the new burst. ``rready`` is high on
-every cycle after reset, so the buffer credit is what throttles the reads.
+for every beat it has reserved plus the new burst. A burst whose last beat
+arrives on the issue cycle no longer counts as outstanding, so a freed slot
+is reused at once, and a beat reserves buffer space from the issue of its
+burst until it leaves the buffer. The address channel is a register, so
+``arvalid`` rises on the cycle after the issue. ``rready`` is high on every
+cycle after reset, and the buffer credit is what throttles the reads.
+
 With the QR ready, the unit sustains 0.5 beat per cycle when every burst is
-outstanding for 256 cycles (eight 16-beat bursts in 256 cycles).
+outstanding for 256 cycles (eight 16-beat bursts in 256 cycles, a first
+beat 240 cycles after the address handshake). A memory that takes 256
+cycles to its first beat keeps each burst outstanding for 272 cycles, and
+eight bursts then carry 128/272 = 0.47 beat per cycle.
 
 QR stream
 ^^^^^^^^^
 
-Beats leave the buffer in order. A noise beat is kept in a 16-beat noise
+Beats leave the buffer in order, at up to one per cycle. A noise beat is kept in a 16-beat noise
 store, and four H beats make a group. Each group goes to the QR as one
 ``qr_in_t`` item on a valid/ready handshake, in group order:
 
@@ -112,13 +120,21 @@ The fetch unit holds up to two loads, at most one per bank, and fetches one
 load at a time. On a cycle with no bind request it looks at the head:
 
 - If a bind request has been seen since reset and the head is not newer
-  than the key of the last request, the head is popped and discarded.
-- Otherwise, when no load is being fetched and a bank is claimable, the head
-  is popped into the lowest claimable bank and its fetch starts.
+  than the key of the last request, the head is popped, discarded and
+  counted, also while a load is being fetched.
+- Otherwise, when the quiet time after reset has passed, no load is being
+  fetched, no held load is released on the cycle and a bank is claimable,
+  the head is popped into the lowest claimable bank and its fetch starts.
+  A descriptor with a group count of 0 takes its bank and fetches
+  nothing.
 
-A bank is claimable when the unit holds no load in it, the channel store
-reports it free (``store_fetch_bank_busy`` low) and no group of the bank is
-between the fetch unit and the store. A claim is sent to the store
+A bank is claimable when the unit holds no load in it, no load is being
+fetched into it, the channel store reports it free
+(``store_fetch_bank_busy`` low) and no group of the bank is between the
+fetch unit and the store (from the QR handshake to
+``store_fetch_written_valid``, or waiting in the fetch unit's output
+register). A load stops being fetched when its last group enters the output
+register. A claim is sent to the store
 (``fetch_store_claim_valid``), which clears every valid bit of the bank and
 records the load's layer count, port count and regularization flag.
 
@@ -159,17 +175,20 @@ A beat with ``rresp`` not OKAY marks its group, or for a noise beat the 16
 groups it serves, as in error. The groups go to the QR with ``error`` set,
 and the store keeps their valid bits clear, so their REs leave as
 late-channel erasures. The unit pulses ``fetch_regs_axi_error`` once per
-burst that had at least one error beat, on its last beat. Beats of
-discarded loads are never counted.
+burst that had at least one error beat, on the cycle after its last beat.
+Bursts of discarded loads are never counted, including a burst whose last
+beat arrives on the discard cycle.
 
 Reset
 ^^^^^
 
-A reset clears every held load, the outstanding count, the buffer and the
-quiet counter. ``arvalid`` is low and ``rready`` is low while the reset is
-asserted, and ``rready`` is high from the first cycle after it. A descriptor
-pushed on the first cycle after reset waits in the queue until the quiet
-time has passed.
+A reset clears every held load, the last request key, the outstanding
+count, the buffer and the quiet counter. ``arvalid`` and ``rready`` are low
+while the reset is asserted, and ``rready`` is high from the cycle after the
+first clock edge out of reset. A descriptor pushed on the first cycle after
+reset waits in the queue until the quiet time has passed, and the quiet
+counter restarts on every cycle with ``rvalid`` high, so the first read
+after reset is issued at least 256 cycles after the last stale beat.
 
 Channel store
 ~~~~~~~~~~~~~
@@ -222,9 +241,13 @@ A bank stays busy for the writer while any of these holds:
 The next k to rotate of a tag is 0 while the entry is not valid, and becomes
 k + 1 on each rotation progress event of the tag (``rot_store_done_valid``),
 which the rotation unit sends on the cycle of the RE's group read, whether
-or not it reads. So a bank is released on the cycle after the last group
-read of the last symbol bound to it, after a flush as soon as every kept RE
-has been read, and at once after an abort.
+or not it reads. ``store_fetch_bank_busy`` is formed from these on the
+same cycle, without a register. So a bank is released on the cycle after
+the last group read of the last symbol bound to it, after a flush as soon as
+every kept RE has been read, and at once after an abort.
+
+A reset clears the valid bits, the write buffer and the per-tag progress.
+RAM contents are kept but can no longer be read as valid.
 
 Rotation
 ~~~~~~~~
@@ -279,8 +302,17 @@ either the key differs, the set is not loaded, or k = 0. The set is loaded
 on R_k + 3 if the returned valid bit is set. If it is clear, the set is
 marked not loaded and the RE is an erasure. Because the next RE of a group
 reads again while the set is not loaded, a group that lands late is used by
-the first RE whose read sees its valid bit set. The previous RE uses the set
-up to cycle R_k + 3, so loading it on R_k + 3 never disturbs it.
+the first RE whose read sees its valid bit set.
+
+The new set is loaded while the RE ahead, two or more cycles earlier, is
+still in its products. That RE reads the set for the last time on its own
+R + 5, which is at the latest the new RE's R_k + 3, and the load takes
+effect at the end of that cycle, so it never disturbs it. The per-group
+values (scaled R, clip, bias and widen) are formed from the set on R_k + 4
+and then travel with the RE, so no later stage reads the set.
+
+A reset clears the pipeline and marks the set not loaded. An RE whose slot
+falls on the first cycle after reset is handled normally.
 
 Erasures
 ^^^^^^^^
