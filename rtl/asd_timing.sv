@@ -536,7 +536,6 @@ module asd_timing
         .clear(releasing[tag]),
         .pacing(table_q[tag].cfg.pacing),
         .limit(limit_next[tag]),
-        .halt(abort_now),
         .now_next(now_next_q),
         .fire(rot_fire[tag]),
         .count(rot_count[tag])
@@ -550,7 +549,6 @@ module asd_timing
         .clear(releasing[tag]),
         .pacing(table_q[tag].cfg.pacing),
         .limit(limit_next[tag]),
-        .halt(abort_now),
         .now_next(now_next_q),
         .fire(egr_fire[tag]),
         .count(egr_count[tag])
@@ -566,7 +564,6 @@ module asd_timing
         .clear(releasing[tag]),
         .pacing(table_q[tag].cfg.pacing),
         .limit(limit_next[tag]),
-        .halt(abort_now),
         .now_next(now_next_q),
         .fire(ing_fire_unused[tag]),
         .count(ing_count[tag])

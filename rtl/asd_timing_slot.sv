@@ -10,7 +10,6 @@ module asd_timing_slot
     input logic                clear,
     input logic   [PACE_W-1:0] pacing,
     input logic   [     K_W:0] limit,
-    input logic                halt,
     input cycle_t              now_next,    // tim_now + 1
 
     output logic         fire,  // the slot of RE count is on the next cycle
@@ -25,7 +24,7 @@ module asd_timing_slot
   logic   [     K_W:0] count_q;
   logic   [  FRAC_W:0] frac_sum;
 
-  assign fire = active_q && !halt && (now_next == next_q) && (count_q < limit);
+  assign fire = active_q && (now_next == next_q) && (count_q < limit);
   assign frac_sum = {1'b0, frac_q} + {1'b0, pacing[FRAC_W-1:0]};
   assign count = count_q;
 
