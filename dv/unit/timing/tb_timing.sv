@@ -112,25 +112,28 @@ module tb_timing;
   endfunction
 
   // BIND RESPONDER
-  // Answers every request after a programmable delay with the programmed result.
-  int bind_delay = 4;
+  // Answers every request after a programmable delay of 1 to 31 cycles.
+  int bind_delay = 1;  // the channel fetch unit answers on the next cycle
   bit bind_hit = 1'b1;
   bit bind_bank = 1'b0;
   int bind_layers = 4;
   int bind_ports = 8;
   longint answer_at;
 
+  logic answer_due;
+
+  assign answer_due = bind_valid ? (bind_delay == 1) : (answer_at >= 0 && cyc + 1 == answer_at);
+
   always @(posedge clk) begin
-    answer_valid <= 1'b0;
-    if (bind_valid) begin
-      answer_at <= cyc + longint'(bind_delay);
-    end else if (answer_at >= 0 && cyc + 1 == answer_at) begin
-      answer_valid  <= 1'b1;
+    answer_valid <= answer_due;
+    if (answer_due) begin
       answer_hit    <= bind_hit;
       answer_bank   <= bind_bank;
       answer_layers <= 3'(bind_layers);
       answer_ports  <= 4'(bind_ports);
       answer_at     <= -1;
+    end else if (bind_valid) begin
+      answer_at <= cyc + longint'(bind_delay);
     end
   end
 
@@ -698,7 +701,7 @@ module tb_timing;
         cfg <= next_cfg;
         bind_hit = (below(5) != 0);
         bind_bank = 1'(below(2));
-        bind_delay = 2 + int'(below(30));
+        bind_delay = 1 + int'(below(31));
         bind_layers = int'(next_cfg.layers);
         bind_ports = int'(next_cfg.ports);
         if (below(10) == 0) bind_ports = 2;
