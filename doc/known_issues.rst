@@ -46,7 +46,7 @@ failures as known.
 - The egress write buffer of a reorder-buffer bank holds eight words. Words for one bank arriving on nearly every cycle for about 32 cycles would overflow it, and the lost word's read would then miss. A bound checker asserts that this never happens, and no unit test reaches it.
 - The ready queue keeps whole jobs (661 bits) in its RAM, 512 entries, instead of compact entries with a group cache, so it is large.
 - A strobe refused by the timing unit (check still running, or all four symbol table entries valid) creates no table entry, so its beats cannot be attributed to a tag. Four valid entries take a strobe storm or several ignored strobes within one symbol time, because an ignored entry is held for 16,384 cycles and an aborted one until its scheduled release.
-- The timing unit test answers every bind request, after 2 to 31 cycles. The no-answer case (treated as a descriptor miss at T + 40) is covered only by the checker assertion, not by a test.
+- The timing unit test answers every bind request, after 1 to 31 cycles. The no-answer case (treated as a descriptor miss at T + 40) is covered only by the checker assertion, not by a test.
 - The wrap of ``tim_now`` at 2^32 cycles is not simulated. The timing arithmetic is modulo 2^32 by construction, and no test runs long enough to cross it.
 - The timing and register unit tests compare the RTL against cycle models written from the specification by the same designer, with different algorithms (a direct scan over k for the overlap cut, a direct product for every slot cycle). The top-level reference model is the independent check.
 - The reference model bounds the cycle on which each channel group reaches the store (fastest and slowest fetch) instead of following the fetch unit cycle by cycle. Its case writer stops on a definition whose descriptor binding or group presence at a rotation read falls between the two bounds, so no top-level test places a group's arrival close to its first rotation read.
