@@ -6,7 +6,7 @@ module asd_pe
     input logic clk,
     input logic rst_n,
 
-    input logic [CTX_LOCAL_W-1:0] phase,  // issue phase, cycle mod 4
+    input logic [CTX_LOCAL_W-1:0] tim_phase,  // cycle mod 4
 
     // START
     input  logic                        start_valid,
@@ -53,6 +53,23 @@ module asd_pe
   logic [KBEST_INDEX_W-1:0] parent_q[CTX_PER_PE];  // K-best survivor being expanded
 
   pe_start_t jobs[CTX_PER_PE];
+
+  // ISSUE PHASE
+  // The phase is rebuilt from a local flop one cycle ahead so that the wide
+  // context multiplexers start from a register. The cycle count advances by
+  // one every cycle, and no context is active in the first cycle after reset.
+  logic [CTX_LOCAL_W-1:0] phase;
+  logic [CTX_LOCAL_W-1:0] phase_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= '0;
+    end else begin
+      phase_q <= tim_phase + 1'b1;
+    end
+  end
+
+  assign phase = phase_q;
 
   // KILL
   logic [CTX_PER_PE-1:0] kill_ctx;
@@ -633,10 +650,12 @@ module asd_pe
   logic [MAX_BITS-1:0][DIFF_W-1:0] result_diff;
   logic result_erasure;
   logic result_write;
+  logic result_finish;
   result_t result;
 
-  assign result_ctx   = phase;
-  assign result_write = (ctx_state_q[result_ctx] == CTX_FINISH) && !kill_ctx[result_ctx];
+  assign result_ctx = phase;
+  assign result_finish = (ctx_state_q[result_ctx] == CTX_FINISH);
+  assign result_write = result_finish && !kill_ctx[result_ctx];
 
   asd_pe_leaf u_leaf (
       .clk(clk),
@@ -780,7 +799,9 @@ module asd_pe
   end
 
   always_ff @(posedge clk) begin
-    if (result_write) begin
+    // The slot data does not wait for the flush decision, which only gates
+    // the valid bit.
+    if (result_finish) begin
       slot_q[result_ctx] <= result;
     end
   end

@@ -46,7 +46,7 @@ module asd_pe_array
     asd_pe u_pe (
         .clk(clk),
         .rst_n(rst_n),
-        .phase(tim_now[CTX_LOCAL_W-1:0]),
+        .tim_phase(tim_now[CTX_LOCAL_W-1:0]),
         .start_valid(start_valid),
         .start_ctx(disp_pe_ctx[CTX_LOCAL_W-1:0]),
         .start(disp_pe_start),

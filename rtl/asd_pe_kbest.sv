@@ -43,7 +43,8 @@ module asd_pe_kbest
     input logic            swap_valid
 );
 
-  survivor_t list_q[CTX_PER_PE][2][KBEST_MAX];
+  // Packed, so that the lists stay flops rather than an inferred memory
+  survivor_t [CTX_PER_PE-1:0][1:0][KBEST_MAX-1:0] list_q;
   logic [CTX_PER_PE-1:0] select_q;  // which list holds the survivors
   logic [COUNT_W-1:0] survivor_count_q[CTX_PER_PE];
   logic [COUNT_W-1:0] cand_count_q[CTX_PER_PE];

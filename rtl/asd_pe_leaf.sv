@@ -28,7 +28,6 @@ module asd_pe_leaf
 );
 
   localparam int CLIP_W = MET_W + 1;
-  localparam logic signed [MET_W:0] DIFF_MAX = (MET_W + 1)'((1 << DIFF_W) - 1);
 
   // SOFT STATE
   logic signed [MET_W-1:0] lam_ml_q[CTX_PER_PE];
@@ -259,9 +258,9 @@ module asd_pe_leaf
     for (int b = 0; b < MAX_BITS; b++) begin
       logic signed [MET_W:0] difference;
       difference = (MET_W + 1)'(lam_bar_q[result_ctx][b]) - (MET_W + 1)'(lam_ml_q[result_ctx]);
-      if (difference < 0) begin
+      if (difference[MET_W]) begin
         result_diff[b] = '0;
-      end else if (difference > DIFF_MAX) begin
+      end else if (difference[MET_W-1:DIFF_W] != '0) begin
         result_diff[b] = '1;
       end else begin
         result_diff[b] = difference[DIFF_W-1:0];

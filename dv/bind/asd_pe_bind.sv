@@ -1,6 +1,8 @@
 bind asd_pe asd_pe_chk u_asd_pe_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .tim_phase(tim_phase),
+    .phase(phase),
     .start_accept(start_accept),
     .start_ctx(start_ctx),
     .jobs(jobs),

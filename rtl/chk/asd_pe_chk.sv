@@ -8,6 +8,9 @@ module asd_pe_chk
     input logic clk,
     input logic rst_n,
 
+    input logic [CTX_LOCAL_W-1:0] tim_phase,
+    input logic [CTX_LOCAL_W-1:0] phase,
+
     input logic                        start_accept,
     input logic      [CTX_LOCAL_W-1:0] start_ctx,
     input pe_start_t                   jobs        [CTX_PER_PE],
@@ -120,6 +123,20 @@ module asd_pe_chk
   // Assertions are disabled in reset, which Verilator reads as a synchronous
   // use of the asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
+
+  // LOCAL PHASE
+  logic phase_settled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_settled_q <= 1'b0;
+    end else begin
+      phase_settled_q <= 1'b1;
+    end
+  end
+
+  a_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) phase_settled_q |-> phase == tim_phase);
 
   // ACCEPTED LEAF INSIDE THE RADIUS
   logic signed [MET_W+1:0] leaf_metric;

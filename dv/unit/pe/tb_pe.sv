@@ -24,7 +24,7 @@ module tb_pe;
   asd_pe u_pe (
       .clk(clk),
       .rst_n(rst_n),
-      .phase(tim_now[1:0]),
+      .tim_phase(tim_now[1:0]),
       .start_valid(start_valid),
       .start_ctx(start_ctx),
       .start(start),
