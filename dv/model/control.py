@@ -211,8 +211,9 @@ class Control:
             # Overlap flush of older symbols
             new_r0 = symbol.rotation_slot(0)
             new_o0 = symbol.output_slot(0)
+            aborted = getattr(symbol, "aborted_in_check", False)
             for older in self.symbols:
-                if older is symbol or older.ignored or not older.valid(cycle):
+                if aborted or older is symbol or older.ignored or not older.valid(cycle + 1):
                     continue
                 limit = older.live_limit(cycle)
                 if limit == 0:

@@ -3,14 +3,6 @@
 Each entry names the section, the question, and the assumption the model makes until the
 section owner settles it in the specification.
 
-## Channel: discard of a queue head that is not newer than the last request
-
-The fetch unit pops and discards a head that is not newer than the last bind request. The
-section does not say whether this pulses `fetch_regs_desc_discard` (the DESC_DISCARDS counter),
-which the register section describes as "descriptors discarded at a reload strobe".
-
-Assumption: it does, one count per discarded head.
-
 ## Channel: when a group counts as on chip
 
 The model does not track the fetch unit cycle by cycle. It bounds when group g of a load is in
