@@ -642,6 +642,26 @@ module tb_timing;
     return symbols[index].egr_k;
   endfunction
 
+  // Reset of the model together with the DUT
+  function automatic void model_reset();
+    pending.active = 1'b0;
+    last_tag = NUM_SYM_TAGS - 1;
+    next_seq = 0;
+    model_hold_valid = 1'b0;
+    symbols.delete();
+    num_symbols = 0;
+    exp_refused.delete();
+    exp_cfg_error.delete();
+    exp_symbol.delete();
+    exp_desc_miss.delete();
+    exp_abort.delete();
+    exp_flush_tag.delete();
+    exp_flush_k.delete();
+    exp_bind_tag.delete();
+    exp_bind_slot.delete();
+    exp_bind_symbol.delete();
+  endfunction
+
   // RANDOM PHASE
   // Configuration and bind settings change only when the previous check is over, because the
   // model reads them at the strobe and the responder when it answers.
@@ -938,6 +958,37 @@ module tb_timing;
 
     $display("model: %0d symbols, %0d flushes, %0d ignored, %0d refused", num_symbols,
              model_flushes, model_ignored, model_refusals);
+
+    // Reset in mid-symbol, then a strobe on the first cycle after reset
+    cfg <= default_cfg();
+    input_lead <= LAT_W'(F_DEFAULT);
+    bind_delay = 1;
+    bind_hit = 1'b1;
+    bind_bank = 1'b0;
+    bind_layers = 4;
+    bind_ports = 8;
+    @(posedge clk);
+    base = cyc + 10;
+    strobe_at(base, SLOT_W'(40), SYMIDX_W'(0));
+    wait_until(base + 3000);
+    @(posedge clk);
+    #1 rst_n = 1'b0;
+    model_on = 1'b0;
+    model_reset();
+    repeat (3) @(posedge clk);
+    sym_strobe <= 1'b1;
+    sym_slot   <= SLOT_W'(41);
+    sym_index  <= SYMIDX_W'(0);
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+    model_on = 1'b1;
+    cyc = 0;
+    @(posedge clk);
+    sym_strobe <= 1'b0;
+    @(posedge clk);
+    wait_idle();
+    check(num_symbols == 1 && symbols[0].t == 0 && symbols[0].egr_k == MAX_RE,
+          "strobe on the first cycle after reset is whole");
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED (%0d checks)", checks);
     end else begin
