@@ -41,39 +41,43 @@ module asd_dispatch_queue
   logic all_empty;
   logic pass_through;
   logic prefetch_pop;
-  logic prefetch_push;
-  job_t prefetch_push_job;
+  logic pending_pop;
+  logic pending_push;
+  logic arrival_push;
+  logic [PREFETCH_COUNT_W-1:0] room_count;
+  logic [PREFETCH_PTR_W-1:0] arrival_slot;
   logic ram_write;
   logic ram_read;
 
   assign prefetch_empty = (prefetch_count_q == '0);
   assign all_empty = prefetch_empty && (ram_count_q == '0) && !read_pending_q;
 
-  // An empty queue shows the arriving job as its head, so a job can leave the cycle after it
-  // arrives.
-  assign out_valid = !prefetch_empty || (all_empty && in_valid);
-  assign out_job = prefetch_empty ? in_job : prefetch_job_q[prefetch_head_q];
-
-  assign pass_through = all_empty && in_valid && out_pop;
-  assign prefetch_pop = !prefetch_empty && out_pop;
-
-  // Arrivals go to the prefetch buffer only while nothing older waits in the RAM.
+  // The head is the oldest of the prefetch buffer, the RAM word being read and the arriving
+  // job, so a job can leave the cycle after it arrives and a RAM word the cycle after its read.
+  assign out_valid = !prefetch_empty || read_pending_q || (all_empty && in_valid);
   always_comb begin
-    prefetch_push = 1'b0;
-    prefetch_push_job = in_job;
-    ram_write = 1'b0;
-    if (read_pending_q) begin
-      prefetch_push = 1'b1;
-      prefetch_push_job = ram_rdata;
-      ram_write = in_valid;
-    end else if (in_valid && !pass_through) begin
-      if (ram_count_q == '0 && prefetch_count_q != PREFETCH_COUNT_W'(PREFETCH_DEPTH)) begin
-        prefetch_push = 1'b1;
-      end else begin
-        ram_write = 1'b1;
-      end
+    if (!prefetch_empty) begin
+      out_job = prefetch_job_q[prefetch_head_q];
+    end else if (read_pending_q) begin
+      out_job = ram_rdata;
+    end else begin
+      out_job = in_job;
     end
   end
+
+  assign prefetch_pop = !prefetch_empty && out_pop;
+  assign pending_pop = prefetch_empty && read_pending_q && out_pop;
+  assign pass_through = all_empty && in_valid && out_pop;
+  assign pending_push = read_pending_q && !pending_pop;
+
+  // An arrival joins the prefetch buffer behind a word read on the same cycle, so the RAM is
+  // used only while the buffer is full or older jobs wait in it.
+  assign room_count = prefetch_count_q - PREFETCH_COUNT_W'(prefetch_pop) +
+      PREFETCH_COUNT_W'(pending_push);
+  assign arrival_push = in_valid && !pass_through && (ram_count_q == '0) &&
+      (room_count != PREFETCH_COUNT_W'(PREFETCH_DEPTH));
+  assign arrival_slot = prefetch_tail_q + PREFETCH_PTR_W'(pending_push);
+  assign ram_write = in_valid && !pass_through && !arrival_push;
 
   assign ram_read = (ram_count_q != '0) &&
       (32'(prefetch_count_q) + 32'(read_pending_q) < PREFETCH_DEPTH);
@@ -91,18 +95,18 @@ module asd_dispatch_queue
       if (prefetch_pop) begin
         prefetch_head_q <= prefetch_head_q + 1'b1;
       end
-      if (prefetch_push) begin
-        prefetch_tail_q <= prefetch_tail_q + 1'b1;
-      end
-      if (prefetch_push != prefetch_pop) begin
-        prefetch_count_q <= prefetch_push ? prefetch_count_q + 1'b1 : prefetch_count_q - 1'b1;
-      end
+      prefetch_tail_q <= prefetch_tail_q + PREFETCH_PTR_W'(pending_push) +
+          PREFETCH_PTR_W'(arrival_push);
+      prefetch_count_q <= room_count + PREFETCH_COUNT_W'(arrival_push);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (prefetch_push) begin
-      prefetch_job_q[prefetch_tail_q] <= prefetch_push_job;
+    if (pending_push) begin
+      prefetch_job_q[prefetch_tail_q] <= ram_rdata;
+    end
+    if (arrival_push) begin
+      prefetch_job_q[arrival_slot] <= in_job;
     end
   end
 

@@ -11,6 +11,6 @@ bind asd_dispatch_queue asd_dispatch_queue_chk #(
     .out_pop(out_pop),
     .count(count),
     .ram_count_q(ram_count_q),
-    .prefetch_push(prefetch_push),
+    .read_pending_q(read_pending_q),
     .prefetch_count_q(prefetch_count_q)
 );

@@ -18,7 +18,7 @@ module asd_dispatch_queue_chk
     input logic out_pop,
     input logic [COUNT_W-1:0] count,
     input logic [COUNT_W-1:0] ram_count_q,
-    input logic prefetch_push,
+    input logic read_pending_q,
     input logic [2:0] prefetch_count_q
 );
 
@@ -58,9 +58,12 @@ module asd_dispatch_queue_chk
   a_ram_never_overflows :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(ram_count_q) <= DEPTH);
 
-  a_prefetch_room :
+  a_prefetch_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) prefetch_count_q <= 3'd4);
+
+  a_ram_behind_prefetch :
   assert property (@(posedge clk) disable iff (!rst_n)
-    prefetch_push |-> prefetch_count_q < 3'd4 || out_pop);
+    ram_count_q != '0 |-> prefetch_count_q != '0 || read_pending_q);
 
   a_count_matches :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(count) == shadow_fill_q);

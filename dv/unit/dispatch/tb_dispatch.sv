@@ -385,6 +385,52 @@ module tb_dispatch;
     play("directed_burst", end_cycle);
   endtask
 
+  // Jobs pile up while no context is free and then stream at up to one per cycle while the
+  // RAM, the read in flight and the prefetch buffer all hold some of them. Each context is
+  // free again three cycles after its start, so every turn from cycle 7 on finds PE 0 of its
+  // phase free, and job J leaves on max(c_J + 2, previous leave + 1, 7).
+  task automatic directed_stream();
+    localparam longint FIRST_TURN = 7;
+    localparam int JOBS = 60;
+    longint arrival;
+    longint leave;
+    clear_run();
+    cfg_of_tag[0] = '0;
+    cfg_of_tag[0].allowance = 8;
+    cfg_of_tag[0].floor_nodes = 2;
+    cfg_of_tag[0].cap_nodes = 256;
+    cfg_of_tag[0].window = 4;
+    cfg_of_tag[0].kbest_k = 1;
+    entry_at[0][0] = '{valid: 1, seq_base: 0, live_limit: 3276};
+    arrival = 0;
+    leave = FIRST_TURN - 1;
+    for (int index = 0; index < JOBS; index++) begin
+      int phase;
+      job_at[arrival] = '{seq: index, tag: 0, k: index, deadline: 100000, layers: 2};
+      leave = (arrival + 2 > leave + 1) ? arrival + 2 : leave + 1;
+      phase = int'(leave % 4);
+      start_at[leave] = '{seq: index, ctx_index: phase, budget: 8};
+      arrival += (index < 6) ? 1 : (index < 30) ? 2 : longint'($urandom_range(1, 3));
+    end
+    end_cycle = leave + 20;
+    for (longint cycle = 0; cycle <= end_cycle; cycle++) begin
+      logic [NUM_CTX-1:0] mask;
+      mask = '0;
+      for (int ctx = 0; ctx < CTX_PER_PE; ctx++) begin
+        mask[ctx] = (cycle > FIRST_TURN - 2);
+        for (longint turn = cycle - 2; turn <= cycle; turn++) begin
+          if (turn >= FIRST_TURN && start_at.exists(
+                  turn
+              ) && start_at[turn].ctx_index == ctx && turn < cycle) begin
+            mask[ctx] = 1'b0;
+          end
+        end
+      end
+      free_at[cycle] = mask;
+    end
+    play("directed_stream", end_cycle);
+  endtask
+
   initial begin
     string list;
     string path;
@@ -407,6 +453,7 @@ module tb_dispatch;
       end
     end
     directed_burst();
+    directed_stream();
     if (errors != 0) $fatal(1, "%0d errors", errors);
     if (checks == 0) $fatal(1, "no checks ran");
     $display("TEST PASSED (%0d checks)", checks);
