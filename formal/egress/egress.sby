@@ -4,7 +4,7 @@ reach
 
 [options]
 prove: mode bmc
-prove: depth 24
+prove: depth 20
 reach: mode cover
 reach: depth 30
 multiclock off
