@@ -3,6 +3,9 @@ package asd_pe_pkg;
 
   import asd_pkg::*;
 
+  // Each sub-module of the PE uses only part of these constants.
+  /* verilator lint_off UNUSEDPARAM */
+
   // WIDTHS
   localparam int B_W = 25;  // partial sums and residuals, LSB 2^-12
   localparam int PROD_W = RS_W + 5;  // R times an odd point
@@ -16,6 +19,8 @@ package asd_pe_pkg;
 
   localparam logic signed [MET_W-1:0] MET_INF = {1'b0, {(MET_W - 1) {1'b1}}};
   localparam logic signed [MET_W-1:0] MET_LOW = {1'b1, {(MET_W - 1) {1'b0}}};
+
+  /* verilator lint_on UNUSEDPARAM */
 
   typedef logic [3:0] label_t;  // Gray label of an axis point
 
