@@ -331,3 +331,55 @@ stay below K < 1.65, inside the 20-bit range of +-2. The compensation
 product fits 40 bits. Measured against a floating-point QR of the same
 sorted, regularized matrix, the outputs are within about 1 LSB of R and 2
 LSB of Q^H.
+
+Results
+~~~~~~~
+
+The unit test (``dv/unit/qr``) compares every output bit with the
+reference model's QR and checks each group independently with real
+arithmetic: R^H R against H^H H + sigma^2 I, R^H (Q1^H H) against H^H H,
+Q1^H H against R without regularization, the sort, the noise values, the
+zero entries beyond the counts, zero columns and the output cycle. The
+random part covers every layer and port count, channel amplitudes from
+300 to 30,000 LSB, both ends of ``inv_noise``, groups offered every 8
+cycles, back to back and with random gaps, and a reset with six groups in
+flight.
+
+.. list-table:: Unit test, seed 1
+   :header-rows: 1
+
+   * - Check
+     - Result
+   * - groups compared bit for bit with the model
+     - 400 of 400 equal
+   * - groups checked by properties
+     - 810
+   * - worst R^H R error, relative to the largest Gram entry
+     - 1.5e-3 (limit 4e-3)
+   * - worst R^H Q1^H H error, same scale
+     - 7.6e-4 (limit 4e-3)
+   * - output cycle g + 146
+     - every group
+
+Synthesis runs through ``make syn-unit`` (ASAP7, slow corner, 3.0 ns, 0.9 ns
+input and output delays). The array is too large to synthesize whole, so
+the cells and the front end were run on their own.
+
+.. list-table:: Synthesis at the slow corner
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst setup slack
+   * - ``asd_qr_diag``
+     - 19,938
+     - +0.598 ns
+   * - ``asd_qr_rot`` (24 bits)
+     - 34,650
+     - +0.559 ns
+   * - ``asd_qr_sort``
+     - 46,570
+     - +0.579 ns
+   * - ``asd_qr_noise``
+     - 2,836
+     - +1.248 ns
