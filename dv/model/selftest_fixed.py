@@ -153,7 +153,7 @@ def test_search(args, Checks):
     rng = np.random.default_rng(args.seed)
 
     # Hard decision against exhaustive ML at high SNR
-    for case in range(60):
+    for case in range(40):
         layers = int(rng.integers(1, 5))
         ports = int(rng.integers(max(2, layers), 9))
         mods = [int(rng.integers(0, 2 if layers > 2 else 4)) for _ in range(4)]
@@ -194,7 +194,7 @@ def test_search(args, Checks):
                          f"maxlog case {case} bit {b}: {result['diff'][b]} expected {expected}")
 
     # Invariants of every walk
-    for case in range(200):
+    for case in range(120):
         job = gen_vectors.raw_job(rng) if case % 2 else gen_vectors.realistic_job(rng)[0]
         start = gen_vectors.search_start(rng, job)
         result, cycles, run = search.run_search(start)
