@@ -468,8 +468,9 @@ module asd_chan_fetch
     if (!rst_n) begin
       reserved_q <= '0;
     end else if (active_discard) begin
-      // The flushed buffer returns its beats, and beats still to come stay reserved.
-      reserved_q <= reserved_q - buffer_count - BUFFER_COUNT_W'(beat_arrive && !head_burst.drop);
+      // The flushed buffer and the beat dropped on this cycle return their credit, and beats
+      // still to come stay reserved until they arrive.
+      reserved_q <= reserved_q - buffer_count - BUFFER_COUNT_W'(beat_arrive);
     end else begin
       reserved_q <= reserved_q + (issue ? BUFFER_COUNT_W'(issue_beats) : '0) -
           BUFFER_COUNT_W'(beat_pop) - BUFFER_COUNT_W'(beat_dropped);

@@ -69,6 +69,10 @@ module asd_chan_fetch_chk
   a_reserved_limit :
   assert property (@(posedge clk) disable iff (!rst_n) reserved_q <= 8'd128);
 
+  a_credit_returned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    outstanding_q == '0 && buffer_count == '0 |-> reserved_q == '0);
+
   a_buffer_within_credit :
   assert property (@(posedge clk) disable iff (!rst_n) buffer_count <= reserved_q);
 

@@ -717,6 +717,33 @@ module tb_chan_fetch;
     u_mem.latency_max = 256;
   endtask
 
+  function automatic int count_dropped();
+    int count;
+    count = 0;
+    foreach (bursts[index]) count += int'(bursts[index].dropped);
+    return count;
+  endfunction
+
+  // A second discard while the bursts of the first are still draining.
+  task automatic case_double_discard();
+    u_mem.latency_min = 200;
+    u_mem.latency_max = 256;
+    u_mem.gap_percent = 0;
+    push_and_wait(make_desc(85, 0, 32'h0014_0000, 32'h0015_0000, 600, 4, 8));
+    run(300);
+    queue.push_back(make_desc(85, 5, 32'h0016_0000, 32'h0017_0000, 600, 4, 8));
+    request(1, 85, 1);
+    while (queue.size() != 0) step();
+    run(40);
+    check(count_dropped() != 0 && bursts.size() > count_dropped(),
+          "bursts of both loads in flight");
+    request(2, 85, 6);
+    wait_idle(100000);
+    u_mem.latency_min = 1;
+    u_mem.latency_max = 256;
+    u_mem.gap_percent = 10;
+  endtask
+
   // Reset with bursts outstanding and a descriptor in the first cycle after reset.
   task automatic case_reset_under_traffic();
     int release_cycle;
@@ -797,6 +824,7 @@ module tb_chan_fetch;
     case_page_boundaries();
     case_errors();
     case_binding();
+    case_double_discard();
     case_reset_under_traffic();
     measure_rate(MEM_LATENCY_MAX - 16, 140, rate_256_round_trip);
     measure_rate(MEM_LATENCY_MAX, 141, rate_256_first_beat);
