@@ -383,3 +383,11 @@ the cells and the front end were run on their own.
    * - ``asd_qr_noise``
      - 2,836
      - +1.248 ns
+   * - ``asd_qr`` with the array as a black box
+     - 158,088
+     - +1.257 ns
+
+The last row was timed with OpenSTA on the synthesized netlist, because the
+flow's own timing step cannot read a black-box instance with parameters.
+Its cells include the sort and noise units and the flops of the input
+buffer and the FIFOs.
