@@ -273,7 +273,9 @@ reset and counts every cycle. Groups are started in the order they were
 taken, at most one on each cycle where the counter is 0. A group taken on
 cycle a starts on the first such cycle g >= a + 4 that no earlier group
 has used, and ``qr_store_valid`` pulses on cycle g + 146 with its result.
-Because starts are at least 8 cycles apart, so are the output pulses.
+Because starts are at least 8 cycles apart, so are the output pulses. With
+no earlier group waiting, a group leaves 150 to 157 cycles after it was
+taken.
 
 Row r of the group started on g enters the array on cycle g + 9r + 1. The
 CORDIC loop of every cell is 9 cycles long, and the rows of one group are 9
