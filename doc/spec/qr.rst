@@ -5,8 +5,8 @@ The sorted QR engine (``asd_qr``) turns one channel group from the fetch
 unit into the record that the channel store keeps. It excludes the layers
 and ports beyond the descriptor's counts, orders the columns of H by norm,
 and computes the MMSE-regularized QR decomposition of [H; sigma I] with a
-triangular systolic array of CORDIC cells. One group is taken every 8 cycles
-and one group leaves every 8 cycles, with a fixed latency.
+triangular systolic array of CORDIC cells. A group can be taken every 8
+cycles, and each one leaves about 150 cycles later.
 
 Everything below is integer arithmetic. ``>>`` is an arithmetic right shift
 (floor), ``&`` is bitwise and, and ``wrap(v, W)`` reduces v to a signed W-bit
