@@ -102,7 +102,6 @@ module asd_chan_fetch
     return difference[KEY_W-1];
   endfunction
 
-  // ---------------------------------------------------------------------------
   // RESET QUIET TIME
   logic [QUIET_W-1:0] quiet_count_q;
   logic quiet_done;
@@ -125,7 +124,6 @@ module asd_chan_fetch
     end
   end
 
-  // ---------------------------------------------------------------------------
   // LOAD TABLE
   logic [NUM_BANKS-1:0] held_q;
   logic [NUM_BANKS-1:0] bound_q;
@@ -196,7 +194,6 @@ module asd_chan_fetch
     end
   end
 
-  // ---------------------------------------------------------------------------
   // HEAD HANDLING AND CLAIMS
   logic active_q;
   logic active_bank_q;
@@ -269,7 +266,6 @@ module asd_chan_fetch
     end
   end
 
-  // ---------------------------------------------------------------------------
   // LOADER
   logic [ADDR_W-1:7] h_base_q;  // 128-byte aligned
   logic [ADDR_W-1:5] noise_base_q;  // 32-byte aligned
@@ -399,7 +395,6 @@ module asd_chan_fetch
   assign m_axi_ch_arcache = 4'b0011;
   assign m_axi_ch_arprot  = 3'b000;
 
-  // ---------------------------------------------------------------------------
   // OUTSTANDING BURSTS
 
   assign head_burst  = burst_q[burst_head_q];
@@ -456,7 +451,6 @@ module asd_chan_fetch
     end
   end
 
-  // ---------------------------------------------------------------------------
   // BEAT BUFFER AND ASSEMBLY
   logic beat_pop;
   logic [BUFFER_COUNT_W-1:0] buffer_count;

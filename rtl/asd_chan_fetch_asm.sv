@@ -65,7 +65,6 @@ module asd_chan_fetch_asm
     end
   end
 
-  // ---------------------------------------------------------------------------
   // BEAT BUFFER
   logic [PTR_W-1:0] write_ptr_q;
   logic [PTR_W-1:0] read_ptr_q;
@@ -120,7 +119,6 @@ module asd_chan_fetch_asm
   assign buffer_count = count_q;
   assign beat_pop = read_issue;
 
-  // ---------------------------------------------------------------------------
   // READ SCHEDULING
   // A beat is read only when the cycle after can take it, so the RAM output never needs a
   // holding register. A fourth beat can follow at full rate when the output register will
@@ -159,7 +157,6 @@ module asd_chan_fetch_asm
   assign consume_noise = read_pending_q && !load_flush && read_noise_q;
   assign consume_h = read_pending_q && !load_flush && !read_noise_q;
 
-  // ---------------------------------------------------------------------------
   // NOISE STORE
   beat_t [NOISE_BEATS-1:0] noise_beat_q;
   logic [NOISE_BEATS-1:0] noise_error_q;
@@ -208,7 +205,6 @@ module asd_chan_fetch_asm
   assign group_inv_noise = noise_beat_q[noise_beat_index][noise_lane*INV_NOISE_W+:INV_NOISE_W];
   assign group_noise_error = noise_error_q[noise_beat_index];
 
-  // ---------------------------------------------------------------------------
   // GROUP ASSEMBLY
   beat_t [BEATS_PER_GROUP-1:0] assembly_beat_q;
   logic assembly_error_q;

@@ -80,14 +80,13 @@ module asd_rotate
     logic channel_ok;
   } ctl_t;
 
-  // Per-level results of the channel-side path
+  // Group values carried with the RE
   typedef struct packed {
     mod_e [MAX_LAYERS-1:0] level_mods;
     logic [INV_NOISE_W-1:0] inv_noise;
     perm_t perm;
   } group_info_t;
 
-  // ---------------------------------------------------------------------------
   // SLOT CAPTURE
   logic valid_s1;
   re_slot_t slot_s1;
@@ -180,7 +179,6 @@ module asd_rotate
     end
   end
 
-  // ---------------------------------------------------------------------------
   // GROUP READ
   logic set_loaded_q;
   sym_tag_t set_tag_q;
@@ -237,7 +235,6 @@ module asd_rotate
     end
   end
 
-  // ---------------------------------------------------------------------------
   // GROUP REGISTER SET
   // The set is written at the end of R_k + 3, the last cycle on which the RE two cycles
   // ahead still multiplies with the previous group.
@@ -283,7 +280,6 @@ module asd_rotate
     end
   end
 
-  // ---------------------------------------------------------------------------
   // SAMPLE PRE-ADD
   logic valid_s4;
   ctl_t ctl_s4;
@@ -324,7 +320,6 @@ module asd_rotate
     end
   end
 
-  // ---------------------------------------------------------------------------
   // PRODUCTS
   // Levels 0 and 1 are multiplied on R_k + 4 and levels 2 and 3 on R_k + 5, on the same 48
   // multipliers.
@@ -467,7 +462,6 @@ module asd_rotate
     end
   end
 
-  // ---------------------------------------------------------------------------
   // CHANNEL-SIDE PATH
   // Per-RE copies of the scaled R, clip, bias and widen follow the RE down the pipeline, so
   // a group change never reaches an RE that is still in flight.
@@ -632,7 +626,6 @@ module asd_rotate
     end
   end
 
-  // ---------------------------------------------------------------------------
   // CONTROL DELAY
   ctl_t ctl_s5;
   ctl_t ctl_s6;
@@ -663,7 +656,6 @@ module asd_rotate
     end
   end
 
-  // ---------------------------------------------------------------------------
   // JOB AND ERASURE
   logic out_entry_valid;
   logic [K_W:0] out_live_limit;

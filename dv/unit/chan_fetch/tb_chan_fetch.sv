@@ -150,7 +150,6 @@ module tb_chan_fetch;
     $fatal(1, "watchdog expired");
   end
 
-  // ---------------------------------------------------------------------------
   // TESTBENCH STATE
   int cycle;
   int checks;
@@ -333,7 +332,6 @@ module tb_chan_fetch;
     write_bank.delete();
   endtask
 
-  // ---------------------------------------------------------------------------
   // ONE CYCLE
   bit bind_request;
   sym_tag_t bind_tag;
@@ -589,7 +587,6 @@ module tb_chan_fetch;
     rst_n = 1'b1;
   endtask
 
-  // ---------------------------------------------------------------------------
   // CASES
   // A descriptor waits in the queue through the quiet time after reset.
   task automatic case_first_load();
@@ -785,7 +782,6 @@ module tb_chan_fetch;
     rate = real'(rate_beats) / real'(RATE_WINDOW);
   endtask
 
-  // ---------------------------------------------------------------------------
   // SEQUENCE
   initial begin
     real rate_256_round_trip;

@@ -78,7 +78,6 @@ module tb_chan_store;
     $fatal(1, "watchdog expired");
   end
 
-  // ---------------------------------------------------------------------------
   // MODEL
   chan_group_t model_mem[NUM_BANKS][MAX_GROUPS];
   bit model_valid[NUM_BANKS][MAX_GROUPS];
@@ -202,7 +201,6 @@ module tb_chan_store;
     rot_store_done_valid = 1'b0;
   endtask
 
-  // ---------------------------------------------------------------------------
   // STIMULUS HELPERS
   function automatic chan_group_t random_group(input bit bank, input group_t group,
                                                input bit error);
@@ -256,7 +254,6 @@ module tb_chan_store;
     step();
   endtask
 
-  // ---------------------------------------------------------------------------
   // DIRECTED CASES
   task automatic case_write_read();
     claim_bank(1'b0, 3'd3, 4'd6, 1'b1);
@@ -355,7 +352,6 @@ module tb_chan_store;
     step();
   endtask
 
-  // ---------------------------------------------------------------------------
   // RANDOM TRAFFIC
   task automatic random_traffic();
     for (int index = 0; index < RANDOM_CYCLES; index++) begin
@@ -405,7 +401,6 @@ module tb_chan_store;
     end
   endtask
 
-  // ---------------------------------------------------------------------------
   // SEQUENCE
   initial begin
     checks = 0;

@@ -110,7 +110,6 @@ module tb_rotate;
     $fatal(1, "watchdog expired");
   end
 
-  // ---------------------------------------------------------------------------
   // VECTORS
   vector_t vectors[$];
 
@@ -153,7 +152,6 @@ module tb_rotate;
     if (vectors.size() < 100) $fatal(1, "only %0d vectors in %s", vectors.size(), path);
   endtask
 
-  // ---------------------------------------------------------------------------
   // TESTBENCH STATE
   int cycle;
   int checks;
@@ -213,7 +211,6 @@ module tb_rotate;
     flight.delete();
   endtask
 
-  // ---------------------------------------------------------------------------
   // ONE CYCLE
   // Inputs are set on the falling edge and outputs are read one time step later.
   task automatic step();
@@ -388,7 +385,6 @@ module tb_rotate;
     repeat (3) step();
   endtask
 
-  // ---------------------------------------------------------------------------
   // SCENARIO HELPERS
   task automatic set_symbol(input int tag, input bit bank, input group_size_e size, input bit miss,
                             input int latency, input int lead);
@@ -540,7 +536,6 @@ module tb_rotate;
     end
   endtask
 
-  // ---------------------------------------------------------------------------
   // SEQUENCE
   initial begin
     checks = 0;
