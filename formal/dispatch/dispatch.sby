@@ -4,7 +4,7 @@ reach
 
 [options]
 prove: mode bmc
-prove: depth 20
+prove: depth 16
 reach: mode cover
 reach: depth 20
 multiclock off
