@@ -4,23 +4,23 @@ module asd_dispatch_formal
 (
     input logic clk,
 
-    input logic                  abort_in,
-    input logic                  job_in,
-    input logic [           6:0] deadline_offset_in,
-    input logic [           3:0] free_in,
-    input logic [           3:0] release_in,
-    input logic                  result_in,
-    input logic [           3:0] result_seq_in,
-    input logic [  BUDGET_W-1:0] result_nodes_in,
-    input logic [           2:0] layers_in,
-    input logic [  BUDGET_W-1:0] allowance_in,
-    input logic [  BUDGET_W-1:0] floor_in,
-    input logic [  BUDGET_W-1:0] cap_in,
-    input logic [           7:0] window_in,
-    input logic [           3:0] shift_in,
-    input logic                  carry_in,
-    input logic                  mode_in,
-    input logic [           3:0] kbest_in
+    input logic                abort_in,
+    input logic                job_in,
+    input logic [         6:0] deadline_offset_in,
+    input logic [         3:0] free_in,
+    input logic [         3:0] release_in,
+    input logic                result_in,
+    input logic [         3:0] result_seq_in,
+    input logic [BUDGET_W-1:0] result_nodes_in,
+    input logic [         2:0] layers_in,
+    input logic [BUDGET_W-1:0] allowance_in,
+    input logic [BUDGET_W-1:0] floor_in,
+    input logic [BUDGET_W-1:0] cap_in,
+    input logic [         7:0] window_in,
+    input logic [         3:0] shift_in,
+    input logic                carry_in,
+    input logic                mode_in,
+    input logic [         3:0] kbest_in
 );
 
   localparam int NUM_PE = 1;
@@ -187,8 +187,7 @@ module asd_dispatch_formal
       (oldest_slack[TIME_W-1:2] > 511) ? 9'd511 : BUDGET_W'(oldest_slack[TIME_W-1:2]);
   assign start_margin = disp_pe_start.job.deadline - now_q - cycle_t'(SEARCH_FIXED_LAT) -
       (cycle_t'(disp_pe_start.budget) << 2);
-  assign erase_slack = deadline_of_q[disp_egr_erase.seq[3:0]] - now_q -
-      cycle_t'(SEARCH_FIXED_LAT);
+  assign erase_slack = deadline_of_q[disp_egr_erase.seq[3:0]] - now_q - cycle_t'(SEARCH_FIXED_LAT);
 
   // ASSUMPTIONS
   always_comb begin

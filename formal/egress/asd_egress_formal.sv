@@ -6,7 +6,7 @@ module asd_egress_formal
 
     input logic       read_in,
     input logic       last_in,
-    input logic [1:0] source_in,      // 0 none, 1 LLR word, 2 rotation, 3 dispatcher
+    input logic [1:0] source_in,        // 0 none, 1 LLR word, 2 rotation, 3 dispatcher
     input logic [2:0] write_ahead_in,
     input logic       word_erasure_in,
     input logic [7:0] byte_in,
@@ -71,8 +71,8 @@ module asd_egress_formal
   assign rot_valid = rst_n && rot_in;
 
   llr_word_t word;
-  erasure_t erase_record;
-  erasure_t rot_record;
+  erasure_t  erase_record;
+  erasure_t  rot_record;
 
   always_comb begin
     word = '0;
