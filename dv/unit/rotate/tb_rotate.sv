@@ -7,7 +7,7 @@ module tb_rotate;
   localparam int NUM_BANKS = 2;
   localparam int GROUP_SLOTS = 1024;
   localparam int CHUNK_RES = 1600;
-  localparam logic [31:0] TIME_BASE = 32'hFFFF_C000;  // tim_now wraps during the run
+  localparam logic [31:0] TIME_BASE = 32'hFFFF_F000;  // tim_now wraps during the run
 
   typedef logic [3:0][BIAS_W-1:0] bias_vec_t;
 
