@@ -64,7 +64,10 @@ lint:
 	[ $$failed -eq 0 ]
 
 # ELABORATION CHECKS
-# Checkers and binds are left out because Yosys does not take concurrent assertions.
+# Checkers and binds are left out because Yosys does not take concurrent assertions. The top
+# level is flattened at the reduced NUM_PE, because the full-size flat netlist does not fit
+# in memory.
+ELAB_NUM_PE ?= 1
 elab:
 	@failed=0; count=0; \
 	elab_one() { \
@@ -76,7 +79,7 @@ elab:
 	    $(YOSYS) -q -l $$dir/yosys.log -c syn/elab.tcl || { echo "elab $$top: FAIL, see $$dir/yosys.log"; return 1; }; \
 	}; \
 	if [ -f rtl/asd_top.sv ]; then \
-	  elab_one asd_top asd_top $(TOP_FILES) || failed=1; count=1; \
+	  elab_one asd_top asd_top $(TOP_FILES) NUM_PE=$(ELAB_NUM_PE) || failed=1; count=1; \
 	else \
 	  echo "elab: rtl/asd_top.sv does not exist yet, elaborating the units"; \
 	  while read -r top files params; do \
