@@ -64,3 +64,4 @@ failures as known.
 - The collector's one-of-96 result multiplexer (875-bit records at ``NUM_PE`` = 24) has not been synthesized or timed.
 - The PE's hard-decision assertion is checked only for jobs whose ``widen`` covers the largest bias sum, so the model's raw jobs with a smaller ``widen`` are compared with the model but not checked against the invariant.
 - The LLR unit synthesizes to about 124,000 cells, because it multiplies all 32 differences of a result in parallel with full 24 x 24 products. It meets 3.0 ns at the slow corner at the floorplan stage, but its area is large for one result per cycle.
+- ``make elab`` checks ``asd_top`` flattened at NUM_PE=1 only. At NUM_PE=24 the flat netlist took more than 19 minutes and was stopped for lack of memory, and a run that keeps the hierarchy did not finish in ten minutes, so loops through the ports of the full-size PE array are covered only by the Verilator lint.
