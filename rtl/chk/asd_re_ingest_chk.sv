@@ -65,8 +65,10 @@ module asd_re_ingest_chk
   /* verilator lint_off SYNCASYNCNET */
 
   // RESET
+  // A flop whose reset is already low at time zero is reset by the first clock edge in
+  // simulation, not by the level, so the check starts one edge into the reset.
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_re_tready);
+  assert property (@(posedge clk) !rst_n [* 2] |-> !s_axis_re_tready);
 
   // OWNERSHIP
   a_write_to_free_entry :
