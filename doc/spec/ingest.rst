@@ -5,8 +5,8 @@ The ingest unit (``asd_re_ingest``) takes one RE per beat from
 ``s_axis_re``, checks it against the symbol table and writes it into the RE
 buffer, where it waits for the rotation unit to read it at its rotation
 slot. The buffer has 1,024 entries, and RE k of any symbol uses entry
-k mod 1,024. Every entry has a valid bit and the (tag, k) of the RE it
-holds, kept in reset flops. The samples sit in two one-port RAM banks
+k mod 1,024. Every entry has a valid bit in a reset flop and the (tag, k)
+of the RE it holds in plain flops. The samples sit in two one-port RAM banks
 behind the RAM wrapper, even k in bank 0 and odd k in bank 1, entry
 address k[9:1]. Each bank has a write buffer of four entries, so the
 rotation read always gets its bank at once and an ingest write waits in
@@ -170,9 +170,9 @@ request on cycle r:
 - ``ing_rot_rd_sample`` on r + 2 is the beat's ``tdata`` on a hit, and zero
   otherwise;
 - on a hit the entry is free from cycle r + 1;
-- without a hit the entry is left as it is. It may hold an RE of a newer
-  symbol that was accepted early into an empty entry, and that RE must not
-  be lost.
+- without a hit the entry is left as it is. It may hold a later RE
+  (k + 1,024 of the same symbol, or an RE of a newer symbol) that was
+  written early into the empty entry, and that RE must not be lost.
 
 The read always gets its bank on cycle r. Data still in the write buffer is
 forwarded to the answer.
