@@ -268,6 +268,8 @@ slot are given in the timing section below.
 
 .. include:: spec/registers.rst
 
+.. include:: spec/ingest.rst
+
 .. include:: spec/channel.rst
 
 .. include:: spec/qr.rst

@@ -151,6 +151,9 @@ module asd_tb_llr_sink
       if (log_fd == 0) $fatal(1, "cannot write %s", log_path);
     end
 
+    // Flops whose internal reset starts low at time zero get no falling edge in simulation, so
+    // they are reset by the first clock edge rather than by the level. Nothing is sampled there.
+    @(posedge clk);
     forever begin
       @(posedge clk);
       if (tvalid && tready && log_fd != 0)

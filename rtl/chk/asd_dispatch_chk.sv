@@ -110,7 +110,7 @@ module asd_dispatch_chk
 
   a_budget_covers_need :
   assert property (@(posedge clk) disable iff (!rst_n)
-    head_dispatch |-> 7'(budget) >= head_need && budget <= head_limit_q);
+    head_dispatch |-> budget >= BUDGET_W'(head_need) && budget <= head_limit_q);
 
   a_pool_within_cap :
   assert property (@(posedge clk) disable iff (!rst_n) pool_next <= pool_cap_next);
