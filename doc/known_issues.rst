@@ -58,7 +58,7 @@ failures as known.
 - The channel fetch unit keeps a whole 16-beat noise burst in flops (4,096 bits) and a 128-beat buffer in a two-port RAM, so that noise bursts have full length and eight bursts can be in flight with ``rready`` held high.
 - The channel store keeps Q^H as four 819-word RAMs per bank, one per sorted level, so that a group is read in one cycle. That takes 16 tiles of the 256-word macro per bank where one 3,276-word RAM would take 13.
 - The channel fetch, channel store and rotation unit tests are driven by testbench models of the memory, the QR, the timing unit and the RE buffer written by the designer of the units. Only the rotation arithmetic is checked against the reference model (``gen_vectors.py rotate``), and the fetch and store rules are checked against cycle models in the testbenches, written from the channel specification.
-- The sorted QR array is large. One 24-bit rotation cell synthesizes to about 35,000 cells and the diagonal cell to about 20,000, so the whole engine (4 diagonal, 6 R and 32 Q rotation cells) projects to about 1.2 million cells. It has been synthesized cell by cell and never as a whole.
+- The sorted QR array is large. One 24-bit rotation cell synthesizes to about 35,000 cells and the diagonal cell to about 20,000, so the whole engine (4 diagonal, 6 R and 32 Q rotation cells) projects to about 1.2 million cells. Its largest level (318,507 cells), its cells and its front end have been synthesized, never the engine as a whole.
 - The QR column sort keys use the top 10 bits of each H component. For weak channels (entries near 2^-7 of full scale) several columns can share a key and then keep their index order instead of their norm order.
 - The K-best survivor and candidate lists are held in flops, 15,296 bits per PE and 367,104 bits at ``NUM_PE`` = 24, on top of the depth-first datapath, and the PE array has not been synthesized at full size.
 - The collector's one-of-96 result multiplexer (875-bit records at ``NUM_PE`` = 24) has not been synthesized or timed.

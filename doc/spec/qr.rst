@@ -365,7 +365,10 @@ flight.
 
 Synthesis runs through ``make syn-unit`` (ASAP7, slow corner, 3.0 ns, 0.9 ns
 input and output delays). The array is too large to synthesize whole, so
-the cells and the front end were run on their own.
+its largest level, its cells and the front end were run on their own
+(``make syn-unit UNIT=asd_qr_level FILES=rtl/asd_qr_level.f`` for the
+level). Levels 1 to 3 hold one, two and three fewer R rotation cells, so
+the engine projects to about 1.2 million cells.
 
 .. list-table:: Synthesis at the slow corner
    :header-rows: 1
@@ -379,6 +382,9 @@ the cells and the front end were run on their own.
    * - ``asd_qr_rot`` (24 bits)
      - 34,650
      - +0.559 ns
+   * - ``asd_qr_level`` (level 0, 12 cells)
+     - 318,507
+     - +1.172 ns
    * - ``asd_qr_sort``
      - 46,570
      - +0.579 ns
