@@ -279,7 +279,7 @@ taken.
 
 Row r of the group started on g enters the array on cycle g + 9r + 1. The
 CORDIC loop of every cell is 9 cycles long, and the rows of one group are 9
-cycles apart, so the array holds nine groups at once in interleaved slots.
+cycles apart, so every cell interleaves up to nine groups in its loop.
 Two groups started on the 8-cycle grid never feed a row on the same cycle,
 because 8(a - b) = 9(r - r') has no solution with |r - r'| <= 7.
 
