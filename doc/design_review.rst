@@ -1,0 +1,184 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it (requests
+meeting on one state, full queues, errors and resets in mid-operation) and
+recomputed its budgets. A second review of the revised plan added rows 13 to
+18. Every fix below is in the specification, and none of them eases a
+requirement. The last column names the test or run in ``dv/`` that covers the
+case, with its status in the test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - NR symbols at 30 kHz last 11,880 cycles (13 of 14). A pacing of 3.63
+       gives an output span of 11,888 cycles, so the next symbol's first slot
+       lands on RE 3,273 and the overlap rule drops two or three REs on most
+       symbols. Strobes at the average spacing hide it.
+     - critical
+     - Default P is 3.625 (span 11,871). Both new first slots must be at
+       least two cycles after the old last slots. The testbench strobes at
+       NR spacing (11,880, 11,881 and 12,054 cycles).
+     - ``top_throughput``
+   * - 2
+     - With the rotation slot at O_k - W and W per symbol, raising W on a
+       strobe put the new R_0 598 cycles before the old last rotation, so
+       165 old REs rotated with the new channel. Group 0 of a reload symbol
+       was also preloaded from the old bank.
+     - major
+     - R_k = T + F + floor(kP) with a static lead F, so W = L - F. Banks are
+       bound to symbols and every read carries its symbol's bank. The writer
+       gets a bank back only after the last read of the last symbol bound
+       to it.
+     - ``top_slot_reuse``, ``top_mode_switch``
+   * - 3
+     - Carry-over let the pool grow to A*N. Hard REs after easy ones then got
+       about 205 nodes each and queued about 93 jobs, more than a 64-entry
+       ready queue, and rotation cannot stall.
+     - critical
+     - The ready queue is sized to the bound that FIFO order and the time
+       limit give, and held in SRAM. The strobe check keeps W inside the
+       bound. An assertion says the queue is never full at a rotation slot.
+     - ``top_easy_then_hard``, ``unit-dispatch``
+   * - 4
+     - Credits added at enqueue let the head job take min(CAP, pool), so in a
+       backlog about a third of dispatches got only FLOOR. FLOOR below the
+       layer count gave an RE with no leaf and no reorder-buffer entry.
+     - major
+     - Each job brings its own allowance and takes a share of a surplus that
+       holds only what earlier REs left unused. FLOOR >= layers (K times
+       layers in K-best) is checked at the strobe.
+     - ``top_budget_policy``, ``unit-dispatch``
+   * - 5
+     - The search clip needs sigma^2 and the LLR unit needs 1/sigma^2, the
+       permutation and the modulations, but only 1/sigma^2 and the
+       permutation were stored and the result carried none of them. The last
+       RE's bank has gone back to the writer by the time its result arrives.
+     - major
+     - The QR stores sigma^2 per group. The job carries the clip distance and
+       the result carries 1/sigma^2, the permutation and the modulations.
+     - ``top_sigma_extremes``
+   * - 6
+     - The QR was never told the layer or port count. With two layers and
+       stale estimates in columns 2 and 3, the sort put the stale columns at
+       the root and every LLR was wrong with no flag.
+     - major
+     - The descriptor carries both counts, the QR excludes the rest, the bank
+       keeps the counts, and a strobe whose counts differ from its bank's is
+       an invalid configuration.
+     - ``top_garbage``, ``unit-qr``
+   * - 7
+     - The reorder buffer was addressed by k. 3,276 is not a multiple of 512,
+       so at P = 2.0 and W = 500 RE j of a new symbol overwrote live RE
+       3,072+j of the old one.
+     - critical
+     - Address by a running RE sequence number, stored in the entry and
+       compared on read.
+     - ``top_b2b_min_p``, ``unit-egress``
+   * - 8
+     - A beat accepted one cycle past its deadline was written after its
+       slot, stayed valid and was taken as RE k+1,024. After a mid-symbol
+       flush the old symbol's remaining beats filled the buffer and the next
+       symbol never got in.
+     - critical
+     - Late is decided by cycle against the ingest deadline. Each symbol has
+       a live limit. The rotation unit frees each entry at its slot (see
+       row 18 for when).
+     - ``top_late_one_cycle``, ``top_flush_mid_symbol``, ``unit-re-ingest``
+   * - 9
+     - A late descriptor was consumed by the next reload strobe, so every
+       later symbol used the previous symbol's channel and no counter moved.
+       An ignored strobe, a granularity change or an abort did the same.
+     - critical
+     - Descriptors name the slot and symbol they serve. A reload strobe
+       discards older heads and binds only a match. Without one its REs are
+       late-channel erasures. Loads of aborted or ignored symbols are
+       discarded (see row 13 for per-slot mode).
+     - ``top_late_descriptor``, ``top_granularity_change``
+   * - 10
+     - A reset in mid-load left 128 beats outstanding. The first new read
+       received the stale beats and the outstanding count underflowed.
+     - major
+     - After reset the fetch unit holds rready high, drops beats with
+       nothing outstanding, and issues no read until the bus has been quiet
+       for the maximum memory latency.
+     - ``top_reset_traffic``, ``unit-chan-fetch``
+   * - 11
+     - The PE loop as listed takes about 12 ns, 14 ns with the radius
+       select, against 11.2 ns usable in four stages at 333 MHz.
+     - major
+     - The partial-sum update is speculative, the radius is selected from
+       the path mask, and the leaf update has its own side pipeline.
+     - ``make syn-unit UNIT=asd_pe``
+   * - 12
+     - The reorder buffer's one-port banks had two fixed-time users, the
+       egress read and an erasure write. At P = 3.63 and W = 800 they collide
+       on about 30% of REs, and bursts of LLR writes had no port.
+     - major
+     - A small write buffer per bank. Reads win and can be served from the
+       buffer, and the buffer's drain time is inside E_TAIL.
+     - ``top_late_burst``, ``unit-egress``
+   * - 13
+     - In per-slot mode an ignored or aborted symbol 0 discarded the slot's
+       load. Symbol 1 was not a reload strobe and reused the previous slot's
+       bank, so symbols 1 to 13 left with the old channel and no flag, or
+       with none.
+     - major
+     - The first accepted strobe of a slot performs the reload and binding.
+       In per-slot mode the slot's load is kept through an ignored strobe or
+       an abort until the slot ends.
+     - ``top_slot0_ignored``, ``top_slot0_aborted``, ``unit-timing``
+   * - 14
+     - The regularized metric is |y - Hs|^2 + sigma^2 |s|^2. With one layer,
+       h = 1, 16-QAM, sigma^2 = 0.1 and y on 3/sqrt(10), the amplitude bit's
+       max-log LLR is 4.0 but the plan gave 3.2. The error does not shrink
+       with SNR and hits half of the bits, beyond the 2 LSB target.
+     - major
+     - The job carries sigma^2 c^2 per level. The search subtracts
+       sigma^2 |s|^2 from the leaf metric and widens the pruning radius by
+       the largest value that term can take.
+     - ``top_mmse_bias``
+   * - 15
+     - An ignored strobe had no timeline, so its buffered samples were never
+       freed. Beat 1,024 then waited forever behind entry 0, and the next
+       symbol's samples were blocked or taken as its own.
+     - major
+     - An ignored strobe gets its own symbol tag with live limit 0. Its
+       entries are freed and its remaining beats are dropped until a newer
+       symbol's beat arrives.
+     - ``top_ignored_strobe_buffered``, ``unit-re-ingest``
+   * - 16
+     - A strobe between two APB writes committed a half-written
+       configuration (new modulation with the old LLR scale) with no flag.
+     - major
+     - An arm bit, written last. A strobe commits the staged set only when
+       armed and clears the bit. Any later staged write clears it too.
+     - ``top_partial_config``, ``unit-regs``
+   * - 17
+     - All contexts could end within four cycles while the collector needs
+       one cycle per result. A context re-dispatched at once could finish a
+       second search before its first result was collected.
+     - major
+     - A context is free only when its result slot is empty. The dispatch
+       rule, the model and the queue bound include the collection delay.
+     - ``top_context_burst``, ``unit-pe-array``
+   * - 18
+     - Freeing the entry at R_k whether or not it held RE k deleted a newer
+       RE accepted early into the empty entry of an omitted RE, and repeated
+       every 1,024 REs while the source stayed ahead.
+     - major
+     - At R_k the entry is freed only if it holds that symbol tag and k.
+       Otherwise only RE k leaves as an erasure.
+     - ``top_omitted_re``, ``unit-re-ingest``
+
+Noted and not a fault: at L = 1,024 the time limit keeps budgets at about 220
+nodes or less, so the cap of 256 takes effect only above an L of about 1,150.
+This follows from four cycles per node.
