@@ -70,6 +70,21 @@ module asd_chan_store
     end
   end
 
+  // The RAM write enable of each bank comes from this flop and the read request alone, because
+  // it fans out to every macro tile of the bank.
+  logic [NUM_BANKS-1:0] write_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ready_q <= '0;
+    end else if (qr_store_valid || write_drain) begin
+      write_ready_q <= '0;
+      if (qr_store_valid && !qr_store_group.error && (int'(qr_store_group.group) < MAX_GROUPS)) begin
+        write_ready_q[qr_store_group.bank] <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       store_fetch_written_valid <= 1'b0;
@@ -133,9 +148,9 @@ module asd_chan_store
     logic ram_enable;
     logic [GROUP_ADDR_W-1:0] ram_addr;
 
-    assign bank_read = rot_store_rd_valid && (rot_store_rd_bank == bank) && read_in_range;
-    assign bank_write = write_commit && write_in_range && (write_buffer_q.bank == bank);
-    assign ram_enable = bank_read || bank_write;
+    assign bank_read = rot_store_rd_valid && (rot_store_rd_bank == bank);
+    assign bank_write = write_ready_q[bank] && !bank_read;
+    assign ram_enable = bank_read || write_ready_q[bank];
     assign ram_addr = bank_read ? GROUP_ADDR_W'(rot_store_rd_group) : GROUP_ADDR_W'(write_buffer_q.group);
 
     for (genvar level = 0; level < MAX_LAYERS; level++) begin : g_qh
