@@ -42,6 +42,9 @@ module asd_chan_store
   localparam int WORD_W = AXI_DATA_W;
   localparam int NOISE_WORD_W = INV_NOISE_W + NOISE_W + $bits(perm_t);
   localparam int GROUP_ADDR_W = $clog2(MAX_GROUPS);
+  // The 256x256 macro is taken for the wide RAMs although the 128x64 tiling is a little
+  // smaller, because 28 tiles per RAM left the read address with a fanout of 147 macros.
+  localparam int WIDE_MACRO = 0;
 
   typedef logic [NUM_SYM_TAGS-1:0][K_W:0] tag_count_t;
 
@@ -156,7 +159,8 @@ module asd_chan_store
     for (genvar level = 0; level < MAX_LAYERS; level++) begin : g_qh
       asd_ram_1p #(
           .DEPTH(MAX_GROUPS),
-          .WIDTH(WORD_W)
+          .WIDTH(WORD_W),
+          .MACRO(WIDE_MACRO)
       ) u_qh_ram (
           .clk  (clk),
           .ce   (ram_enable),
@@ -169,7 +173,8 @@ module asd_chan_store
 
     asd_ram_1p #(
         .DEPTH(MAX_GROUPS),
-        .WIDTH(WORD_W)
+        .WIDTH(WORD_W),
+        .MACRO(WIDE_MACRO)
     ) u_r_ram (
         .clk  (clk),
         .ce   (ram_enable),
