@@ -348,21 +348,25 @@ module asd_tb_top_chk
     word_due_q = expected_cycle.size() != 0 ? expected_cycle[0] : 0;
     word_re_q = expected_cycle.size() != 0 ? expected_re[0] : '0;
 
+    // The first edge is skipped as in failed(), because tvalid can still hold its random
+    // initial value there and would otherwise take the place of the first expected word.
     forever begin
       @(posedge clk);
       check_cycle_q <= check_cycle_q + 1;
-      if (m_axis_llr_tvalid && m_axis_llr_tready && !word_pending_q) begin
-        word_started_q <= 1'b0;
-      end else if (m_axis_llr_tvalid && m_axis_llr_tready) begin
-        word_index_q   <= word_index_q + 1;
-        word_started_q <= 1'b0;
-        word_pending_q <= word_index_q + 1 < expected_cycle.size();
-        if (word_index_q + 1 < expected_cycle.size()) begin
-          word_due_q <= due_after(word_index_q + 1, check_cycle_q);
-          word_re_q  <= expected_re[word_index_q+1];
+      if (check_cycle_q != 0) begin
+        if (m_axis_llr_tvalid && m_axis_llr_tready && !word_pending_q) begin
+          word_started_q <= 1'b0;
+        end else if (m_axis_llr_tvalid && m_axis_llr_tready) begin
+          word_index_q   <= word_index_q + 1;
+          word_started_q <= 1'b0;
+          word_pending_q <= word_index_q + 1 < expected_cycle.size();
+          if (word_index_q + 1 < expected_cycle.size()) begin
+            word_due_q <= due_after(word_index_q + 1, check_cycle_q);
+            word_re_q  <= expected_re[word_index_q+1];
+          end
+        end else if (m_axis_llr_tvalid) begin
+          word_started_q <= 1'b1;
         end
-      end else if (m_axis_llr_tvalid) begin
-        word_started_q <= 1'b1;
       end
     end
   end
