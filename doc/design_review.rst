@@ -117,7 +117,7 @@ case, with its status in the test plan.
      - major
      - The partial-sum update is speculative, the radius is selected from
        the path mask, and the leaf update has its own side pipeline.
-     - ``make syn-unit UNIT=asd_pe``
+     - ``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``
    * - 12
      - The reorder buffer's one-port banks had two fixed-time users, the
        egress read and an erasure write. At P = 3.63 and W = 800 they collide
