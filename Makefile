@@ -66,26 +66,37 @@ lint:
 # ELABORATION CHECKS
 # Checkers and binds are left out because Yosys does not take concurrent assertions. The top
 # level is flattened at the reduced NUM_PE, because the full-size flat netlist does not fit
-# in memory.
+# in memory. A second run at the full NUM_PE keeps the hierarchy, so latches, undriven and
+# multiply driven nets are checked at full size. It leaves the search PE as a black box because
+# read_slang makes one module per instance and 24 PE copies take over 15 minutes. The PE has
+# no NUM_PE parameter, so its one copy in the flat run stands for all of them. Combinational
+# loops that cross module ports are found by the flat run only.
 ELAB_NUM_PE ?= 1
+ELAB_FULL_NUM_PE ?= 24
+ELAB_FULL_BLACKBOX ?= asd_pe
 elab:
 	@failed=0; count=0; \
 	elab_one() { \
-	  local dir=$(BUILD)/elab/$$1 top="$$2" files="$$3"; shift 3; \
-	  if [ ! -f "$$files" ]; then echo "elab $$top: file list $$files missing FAIL"; return 1; fi; \
+	  local name="$$1" top="$$2" files="$$3" hierarchy="$$4" blackbox="$$5"; shift 5; \
+	  local dir=$(BUILD)/elab/$$name; \
+	  if [ ! -f "$$files" ]; then echo "elab $$name: file list $$files missing FAIL"; return 1; fi; \
 	  mkdir -p $$dir; \
 	  grep -v -E '^\s*(rtl/chk/|dv/bind/)' "$$files" > $$dir/files.f; \
-	  ELAB_TOP="$$top" ELAB_FILES=$$dir/files.f ELAB_PARAMS="$$*" ELAB_LOG_DIR=$$dir \
-	    $(YOSYS) -q -l $$dir/yosys.log -c syn/elab.tcl || { echo "elab $$top: FAIL, see $$dir/yosys.log"; return 1; }; \
+	  ELAB_TOP="$$top" ELAB_LABEL="$$name" ELAB_FILES=$$dir/files.f ELAB_PARAMS="$$*" \
+	    ELAB_HIERARCHY="$$hierarchy" ELAB_BLACKBOX="$$blackbox" ELAB_LOG_DIR=$$dir \
+	    $(YOSYS) -q -l $$dir/yosys.log -c syn/elab.tcl || { echo "elab $$name: FAIL, see $$dir/yosys.log"; return 1; }; \
 	}; \
 	if [ -f rtl/asd_top.sv ]; then \
-	  elab_one asd_top asd_top $(TOP_FILES) NUM_PE=$(ELAB_NUM_PE) || failed=1; count=1; \
+	  elab_one asd_top asd_top $(TOP_FILES) flat "" NUM_PE=$(ELAB_NUM_PE) || failed=$$((failed + 1)); \
+	  elab_one asd_top_pe$(ELAB_FULL_NUM_PE) asd_top $(TOP_FILES) keep "$(ELAB_FULL_BLACKBOX)" \
+	    NUM_PE=$(ELAB_FULL_NUM_PE) || failed=$$((failed + 1)); \
+	  count=2; \
 	else \
 	  echo "elab: rtl/asd_top.sv does not exist yet, elaborating the units"; \
 	  while read -r top files params; do \
 	    case "$$top" in ''|\#*) continue ;; esac; \
 	    count=$$((count + 1)); \
-	    elab_one "$$count-$$top" "$$top" "$$files" $$params || failed=$$((failed + 1)); \
+	    elab_one "$$count-$$top" "$$top" "$$files" flat "" $$params || failed=$$((failed + 1)); \
 	  done < $(LINT_UNITS); \
 	fi; \
 	if [ $$count -eq 0 ]; then echo "elab: nothing to elaborate FAIL"; exit 1; fi; \

@@ -1,6 +1,10 @@
 yosys -import
 
 set top $::env(ELAB_TOP)
+set design $top
+if {[info exists ::env(ELAB_LABEL)]} {
+  set design $::env(ELAB_LABEL)
+}
 set files $::env(ELAB_FILES)
 set params {}
 if {[info exists ::env(ELAB_PARAMS)]} {
@@ -10,6 +14,22 @@ if {[info exists ::env(ELAB_PARAMS)]} {
 }
 set log_dir $::env(ELAB_LOG_DIR)
 file mkdir $log_dir
+
+# HIERARCHY
+# A black-boxed module is checked by the flat run only, and so are loops through module ports.
+set flat 1
+if {[info exists ::env(ELAB_HIERARCHY)] && $::env(ELAB_HIERARCHY) eq "keep"} {
+  set flat 0
+}
+set hierarchy_options {}
+if {!$flat} {
+  lappend hierarchy_options --keep-hierarchy
+}
+if {[info exists ::env(ELAB_BLACKBOX)]} {
+  foreach module $::env(ELAB_BLACKBOX) {
+    lappend hierarchy_options --blackboxed-module $module
+  }
+}
 
 # UNDRIVEN SIGNALS
 # read_slang drives a never-assigned variable with X, so undriven signals are taken from the
@@ -22,10 +42,12 @@ set undriven [regexp -all -line -- {never assigned a value|is never driven} [rea
 close $handle
 
 # ELABORATE
-read_slang -f $files --top $top {*}$params
+read_slang -f $files --top $top {*}$params {*}$hierarchy_options
 hierarchy -check -top $top
 yosys proc
-flatten
+if {$flat} {
+  flatten
+}
 opt_clean
 
 # LATCHES
@@ -36,10 +58,10 @@ set handle [open $latch_log r]
 set latches [regexp -all -line -- {^\S+/\S+} [read $handle]]
 close $handle
 if {$latches > 0} {
-  puts "elab $top: latches FAIL ($latches, see $latch_log)"
+  puts "elab $design: latches FAIL ($latches, see $latch_log)"
   incr failures
 } else {
-  puts "elab $top: latches PASS"
+  puts "elab $design: latches PASS"
 }
 
 # NET CHECKS
@@ -62,16 +84,16 @@ foreach {label pattern} $categories {
     incr hits $undriven
   }
   if {$hits > 0} {
-    puts "elab $top: $label FAIL ($hits, see $check_log and $read_log)"
+    puts "elab $design: $label FAIL ($hits, see $check_log and $read_log)"
     incr failures
   } else {
-    puts "elab $top: $label PASS"
+    puts "elab $design: $label PASS"
   }
 }
 
 set warnings [expr {[regexp -all -line -- {^Warning:} $report] - $matched}]
 if {$warnings > 0} {
-  puts "elab $top: other check warnings FAIL ($warnings, see $check_log)"
+  puts "elab $design: other check warnings FAIL ($warnings, see $check_log)"
   incr failures
 }
 
