@@ -5,37 +5,8 @@ Failing tests, missed targets and features not yet built are listed here,
 one bullet each. The test runner reads the test entries and reports their
 failures as known.
 
-- ``top_axi_errors``: asd_top not integrated yet
-- ``top_b2b_min_p``: asd_top not integrated yet
-- ``top_back_to_back``: asd_top not integrated yet
-- ``top_backpressure``: asd_top not integrated yet
-- ``top_budget_policy``: asd_top not integrated yet
-- ``top_context_burst``: asd_top not integrated yet
-- ``top_easy_then_hard``: asd_top not integrated yet
-- ``top_egress_overflow``: asd_top not integrated yet
-- ``top_flush_mid_symbol``: asd_top not integrated yet, and the model's case writer stops with a reorder-buffer miss for symbol 0 after the abort
-- ``top_garbage``: asd_top not integrated yet
-- ``top_granularity_change``: asd_top not integrated yet
-- ``top_ignored_strobe_buffered``: asd_top not integrated yet
-- ``top_late_burst``: asd_top not integrated yet
-- ``top_late_descriptor``: asd_top not integrated yet
-- ``top_late_one_cycle``: asd_top not integrated yet
-- ``top_mixed_mod``: asd_top not integrated yet
-- ``top_mmse_bias``: asd_top not integrated yet
-- ``top_mode_switch``: asd_top not integrated yet
-- ``top_normal``: asd_top not integrated yet
-- ``top_omitted_re``: asd_top not integrated yet
-- ``top_one_pe``: asd_top not integrated yet
-- ``top_partial_config``: asd_top not integrated yet
-- ``top_rank_deficient``: asd_top not integrated yet
-- ``top_reset_traffic``: asd_top not integrated yet, and the model's case writer stops on the reset event (it does not yet predict a reset in mid-run)
-- ``top_sigma_extremes``: asd_top not integrated yet
-- ``top_slot0_aborted``: asd_top not integrated yet, and the model's case writer stops with a reorder-buffer miss for symbol 0 after the abort
-- ``top_slot0_ignored``: asd_top not integrated yet
-- ``top_slot_reuse``: asd_top not integrated yet
 - ``top_throughput``: asd_top not integrated yet
-- ``accuracy``: asd_top and the PE array are not integrated yet, so no accuracy figure is measured
-- The accuracy runner calls the model's accuracy script ``dv/model/accuracy.py``, which is not written yet.
+- ``accuracy``: 0.931 of the default-budget LLR bits are within 2 LSB of clipped max-log, below the required 0.95 (the low-SNR cause is given below)
 - The port checker counts the 256-cycle quiet time before the first channel read from the first edge with ``rst_n`` high, so it accepts a read up to two cycles early, and it checks ``rready`` from one cycle after the other ports leave reset.
 - The APB master holds an access through a reset until ``pready``, so no test abandons an access at reset and starts it again.
 - The sink's cycle rule under backpressure assumes no word is dropped, so random backpressure runs are kept below the rate that fills the egress FIFO, and overflow is tested only with scheduled ``ready`` levels.
@@ -64,7 +35,7 @@ failures as known.
 - The collector's one-of-96 result multiplexer (875-bit records at ``NUM_PE`` = 24) has not been synthesized or timed.
 - The PE's hard-decision assertion is checked only for jobs whose ``widen`` covers the largest bias sum, so the model's raw jobs with a smaller ``widen`` are compared with the model but not checked against the invariant.
 - The LLR unit synthesizes to about 124,000 cells, because it multiplies all 32 differences of a result in parallel with full 24 x 24 products. It meets 3.0 ns at the slow corner at the floorplan stage, but its area is large for one result per cycle.
-- ``make elab`` checks ``asd_top`` flattened at NUM_PE=1 only. At NUM_PE=24 the flat netlist took more than 19 minutes and was stopped for lack of memory, and a run that keeps the hierarchy did not finish in ten minutes, so loops through the ports of the full-size PE array are covered only by the Verilator lint.
+- ``make elab`` keeps the hierarchy at NUM_PE=24 and leaves ``asd_pe`` as a black box there. A combinational loop through module ports is found by the flat NUM_PE=1 run only, and at full size by the Verilator lint alone.
 - ``asd_rotate`` synthesizes to about 151,000 cells (``make syn-unit``, 1.05 ns of setup slack at the slow corner). The 48 multipliers of y~ and the 21 of the per-group values are rebuilt for every RE, and the per-group values travel with each RE through four pipeline stages instead of being held once per group.
 - The bank claim of the channel fetch unit depends in the same cycle on ``store_fetch_bank_busy``, which the channel store forms without a register from the symbol table, and the claim clears 819 valid bits in the store. That path crosses two units and has only been timed unit by unit.
 - The timed egress synthesizes to about 76,000 cells. Most of it is the reorder-buffer entry state (valid, erasure and sequence bits of 512 entries in flops, with three write ports) and the six-stage delay line of 306-bit words before the FIFO.
