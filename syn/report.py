@@ -24,12 +24,15 @@ def main():
         print(f"syn-unit {unit}: no setup timing in {metrics_path.name} FAIL")
         return 1
 
-    match = re.search(r"^\s*(\d+)\s+\S+\s+cells$", stat_path.read_text(), re.MULTILINE)
+    # Numbers in the statistics may be in scientific notation (2.38E+03).
+    number = r"[0-9.]+(?:[eE][+-]?[0-9]+)?"
+    match = re.search(rf"^\s*({number})\s+(?:{number}|-)\s+cells\s*$", stat_path.read_text(),
+                      re.MULTILINE)
     if not match:
         print(f"syn-unit {unit}: no cell count in {stat_path.name} FAIL")
         return 1
 
-    cells = int(match.group(1))
+    cells = int(float(match.group(1)))
     macros = metrics.get("floorplan__design__instance__count__macros", 0)
     area = metrics.get("floorplan__design__instance__area", 0.0)
     print(f"syn-unit {unit}: worst setup slack {slack / 1000:.3f} ns, TNS {tns / 1000:.3f} ns "
