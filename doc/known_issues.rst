@@ -8,6 +8,7 @@ failures as known.
 - ``top_throughput``: asd_top not integrated yet
 - ``accuracy``: 0.931 of the default-budget LLR bits are within 2 LSB of clipped max-log, below the required 0.95 (the low-SNR cause is given below)
 - The port checker counts the 256-cycle quiet time before the first channel read from the first edge with ``rst_n`` high, so it accepts a read up to two cycles early, and it checks ``rready`` from one cycle after the other ports leave reset.
+- The port checker and the LLR sink judge nothing on the first clock edge of a run, because flops whose reset is low from time zero see no falling ``rst_n`` edge in simulation and keep random values until that edge. A port that is active on that edge alone is not caught.
 - The APB master holds an access through a reset until ``pready``, so no test abandons an access at reset and starts it again.
 - The sink's cycle rule under backpressure assumes no word is dropped, so random backpressure runs are kept below the rate that fills the egress FIFO, and overflow is tested only with scheduled ``ready`` levels.
 - ``s_axis_re_tready`` can also fall when the write buffer of an RE buffer bank is full, which needs a run of beats that skip subcarriers so that one bank takes a beat on most cycles. The architecture allows back-pressure only for an entry that still holds an RE.
