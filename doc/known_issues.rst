@@ -5,7 +5,6 @@ Failing tests, missed targets and features not yet built are listed here,
 one bullet each. The test runner reads the test entries and reports their
 failures as known.
 
-- ``top_throughput``: asd_top not integrated yet
 - ``accuracy``: 0.931 of the default-budget LLR bits are within 2 LSB of clipped max-log, below the required 0.95 (the low-SNR cause is given below)
 - The port checker counts the 256-cycle quiet time before the first channel read from the first edge with ``rst_n`` high, so it accepts a read up to two cycles early, and it checks ``rready`` from one cycle after the other ports leave reset.
 - The port checker and the LLR sink judge nothing on the first clock edge of a run, because flops whose reset is low from time zero see no falling ``rst_n`` edge in simulation and keep random values until that edge. A port that is active on that edge alone is not caught.
