@@ -708,8 +708,9 @@ the properties something to check.
      - 20 cycles from reset
      - pass
 
-An earlier version of the ready queue failed the dispatcher proof at depth
-17. A job that arrived while a RAM read was in flight went into the RAM and
+A longer dispatcher run found no failure through 17 cycles and was stopped
+while it checked the 18th. An earlier version of the ready queue failed the
+dispatcher proof at depth 17. A job that arrived while a RAM read was in flight went into the RAM and
 reached the head one cycle late. The queue now serves the word in flight
 directly and puts such an arrival into the prefetch buffer behind it, and
 the directed stream case of the unit test repeats the failing sequence.
