@@ -16,10 +16,10 @@ LINT_UNITS := rtl/lint_units.list
 SHIPPED_NUM_PE := 24 1
 SV_SOURCES = $(shell find rtl dv -name '*.sv' | sort)
 
-.PHONY: help lint elab test format format-check syn-unit
+.PHONY: help lint elab test accuracy formal format format-check syn-unit
 
 help:
-	@echo "targets: lint elab test unit-<name> format format-check syn-unit UNIT=<module> FILES=<list>"
+	@echo "targets: lint elab test unit-<name> accuracy formal format format-check syn-unit UNIT=<module> FILES=<list>"
 
 # LINT
 # Each line of the units list is '<top> <file list> [PARAMETER=value ...]'.
@@ -126,6 +126,20 @@ unit-%:
 	if ! [[ "$$last" =~ ^TEST\ PASSED\ \(([0-9]+)\ checks\)$$ ]] || [ "$${BASH_REMATCH[1]}" -eq 0 ]; then \
 	  echo "unit-$*: no closing TEST PASSED line FAIL"; exit 1; fi; \
 	echo "unit-$*: PASS"
+
+# ACCURACY
+accuracy:
+	$(PYTHON) dv/tb/run_accuracy.py
+
+# BOUNDED PROOFS
+formal:
+	@for proof in dispatch egress; do \
+	  work=$(abspath $(BUILD))/formal/$$proof; rm -rf $$work; mkdir -p $$(dirname $$work); \
+	  (cd formal/$$proof && sby -d $$work $$proof.sby prove) > $$work.log 2>&1 \
+	    || { tail -20 $$work.log; echo "formal $$proof: FAIL"; exit 1; }; \
+	  grep -q 'DONE (PASS' $$work.log || { echo "formal $$proof: no PASS line FAIL"; exit 1; }; \
+	  echo "formal $$proof: PASS"; \
+	done
 
 # FORMATTING
 format:

@@ -127,6 +127,7 @@ def test_layout(args):
     checks = Checks("model-layout")
     root = Path(__file__).resolve().parents[2]
     build = root / "build" / "model" / "layout"
+    build.mkdir(parents=True, exist_ok=True)
     command = ["verilator", "--binary", "--timing", "--assert", "-Wall", "--top-module", "tb_model",
                "-f", "dv/unit/model/files.f", "-Mdir", str(build)]
     subprocess.run(command, cwd=root, check=True, stdout=subprocess.DEVNULL)
