@@ -161,11 +161,8 @@ Test plan
 ---------
 
 The self-tests of the bus-functional models, the port checker and the case
-file helpers pass. Every top-level test waits for ``asd_top``, which does
-not exist yet, and is listed in the known issues until it passes. The
-model writes a case for 26 of the 29 tests that agrees with the test's
-intent and replays through the testbench. For the other three it stops on
-a reset or an abort that it cannot yet predict.
+file helpers pass. Every top-level test below passes against ``asd_top``
+with every word on the model's cycle (``make test``).
 
 Bus-functional model self-test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -238,135 +235,135 @@ it covers, by number.
    * - ``top_normal``
      - one symbol
      -
-     - model case ready, waits for asd_top
+     - passes
    * - ``top_back_to_back``
      - two symbols, no flush and no deadline miss
      -
-     - model case ready, waits for asd_top
+     - passes
    * - ``top_mixed_mod``
      - QPSK, 16-QAM, 64-QAM and 256-QAM on layers 0 to 3
      -
-     - model case ready, waits for asd_top
+     - passes
    * - ``top_garbage``
      - 2 layers over 4 ports with nonzero garbage in the unused H columns
        and rows and in the unused sample ports
      - 6
-     - model case ready, waits for asd_top
+     - passes
    * - ``top_slot_reuse``
      - one per-slot descriptor serves symbols 0 to 2
      - 2
-     - model case ready, waits for asd_top
+     - passes
    * - ``top_one_pe``
-     - ``NUM_PE`` = 1 with 16-QAM, P = 48.0 and 256 REs, no deadline miss
+     - ``NUM_PE`` = 1 with 16-QAM, P = 46.0 and 256 REs, no deadline miss
      -
-     - model case ready, waits for asd_top
+     - passes
    * - ``top_throughput``
      - 20 symbols across a slot boundary, four at each SNR from 15 to 35 dB,
        no flush, no deadline miss, no erasure, no refused strobe
      - 1
-     - model case ready, waits for asd_top
+     - passes
    * - ``top_mode_switch``
      - L and the reload pattern change on consecutive strobes with searches
        in flight, then K-best
      - 2
-     - model case ready, waits for asd_top
+     - passes
    * - ``top_easy_then_hard``
      - easy groups then hard groups with carry-over, no deadline miss
      - 3
-     - model case ready, waits for asd_top
+     - passes
    * - ``top_budget_policy``
      - allowance, floor, cap, window, share shift, carry-over and K = 8
        varied per symbol
      - 4
-     - model case ready, waits for asd_top
+     - passes
    * - ``top_sigma_extremes``
      - 1/sigma^2 at its extreme codes, LLRs saturate at the clip
      - 5
-     - model case ready, waits for asd_top
+     - passes
    * - ``top_b2b_min_p``
      - P = 2.0, W = 924, second strobe 6,600 cycles after the first
      - 7
-     - model case ready, waits for asd_top
+     - passes
    * - ``top_late_one_cycle``
      - samples exactly on their ingest deadline and one cycle after it,
        including k = 1,024 and the last RE
      - 8
-     - model case ready, waits for asd_top
+     - passes
    * - ``top_flush_mid_symbol``
      - an abort in mid-symbol and an overlap flush from an early strobe,
        each followed by a full symbol
      - 8
-     - waits for asd_top and the model
+     - passes
    * - ``top_late_descriptor``
      - a descriptor pushed after its reload strobe, later symbols keep their
        own channels
      - 9
-     - model case ready, waits for asd_top
+     - passes
    * - ``top_granularity_change``
      - per slot for symbols 0 and 1, then per symbol
      - 9
-     - model case ready, waits for asd_top
+     - passes
    * - ``top_reset_traffic``
      - reset during a channel load and mid-symbol, a descriptor pushed on
        the first cycle after reset, then a full symbol
      - 10
-     - waits for asd_top and the model
+     - passes
    * - ``top_late_burst``
      - late samples make an erasure at every rotation slot for 600 REs
      - 12
-     - model case ready, waits for asd_top
+     - passes
    * - ``top_slot0_ignored``
      - review case 1, symbol 0 of a per-slot slot ignored for an invalid
        configuration
      - 9
-     - model case ready, waits for asd_top
+     - passes
    * - ``top_slot0_aborted``
      - review case 1, symbol 0 of a per-slot slot aborted
      - 9
-     - waits for asd_top and the model
+     - passes
    * - ``top_mmse_bias``
      - review case 2, see below
      -
-     - model case ready, waits for asd_top
+     - passes
    * - ``top_ignored_strobe_buffered``
      - review case 3, an ignored strobe with 1,024 buffered REs, then a full
        symbol without erasures
      - 8
-     - model case ready, waits for asd_top
+     - passes
    * - ``top_partial_config``
      - review case 4, a strobe after a partial configuration write without
        ARM keeps the old set
      -
-     - model case ready, waits for asd_top
+     - passes
    * - ``top_context_burst``
      - review case 5, the one-PE build at P = 2.0 with a backlog, so all
        four contexts finish within four cycles while jobs wait, no result
        lost or overwritten
      -
-     - model case ready, waits for asd_top
+     - passes
    * - ``top_omitted_re``
      - review case 6, RE 5 never sent with a fast source, REs 1,029 and
        2,053 are not erasures
      - 8
-     - model case ready, waits for asd_top
+     - passes
    * - ``top_rank_deficient``
      - a zero column, two equal columns and a column far below the noise
      -
-     - model case ready, waits for asd_top
+     - passes
    * - ``top_axi_errors``
      - error responses on one group's H and one noise beat, with 20 percent
        backpressure
      -
-     - model case ready, waits for asd_top
+     - passes
    * - ``top_backpressure``
      - three symbols with 25 percent random backpressure, no drop
      -
-     - model case ready, waits for asd_top
+     - passes
    * - ``top_egress_overflow``
      - ``tready`` low for 100 output slots, the FIFO fills and drops are
        counted
      -
-     - model case ready, waits for asd_top
+     - passes
 
 Finding 11 (the PE loop timing) is covered by synthesis and timing of one
 PE, not by simulation. Finding 4 also has the dispatcher's unit test.
@@ -384,8 +381,11 @@ Accuracy
 
 ``dv/tb/run_accuracy.py`` calls the model's accuracy script and prints the
 requirements' accuracy figures with their targets. The throughput figure is
-``top_throughput``. Until ``asd_top`` and the PE array exist the runner
-reports every figure as not yet measured and fails.
+``top_throughput``. The figures are computed on the bit-exact model, which
+matches the RTL word for word in the top-level tests, with whole symbols
+run through the default budget policy and timeline. The LLR figure pools 20,
+25, 30 and 35 dB at 4 layers, 8 ports and 256-QAM, because the requirement
+names no SNR. Run it with ``make accuracy``.
 
 .. list-table:: Accuracy figures
    :header-rows: 1
@@ -396,14 +396,56 @@ reports every figure as not yet measured and fails.
    * - 4x4 16-QAM hard decision, gap to floating-point exhaustive ML at a
        vector error rate of 1e-2 (20,000 vectors per point)
      - 0.5 dB or less
-     - not yet
+     - 0.05 dB
    * - 4-layer 256-QAM hard decision, gap to an unconstrained
        floating-point sphere decoder
      - 1.0 dB or less
-     - not yet
+     - 0.00 dB
    * - default-budget LLRs within 2 LSB of clipped floating-point max-log
      - 95 percent of bits
-     - not yet
+     - 93.1 percent (missed, 73 percent at 20 dB)
+
+Planted faults
+~~~~~~~~~~~~~~
+
+The faults below are deliberate test bugs. Each was applied to a copy of
+``rtl/`` in the build folder, never to the design, and run against the test
+named in the table. These are spot checks of the tests, not the mutant
+campaign, which is not built yet.
+
+.. list-table:: Planted faults
+   :header-rows: 1
+
+   * - Unit
+     - Old text
+     - New text
+     - Test
+     - Result
+   * - ``asd_rotate``
+     - ``(SUM_W'(1) <<< (ROUND_SHIFT - 1))``
+     - ``(SUM_W'(1) <<< (ROUND_SHIFT - 2))``
+     - ``unit-rotate``
+     - fails (wrong y~ rounding)
+   * - ``asd_rotate``
+     - as above
+     - as above
+     - ``top_one_pe``
+     - passes, the LLRs of that test do not depend on the last bit of y~
+   * - ``asd_llr``
+     - ``pack_data[5'(offset+6'(j))] =``
+     - ``pack_data[5'(offset+6'(j ^ 1))] =``
+     - ``top_one_pe``
+     - fails (two LLRs of a layer swapped)
+   * - ``asd_llr``
+     - ``* s1_gain) + ROUND_HALF;``
+     - ``* s1_gain) + (ROUND_HALF >> 1);``
+     - ``unit-llr``
+     - fails (wrong LLR rounding)
+   * - ``asd_llr``
+     - as above
+     - as above
+     - ``top_one_pe``
+     - passes, every LLR of that test sits at the search clip
 
 Test definitions
 ----------------
