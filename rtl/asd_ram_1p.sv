@@ -55,30 +55,17 @@ module asd_ram_1p #(
         ((WIDTH + macro_width(index) - 1) / macro_width(index));
   endfunction
 
+  function automatic int tiling_area(int index);
+    return tile_count(index) * macro_area(index);
+  endfunction
+
+  // Smallest total area wins, and fewer tiles break a tie
   function automatic int pick_macro();
     int best = 0;
     for (int index = 1; index < NUM_MACROS; index++) begin
-      if (tile_count(
-              index
-          ) * macro_area(
-              index
-          ) < tile_count(
-              best
-          ) * macro_area(
-              best
-          ) || (tile_count(
-              index
-          ) * macro_area(
-              index
-          ) == tile_count(
-              best
-          ) * macro_area(
-              best
-          ) && tile_count(
-              index
-          ) < tile_count(
-              best
-          ))) begin
+      int area = tiling_area(index);
+      int best_area = tiling_area(best);
+      if (area < best_area || (area == best_area && tile_count(index) < tile_count(best))) begin
         best = index;
       end
     end
