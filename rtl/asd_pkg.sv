@@ -28,7 +28,6 @@ package asd_pkg;
   localparam int X_ING = 8;  // ingest deadline lead before the rotation slot
   localparam int E_TAIL = 144;  // search end to output slot
   localparam int MEM_LATENCY_MAX = 256;  // quiet time before the first read after reset
-  localparam int COLLECT_GROUP = 6;  // PEs per collection group
   localparam int EGRESS_LEAD = 8;  // reorder-buffer read ahead of the output slot
   localparam int SEARCH_FIXED_LAT = 9;  // dispatch to result slot, plus four cycles a node
   localparam int L_DEFAULT = 1024;

@@ -60,9 +60,7 @@ module asd_timing
   // CONSTANTS
   localparam int F_MIN = 64;
   localparam int W_MIN = 192;
-  localparam int COLLECT_PES = (NUM_PE < COLLECT_GROUP) ? NUM_PE : COLLECT_GROUP;
-  localparam int COLLECT_GROUPS = (NUM_PE + COLLECT_GROUP - 1) / COLLECT_GROUP;
-  localparam int COLLECT_MAX = (5 * COLLECT_PES + 1) * COLLECT_GROUPS;  // result-collection delay in cycles
+  localparam int COLLECT_MAX = NUM_PE * CTX_PER_PE;  // result-collection delay in cycles
   localparam int IGNORED_HOLD = 16384;
   localparam int HALF_W = PACE_W / 2;
   localparam int COUNT_W = K_W + 1;

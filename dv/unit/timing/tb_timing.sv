@@ -231,7 +231,7 @@ module tb_timing;
         && (4'(c.layers) <= c.ports) && (c.group_size != 2'd3)
         && (c.re_count >= 1 && c.re_count <= 3276) && (c.pacing >= 32'h0002_0000)
         && (lead >= 64) && (window >= 192)
-        && ((window + 124) * 65536 <= 510 * longint'(c.pacing))
+        && ((window + 96) * 65536 <= 510 * longint'(c.pacing))
         && (c.search_mode == SEARCH_DF || (c.kbest_k >= 1 && c.kbest_k <= 8))
         && (longint'(c.floor_nodes) >= need) && (c.cap_nodes <= 256)
         && (c.cap_nodes >= c.floor_nodes) && (c.llr_clip >= 1);
@@ -677,7 +677,7 @@ module tb_timing;
     c.pacing = 32'h0002_0000 + ($urandom % 32'h0006_0000);
     if ($urandom % 20 == 0) c.pacing = 32'h0001_F000;
     c.re_count = 13'(1 + $urandom % MAX_RE);
-    window_max = (510 * longint'(c.pacing)) / 65536 - 124;
+    window_max = (510 * longint'(c.pacing)) / 65536 - 96;
     window = 192 + longint'(below(32'(window_max - 192 + 1)));
     if ($urandom % 20 == 0) window = window_max + 1;
     c.latency = 16'(lead + window);
