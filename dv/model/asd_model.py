@@ -7,6 +7,7 @@ from pathlib import Path
 import numpy as np
 
 import asd_pack
+import collect
 import control
 import llr
 import qr
@@ -538,11 +539,8 @@ class TopModel:
 
         contexts = self.num_pe * 4
         dispatcher = schedule.Dispatcher(self.num_pe)
+        collector = collect.Collector(self.num_pe)
         free_from = [0] * contexts
-        running = {}
-        slots = {}
-        last_picked = contexts - 1
-        delivered = []
         aborts = {cycle + 1 for cycle in self.control.aborts}
         flushes = {}
         for cycle, older, first in self.control.flushes:
@@ -558,32 +556,27 @@ class TopModel:
         offset = self.epoch_start
         empty_entry = {"valid": 0, "seq_base": 0, "live_limit": 0}
         self.results = {}
+        self.collection_delays = []
 
         for t in range(start, end):
-            # LLR unit takes the result the collector loaded on the cycle before
-            if delivered and delivered[0][0] == t:
-                _, result = delivered.pop(0)
+            abort = t in aborts
+            cut = flushes.get(t, [])
+
+            # Collection and the LLR unit
+            result, loaded, killed = collector.step(t, abort=abort, flushes=cut)
+            for context in loaded + killed:
+                free_from[context] = t + 1
+            if result is not None:
                 symbol = self.entry_at(result["tag"], t)
                 word = llr.llr_word(result, symbol.cfg)
                 rob[result["seq"]] = (t + LLR_LATENCY, result["seq"], word)
                 self.counters["NODES"] += result["nodes"]
                 dispatcher.take_result(t - offset, result["seq"], result["nodes"])
                 self.results[(symbol.index, result["k"])] = result
-
-            # Collector
-            full = [index for index, (ready, _) in slots.items() if ready <= t]
-            if full:
-                order = sorted(full, key=lambda index: (index - last_picked - 1) % contexts)
-                picked = order[0]
-                _, result = slots.pop(picked)
-                delivered.append((t + 1, result))
-                free_from[picked] = t + 1
-                last_picked = picked
+                self.collection_delays.append(t - result["finished"])
 
             for job in arrivals.get(t, []):
                 dispatcher.present(t - offset, job)
-
-            abort = t in aborts
 
             def cfg_of(tag):
                 symbol = self.entry_at(tag, t - 1)
@@ -605,29 +598,15 @@ class TopModel:
                 start_record = {"job": job, "budget": budget, "search_mode": cfg["search_mode"],
                                 "kbest_k": cfg["kbest_k"]}
                 result, cycles, _ = search.run_search(start_record)
-                free_from[context] = None
-                running[context] = (t + cycles, result)
+                if abort or any(job["tag"] == tag and job["k"] >= first for tag, first in cut):
+                    free_from[context] = t + 1
+                else:
+                    free_from[context] = None
+                    collector.start(context, t + cycles, dict(result, finished=t + cycles))
             elif event and event[0] == "erase":
                 job = event[1]
                 rob[job["seq"]] = (t, job["seq"], None)
                 self.counters["DEADLINE_MISS"] += 1
-
-            # Results reach their slots
-            for context in [c for c, (ready, _) in running.items() if ready == t + 1]:
-                ready, result = running.pop(context)
-                slots[context] = (ready, result)
-
-            # Flush and abort of searches
-            for tag, first in flushes.get(t, []):
-                for store in (running, slots):
-                    for context in [c for c, (_, r) in store.items() if r["tag"] == tag and r["k"] >= first]:
-                        del store[context]
-                        free_from[context] = t + 1
-            if abort:
-                for store in (running, slots):
-                    for context in list(store):
-                        del store[context]
-                        free_from[context] = t + 1
         return rob
 
     # EGRESS

@@ -1,4 +1,4 @@
-E_TAIL = 128
+E_TAIL = 144
 
 # Constellation factor c, c^2 (both UQ0.16) and largest N(s) per modulation
 FACTOR = (46341, 20724, 10112, 5026)

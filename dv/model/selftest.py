@@ -246,7 +246,7 @@ def test_top(args, Checks):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("test", choices=["pack", "layout", "maxlog", "qr", "search", "top"])
+    parser.add_argument("test", choices=["pack", "layout", "maxlog", "qr", "search", "collect", "top"])
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     if args.test == "pack":
@@ -257,6 +257,9 @@ def main():
         test_maxlog(args)
     elif args.test == "top":
         test_top(args, Checks)
+    elif args.test == "collect":
+        import selftest_collect
+        selftest_collect.test_collect(args, Checks)
     elif args.test == "qr":
         import selftest_fixed
         selftest_fixed.test_qr(args, Checks)

@@ -1,7 +1,9 @@
 from dataclasses import dataclass, field
 
+import collect
+
 X_ING = 8
-E_TAIL = 128
+E_TAIL = 144
 EGRESS_LEAD = 8
 STROBE_CHECK_CYCLES = 48
 IGNORED_HOLD = 16384
@@ -68,7 +70,7 @@ class Symbol:
 def check_config(cfg, input_lead, num_pe=24):
     """Names of the strobe checks that fail, bank counts excepted."""
     failures = []
-    collect = 4 * num_pe
+    collection = collect.collect_max(num_pe)
     layers, ports = cfg["layers"], cfg["ports"]
     window = cfg["latency"] - input_lead
     pacing = cfg["pacing"]
@@ -86,9 +88,9 @@ def check_config(cfg, input_lead, num_pe=24):
         failures.append("input lead")
     if window < W_MIN:
         failures.append("search window")
-    if (window + collect) * 65536 > (READY_QUEUE_DEPTH - 2) * pacing:
+    if (window + collection) * 65536 > (READY_QUEUE_DEPTH - 2) * pacing:
         failures.append("ready queue")
-    if (window + collect) * 65536 > (ROB_DEPTH - 2) * pacing:
+    if (window + collection) * 65536 > (ROB_DEPTH - 2) * pacing:
         failures.append("reorder buffer")
     kbest = cfg["search_mode"] == 1
     if kbest and not 1 <= cfg["kbest_k"] <= 8:

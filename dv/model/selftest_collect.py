@@ -1,0 +1,206 @@
+import numpy as np
+
+import collect
+
+CONTEXTS = collect.CONTEXTS_PER_PE
+SEARCH_FIXED_LAT = 9
+
+
+class Driver:
+    """Starts searches as the dispatcher can (one per cycle, on the context's phase, from the
+    second cycle after the context is free) and checks every result the LLR unit takes."""
+
+    def __init__(self, num_pe, checks, name, ready=None):
+        self.num_pe = num_pe
+        self.collector = collect.Collector(num_pe)
+        self.checks = checks
+        self.name = name
+        self.ready = ready
+        self.stalled = ready is not None
+        self.bound = collect.collect_max(num_pe)
+        self.free_from = [0] * (num_pe * CONTEXTS)
+        self.started = {}       # serial: (context, dispatch cycle, finish cycle, tag, k)
+        self.taken = {}         # serial: cycle taken by the LLR unit
+        self.cuts = []          # (cycle, tag, first k), first k 0 with every tag for an abort
+        self.serial = 0
+        self.worst = 0
+
+    def free(self, context, t):
+        return self.free_from[context] is not None and self.free_from[context] <= t - 1
+
+    def start(self, t, context, nodes, tag=0):
+        finish = t + 4 * nodes + SEARCH_FIXED_LAT
+        result = {"serial": self.serial, "tag": tag, "k": self.serial % 4096, "finished": finish}
+        self.started[self.serial] = (context, t, finish, tag, result["k"])
+        self.serial += 1
+        self.free_from[context] = None
+        self.collector.start(context, finish, result)
+
+    def step(self, t, abort=False, flushes=()):
+        ready = True if self.ready is None else self.ready(t)
+        result, loaded, killed = self.collector.step(t, ready=ready, abort=abort, flushes=flushes)
+        for context in loaded + killed:
+            self.free_from[context] = t + 1
+        if abort:
+            self.cuts.append((t, None, 0))
+        for tag, first in flushes:
+            self.cuts.append((t, tag, first))
+        if result is not None and result["serial"] >= 0:
+            serial = result["serial"]
+            self.checks.check(serial not in self.taken, f"{self.name}: result {serial} taken twice")
+            self.taken[serial] = t
+            delay = t - result["finished"]
+            self.worst = max(self.worst, delay)
+            if not self.stalled:
+                self.checks.check(delay <= self.bound,
+                                  f"{self.name}: result {serial} of context {self.started[serial][0]} "
+                                  f"finished on {result['finished']} taken on {t}, {delay} cycles")
+
+    def drain(self, t, limit=2000):
+        end = t + limit
+        while self.collector.held() and t < end:
+            self.step(t)
+            t += 1
+        return t
+
+    def finish(self):
+        """Every result is taken exactly once, or dropped by a cut that matched it before it
+        reached the output register."""
+        self.checks.check(self.collector.held() == 0, f"{self.name}: {self.collector.held()} results stuck")
+        for serial, (context, dispatched, _, tag, k) in self.started.items():
+            matching = [cycle for cycle, cut_tag, first in self.cuts
+                        if cycle >= dispatched and (cut_tag is None or (cut_tag == tag and k >= first))]
+            if serial in self.taken:
+                late = [cycle for cycle in matching if cycle < self.taken[serial]]
+                self.checks.check(self.stalled or not late, f"{self.name}: result {serial} taken on {self.taken[serial]} "
+                                            f"after a cut on {late[:1]}")
+            else:
+                self.checks.check(bool(matching), f"{self.name}: result {serial} of context {context} lost")
+
+
+def burst(checks, num_pe, rng, name, spread=4):
+    """Every context finishes within spread cycles, dispatched one per cycle beforehand."""
+    driver = Driver(num_pe, checks, name)
+    contexts = num_pe * CONTEXTS
+    target = 4 * contexts + 200
+    order = list(rng.permutation(contexts))
+    t = 0
+    for _ in range(3):
+        pending = list(order)
+        limit = t + 20 * contexts + 2000
+        while pending and t < limit:
+            for context in list(pending):
+                phase = context % CONTEXTS
+                if t % CONTEXTS != phase or not driver.free(context, t):
+                    continue
+                finish = target + (phase + 1 - target) % CONTEXTS
+                finish += CONTEXTS * int(rng.integers(0, max(1, spread // CONTEXTS)))
+                nodes = (finish - t - SEARCH_FIXED_LAT) // CONTEXTS
+                if nodes < 1:
+                    continue
+                driver.start(t, context, nodes)
+                pending.remove(context)
+                break
+            driver.step(t)
+            t += 1
+        checks.check(not pending, f"{name}: {len(pending)} contexts never free")
+        t = driver.drain(t)
+        target = t + 4 * contexts + 200
+    driver.finish()
+    checks.check(driver.serial == 3 * contexts, f"{name}: {driver.serial} jobs")
+    return driver
+
+
+def random_load(checks, num_pe, rng, name, cycles, mean_nodes, cuts=False, ready=None):
+    """One start per cycle on the first free context of the phase, with random node counts and,
+    if asked, random flushes and aborts."""
+    driver = Driver(num_pe, checks, name, ready)
+    for t in range(cycles):
+        abort = cuts and rng.random() < 0.002
+        flushes = []
+        if cuts and rng.random() < 0.01:
+            flushes = [(int(rng.integers(0, 4)), int(rng.integers(0, 4096)))]
+        if rng.random() < 0.9:
+            phase = t % CONTEXTS
+            for pe in range(num_pe):
+                context = pe * CONTEXTS + phase
+                if driver.free(context, t):
+                    nodes = int(min(256, max(1, rng.geometric(1 / mean_nodes))))
+                    driver.start(t, context, nodes, tag=int(rng.integers(0, 4)))
+                    break
+        driver.step(t, abort=abort, flushes=flushes)
+    driver.ready = None
+    driver.drain(cycles)
+    driver.finish()
+    return driver
+
+
+def constructed_worst(checks, num_pe, name):
+    """The state of the bound's argument on cycle V: every group register full, every PE register
+    loaded on V - 1, every context finished, and the target finishing on V and last in all three
+    round robins. Other contexts come back as soon as one start per cycle allows."""
+    driver = Driver(num_pe, checks, name)
+    collector = driver.collector
+    target_group = collector.groups - 1
+    target_pe = collector.members[target_group][-1]
+    target = target_pe * CONTEXTS
+    finish = 1001
+    placeholder = -1
+    for g in range(collector.groups):
+        collector.group_register[g] = (0, {"serial": placeholder, "tag": 0, "k": 0, "finished": 0})
+        placeholder -= 1
+    for pe in range(num_pe):
+        collector.pe_register[pe] = {"serial": placeholder, "tag": 0, "k": 0, "finished": 0}
+        placeholder -= 1
+    collector.output_pointer = target_group
+    collector.group_pointer[target_group] = len(collector.members[target_group]) - 1
+    collector.pe_pointer[target_pe] = 0
+    for context in range(num_pe * CONTEXTS):
+        dispatched = finish - 4 - SEARCH_FIXED_LAT - (context % CONTEXTS != 0)
+        driver.start(dispatched, context, 1)
+    target_serial = target
+    t = finish
+    while target_serial not in driver.taken and t < finish + 4 * driver.bound:
+        for context in range(num_pe * CONTEXTS):
+            if t % CONTEXTS == context % CONTEXTS and driver.free(context, t):
+                driver.start(t, context, 1)
+                break
+        driver.step(t)
+        t += 1
+    delay = driver.taken.get(target_serial, t) - finish
+    driver.drain(t)
+    driver.finish()
+    return driver, delay
+
+
+def test_collect(args, Checks):
+    checks = Checks("model-collect")
+    rng = np.random.default_rng(args.seed)
+
+    checks.check(collect.collect_max(24) == 124, "COLLECT_MAX at 24 PEs")
+    checks.check(collect.collect_max(1) == 6, "COLLECT_MAX at one PE")
+
+    # Shortest path through empty registers
+    collector = collect.Collector(24)
+    collector.start(5, 100, {"tag": 0, "k": 0})
+    taken = [t for t in range(90, 110) if collector.step(t)[0] is not None]
+    checks.check(taken == [103], f"lone result taken on {taken}, not 103")
+
+    worst = {}
+    for num_pe in (24, 1):
+        for round_ in range(4):
+            driver = burst(checks, num_pe, rng, f"burst {num_pe} PE round {round_}")
+            worst[("burst", num_pe)] = max(worst.get(("burst", num_pe), 0), driver.worst)
+        for mean in (1, 4, 20):
+            driver = random_load(checks, num_pe, rng, f"random {num_pe} PE mean {mean}", 6000, mean)
+            worst[("random", num_pe)] = max(worst.get(("random", num_pe), 0), driver.worst)
+        random_load(checks, num_pe, rng, f"cuts {num_pe} PE", 20000, 2, cuts=True)
+        random_load(checks, num_pe, rng, f"stalls {num_pe} PE", 6000, 2, cuts=True,
+                    ready=lambda t: rng.random() < 0.7)
+        driver, delay = constructed_worst(checks, num_pe, f"worst {num_pe} PE")
+        worst[("constructed", num_pe)] = delay
+        checks.check(delay == collect.collect_max(num_pe),
+                     f"constructed worst case at {num_pe} PE takes {delay} cycles")
+    for (kind, num_pe), value in sorted(worst.items()):
+        print(f"- {kind} {num_pe} PE: longest collection {value} cycles of {collect.collect_max(num_pe)}")
+    checks.finish()
