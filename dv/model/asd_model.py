@@ -114,6 +114,7 @@ class TopModel:
         self.notes = []
         self.counters = {name: 0 for name in plan.COUNTERS}
         self.group_cache = {}
+        self.collection_delays = []
         self.resets = [(0, 0), (plan.RESET_RELEASE, 1)]
         for event in definition.get("events", []):
             if event["action"] not in ("abort", "reset", "push_descriptor_after_reset"):
@@ -556,7 +557,6 @@ class TopModel:
         offset = self.epoch_start
         empty_entry = {"valid": 0, "seq_base": 0, "live_limit": 0}
         self.results = {}
-        self.collection_delays = []
 
         for t in range(start, end):
             abort = t in aborts
@@ -709,7 +709,8 @@ class TopModel:
             expected.append(f"llr {slot} {tuser:x} {last} {keep:x} {data:x}")
         (out / "expected.txt").write_text("\n".join(expected) + "\n")
 
-        summary = {"counters": self.counters, "words": len(self.expected), "notes": self.notes}
+        summary = {"counters": self.counters, "words": len(self.expected), "notes": self.notes,
+                   "longest_collection": max(self.collection_delays, default=0)}
         (out / "model_summary.json").write_text(json.dumps(summary, indent=2) + "\n")
 
 
