@@ -5,8 +5,12 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it (requests
 meeting on one state, full queues, errors and resets in mid-operation) and
 recomputed its budgets. A second review of the revised plan added rows 13 to
-18. Every fix below is in the specification, and none of them eases a
-requirement. The last column names the test or run in ``dv/`` that covers the
+18. Rows 19 to 23 come from the review of the registered result collector,
+the two-port RAM banks of the ingest and the egress, and the QR arithmetic
+with a shorter Q part. The fixes of rows 1 to 18 are in the specification,
+and none of them eases a requirement. Rows 19, 22 and 23 are corrections that
+the specification text still needs, and row 21 is a duty of the RTL.
+The last column names the test or run in ``dv/`` that covers the
 case, with its status in the test plan.
 
 .. list-table::
@@ -178,7 +182,72 @@ case, with its status in the test plan.
      - At R_k the entry is freed only if it holds that symbol tag and k.
        Otherwise only RE k leaves as an erasure.
      - ``top_omitted_re``, ``unit-re-ingest``
+   * - 19
+     - The egress section still says that E_TAIL covers 109 cycles
+       (collection 96, LLR unit 4, one cycle, EGRESS_LEAD 8) with 19 cycles
+       of margin. The collector section makes E_TAIL 144 with 124 cycles of
+       collection, 137 in all and 7 of margin. A testbench or checker sized
+       from the egress text allows 28 cycles too few for collection.
+     - minor
+     - The write buffer paragraph refers to the E_TAIL budget of the
+       dispatcher section instead of repeating it. The conclusion (no word
+       is lost with two-port banks) stands.
+     - ``model-collect``, ``unit-egress``
+   * - 20
+     - ``top_b2b_min_p`` runs P = 2.0 at the largest window of the old
+       checks, L = 1,052 (W = 924). With W + 124 both strobes fail the
+       ready-queue and reorder-buffer checks, so the test wrote no LLR word
+       and checked only refusals.
+     - minor
+     - The test now uses L = 1,024 (W = 896), the largest legal window at
+       P = 2.0 under the new checks, which keeps its intent.
+     - ``top_b2b_min_p``
+   * - 21
+     - With the two-port RE buffer an omitted RE leaves its entry empty. At
+       P = 2.0 and F = 128, a stream that sends every RE on consecutive
+       cycles from T + 49 but omits RE 945 has RE 1,969 written into entry
+       945 on cycle T + 2,019, which is R_945 + 1, the cycle of the rotation
+       read of RE 945. The RAM wrapper returns X for a read of the address
+       written on that cycle.
+     - minor
+     - None in the specification, which decides a hit from the entry state
+       and requires a zero sample on a miss. The RTL must select zero on a
+       miss instead of passing the RAM output through.
+     - none yet, proposed for ``unit-re-ingest``
+   * - 22
+     - The QR text says the gain of 14 iterations differs from K by less
+       than 2^-28. The difference is 3.8e-9, just above 2^-28 (3.7e-9). Only
+       the relative difference, 2.3e-9, is below it.
+     - minor
+     - Say "relative difference". It changes no output bit, because the Q
+       part keeps 16 fraction bits.
+     - ``model-qr``
+   * - 23
+     - The Q^H error budget of 8 LSB does not hold for a column that is
+       weaker than the noise. With one layer, three ports, ``regularize``
+       = 1, ``inv_noise`` = 65,535 and every entry of the column 2 LSB, Q^H
+       is off by 45.7 LSB from a floating-point QR of the same matrix (23.6
+       LSB at ``inv_noise`` = 16,000). The previous arithmetic gave 12.0 and
+       3.3. After the entry compensation the diagonal input is a few dozen
+       internal LSB, so the phase CORDIC stops turning after about six steps
+       while its later direction bits still turn the Q part in full.
+     - minor
+     - Every case above 8 LSB that we found has a column norm below sigma,
+       where the layer carries little information. The QR section should
+       limit its budget to columns whose norm is above sigma. On 3,000
+       random Rayleigh channels the largest error is 7.4 LSB and the RMS
+       error 1.6 LSB.
+     - ``unit-qr`` (bit-exact rows of this kind), ``model-qr`` for columns
+       above the noise
 
 Noted and not a fault: at L = 1,024 the time limit keeps budgets at about 220
 nodes or less, so the cap of 256 takes effect only above an L of about 1,150.
 This follows from four cycles per node.
+
+Also noted and not a fault: the collection bound is tight. With every
+register full, every context finished, the PE register loaded on V - 1 and
+the target context last in all three round robins, a result finished on V is
+taken on exactly V + 124 at ``NUM_PE`` = 24 (V + 6 with one PE), and no
+burst, random or flush pattern in ``model-collect`` goes beyond it. The 7
+cycles of margin in E_TAIL are therefore all there is, and any change to the
+collector must recompute COLLECT_MAX and E_TAIL.
