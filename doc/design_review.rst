@@ -194,13 +194,15 @@ case, with its status in the test plan.
        is lost with two-port banks) stands.
      - ``model-collect``, ``unit-egress``
    * - 20
-     - ``top_b2b_min_p`` runs P = 2.0 at the largest window of the old
-       checks, L = 1,052 (W = 924). With W + 124 both strobes fail the
-       ready-queue and reorder-buffer checks, so the test wrote no LLR word
-       and checked only refusals.
+     - ``top_b2b_min_p`` runs P = 2.0 at the largest window of the capacity
+       checks, L = 1,052 (W = 924). Checks written with W + 124 would refuse
+       both strobes, so the test would write no LLR word and check only
+       refusals.
      - minor
-     - The test now uses L = 1,024 (W = 896), the largest legal window at
-       P = 2.0 under the new checks, which keeps its intent.
+     - The checks keep W + NUM_PE * 4. A result is taken by D_k +
+       COLLECT_MAX = R_k + W - 20, which is before R_k + W + 96, so the
+       collection of every RE still ends before the rotation slot of the RE
+       510 places later. The test keeps W = 924.
      - ``top_b2b_min_p``
    * - 21
      - With the two-port RE buffer an omitted RE leaves its entry empty. At

@@ -281,7 +281,7 @@ it covers, by number.
      - 5
      - passes
    * - ``top_b2b_min_p``
-     - P = 2.0, W = 896, second strobe 6,600 cycles after the first
+     - P = 2.0, W = 924, second strobe 6,600 cycles after the first
      - 7
      - passes
    * - ``top_late_one_cycle``

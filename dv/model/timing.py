@@ -1,7 +1,5 @@
 from dataclasses import dataclass, field
 
-import collect
-
 X_ING = 8
 E_TAIL = 144
 EGRESS_LEAD = 8
@@ -70,7 +68,7 @@ class Symbol:
 def check_config(cfg, input_lead, num_pe=24):
     """Names of the strobe checks that fail, bank counts excepted."""
     failures = []
-    collection = collect.collect_max(num_pe)
+    collection = 4 * num_pe
     layers, ports = cfg["layers"], cfg["ports"]
     window = cfg["latency"] - input_lead
     pacing = cfg["pacing"]
