@@ -61,10 +61,10 @@ On a turn t of job J:
       TL(t) = 0                      if slack < 0
               min(511, slack >> 2)   otherwise
 
-   SEARCH_FIXED_LAT is 9. A search dispatched on cycle t with budget B has
-   its result in its context's result slot by cycle t + 9 + 4 * B (the
-   context timing of the search section), so TL(t) is the largest budget
-   whose result is in its slot by D.
+   SEARCH_FIXED_LAT is 9. A search dispatched on cycle t with budget B is
+   finished in its context by cycle t + 9 + 4 * B (the context timing of
+   the search section), so TL(t) is the largest budget whose search is
+   finished by D.
 
 3. Erasure. If TL(t) < need, J leaves on cycle t as an erasure. The
    dispatcher drives ``disp_egr_erase_valid`` on cycle t with {J.seq, J.tag,
@@ -83,7 +83,7 @@ On a turn t of job J:
 5. Wait. Otherwise J stays at the head, and cycle t + 1 is its next turn.
 
 A dispatched context must show ``pe_disp_ctx_free`` low from cycle t + 1
-until its search has ended and its result slot is empty.
+until its search has ended and its result has left the context.
 
 Budget
 ^^^^^^
@@ -150,8 +150,9 @@ The strobe check keeps Q within the queue by requiring
    (W - E_TAIL - SEARCH_FIXED_LAT) * 2^16 < (READY_QUEUE_DEPTH - 2) * P
 
 with P in its 16.16 register form. The ready-queue check of the timing
-section, (W + 96) * 2^16 <= (READY_QUEUE_DEPTH - 2) * P, is stricter than
-this. At the default L, F and P, Q is 210 of 512. An assertion checks that
+section, (W + COLLECT_MAX) * 2^16 <= (READY_QUEUE_DEPTH - 2) * P with
+COLLECT_MAX = 124, is stricter than this. At the default L, F and P, Q is
+207 of 512. An assertion checks that
 the queue is never full when a job arrives.
 
 The budget table entry of seq is written at dispatch and read when the
@@ -162,16 +163,21 @@ result collection ahead of the rotation slot of the RE 512 places later.
 Result collection and E_TAIL
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-E_TAIL (128 cycles) is the time from D_k to O_k. It covers:
+E_TAIL (144 cycles) is the time from D_k to O_k. A search is finished in
+its context by D_k, and the word must be in the reorder buffer one cycle
+before the read on O_k - EGRESS_LEAD. E_TAIL covers:
 
-- the result collection, at most NUM_PE * 4 = 96 cycles from the cycle the
-  result is in its slot to the cycle the LLR unit takes it (one result per
-  cycle over all contexts),
+- the result collection, at most COLLECT_MAX = 124 cycles from the cycle
+  the search is finished to the cycle the LLR unit takes the result (the
+  worst-case delay of the collector in the search section),
 - the LLR unit, 4 cycles,
 - one cycle before the reorder-buffer read, and
 - the read lead, EGRESS_LEAD = 8 cycles.
 
-That is 109 cycles, which leaves 19 cycles of margin.
+That is 137 cycles, which leaves 7 cycles of margin. The collector's round
+robin is fair per PE, and a finished context can have four results of its
+own PE ahead of it, which is why COLLECT_MAX is more than one cycle per
+context.
 
 Ports
 ^^^^^
@@ -378,10 +384,12 @@ Reorder buffer
 ^^^^^^^^^^^^^^
 
 The reorder buffer has ``ROB_DEPTH`` (512) entries. RE sequence number seq
-uses entry seq mod 512. The LLR data and keep of an entry sit in two
-one-port RAM banks chosen by bit 0 of seq, and each bank has an eight-entry
-write buffer in front of it. The entry's state (valid, erasure and seq bits
-15 to 9) is held in flops, so an erasure record never needs a RAM port.
+uses entry seq mod 512. The LLR data and keep of an entry sit in two RAM
+banks chosen by bit 0 of seq, each behind the two-port wrapper
+(``asd_ram_1r1w``, one read and one write port), so a write never waits for
+a read and the banks have no write buffer. The entry's state (valid,
+erasure and seq bits 15 to 9) is held in flops, so an erasure record never
+needs a RAM port.
 
 Three sources write the buffer, and each can write on every cycle:
 
@@ -392,16 +400,15 @@ Three sources write the buffer, and each can write on every cycle:
 A write on cycle c sets the entry valid, stores its seq and erasure flag,
 and is seen by a read on cycle c + 1 or later. Writes from different
 sources on one cycle always name different REs. An LLR word's data and keep
-go to its bank's write buffer on cycle c and on to the RAM on a later cycle
-on which the bank is not read. An erasure record writes no data.
+are written into its bank on cycle c. An erasure record writes no data.
 
 Read and output timing
 ^^^^^^^^^^^^^^^^^^^^^^
 
 The timing unit pulses ``tim_egr_slot_valid`` with ``tim_egr_slot`` (tag,
 k, seq, last) on cycle O_k - EGRESS_LEAD for every RE that is not flushed.
-On that cycle the egress reads entry seq mod 512. The read always takes the
-bank's port, and a word still in the write buffer is served from there.
+On that cycle the egress reads entry seq mod 512 through the read port of
+its bank.
 
 - Hit: the entry is valid and holds exactly seq. The word is the entry's
   data and keep, or an erasure word if the erasure flag is set. The entry's
@@ -546,15 +553,35 @@ Ports
      - 1 each
      - counter pulses above
 
-Limits
-^^^^^^
+Write buffer bound
+^^^^^^^^^^^^^^^^^^
 
-The write buffer of a bank grows only on a cycle where the bank is read
-while a word for it arrives, and a bank is read at most once every four
-cycles. It can therefore only fill when words for one bank arrive on
-nearly every cycle for about 32 cycles. A word that finds its write buffer
-full is lost, and its read misses. A bound checker asserts that this never
-happens.
+We use two-port banks because a one-port bank with a small write buffer
+can lose a word. With reads first, the buffer of a one-port bank grows by
+one word on every cycle on which the bank is read while a word for it
+arrives, and shrinks only on a cycle with neither. The worst case comes
+from the rates:
+
+- the LLR unit writes at most one word per cycle, and erasure records
+  write no data;
+- when easy and hard REs alternate, the easy REs of one parity finish
+  first, and the collector can hand over their results on every cycle for
+  as long as it has some waiting, which is up to NUM_PE * 4 = 96 results
+  and more when further searches end meanwhile;
+- the slot reads alternate banks except at a symbol boundary, so one bank
+  is read about once every 2P cycles (once in 4 at P = 2.0).
+
+A run of 96 words for one bank at P = 2.0 meets about 24 reads of that
+bank, and a longer run meets more. An eight-word buffer overflows after
+about 32 cycles of such a run, and a buffer sized for the whole run would
+need well over 24 words of 288 bits in each bank. The two-port banks take
+every word on the cycle it arrives, so no word can be lost.
+
+The banks add no drain time. A word written on cycle c is read from the RAM
+by a read on c + 1 or later, as the entry state is. E_TAIL therefore covers
+the same 109 cycles as before (collection 96, LLR unit 4, one cycle and
+EGRESS_LEAD 8), with 19 cycles of margin. A bound checker asserts that
+every LLR word with data is written into its bank on its arrival cycle.
 
 Test vectors
 ~~~~~~~~~~~~
