@@ -254,7 +254,7 @@ input lead. For RE k of the symbol:
      - O_k = T + L + floor(k * P)
 
 P is unsigned 16.16, so floor(k * P) is ``(k * P) >> 16``. X_ING is 8 and
-E_TAIL is 128. With an empty output FIFO and ``m_axis_llr_tready`` high,
+E_TAIL is 144. With an empty output FIFO and ``m_axis_llr_tready`` high,
 ``m_axis_llr_tvalid`` rises on exactly O_k for every RE, including erasures.
 The default P is 3.625 (``0x0003_A000``). Its output span,
 floor(3275 * 3.625) = 11,871 cycles, fits the short NR symbols at 333 MHz

@@ -61,10 +61,10 @@ On a turn t of job J:
       TL(t) = 0                      if slack < 0
               min(511, slack >> 2)   otherwise
 
-   SEARCH_FIXED_LAT is 9. A search dispatched on cycle t with budget B has
-   its result in its context's result slot by cycle t + 9 + 4 * B (the
-   context timing of the search section), so TL(t) is the largest budget
-   whose result is in its slot by D.
+   SEARCH_FIXED_LAT is 9. A search dispatched on cycle t with budget B is
+   finished in its context by cycle t + 9 + 4 * B (the context timing of
+   the search section), so TL(t) is the largest budget whose search is
+   finished by D.
 
 3. Erasure. If TL(t) < need, J leaves on cycle t as an erasure. The
    dispatcher drives ``disp_egr_erase_valid`` on cycle t with {J.seq, J.tag,
@@ -83,7 +83,7 @@ On a turn t of job J:
 5. Wait. Otherwise J stays at the head, and cycle t + 1 is its next turn.
 
 A dispatched context must show ``pe_disp_ctx_free`` low from cycle t + 1
-until its search has ended and its result slot is empty.
+until its search has ended and its result has left the context.
 
 Budget
 ^^^^^^
@@ -150,8 +150,9 @@ The strobe check keeps Q within the queue by requiring
    (W - E_TAIL - SEARCH_FIXED_LAT) * 2^16 < (READY_QUEUE_DEPTH - 2) * P
 
 with P in its 16.16 register form. The ready-queue check of the timing
-section, (W + 96) * 2^16 <= (READY_QUEUE_DEPTH - 2) * P, is stricter than
-this. At the default L, F and P, Q is 210 of 512. An assertion checks that
+section, (W + COLLECT_MAX) * 2^16 <= (READY_QUEUE_DEPTH - 2) * P with
+COLLECT_MAX = 124, is stricter than this. At the default L, F and P, Q is
+207 of 512. An assertion checks that
 the queue is never full when a job arrives.
 
 The budget table entry of seq is written at dispatch and read when the
@@ -162,16 +163,21 @@ result collection ahead of the rotation slot of the RE 512 places later.
 Result collection and E_TAIL
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-E_TAIL (128 cycles) is the time from D_k to O_k. It covers:
+E_TAIL (144 cycles) is the time from D_k to O_k. A search is finished in
+its context by D_k, and the word must be in the reorder buffer one cycle
+before the read on O_k - EGRESS_LEAD. E_TAIL covers:
 
-- the result collection, at most NUM_PE * 4 = 96 cycles from the cycle the
-  result is in its slot to the cycle the LLR unit takes it (one result per
-  cycle over all contexts),
+- the result collection, at most COLLECT_MAX = 124 cycles from the cycle
+  the search is finished to the cycle the LLR unit takes the result (the
+  worst-case delay of the collector in the search section),
 - the LLR unit, 4 cycles,
 - one cycle before the reorder-buffer read, and
 - the read lead, EGRESS_LEAD = 8 cycles.
 
-That is 109 cycles, which leaves 19 cycles of margin.
+That is 137 cycles, which leaves 7 cycles of margin. The collector's round
+robin is fair per PE, and a finished context can have four results of its
+own PE ahead of it, which is why COLLECT_MAX is more than one cycle per
+context.
 
 Ports
 ^^^^^

@@ -100,9 +100,9 @@ table is ignored (invalid configuration).
    * - search window
      - W >= 192 (``W_MIN``)
    * - ready queue
-     - (W + 96) * 65,536 <= (READY_QUEUE_DEPTH - 2) * P
+     - (W + 124) * 65,536 <= (READY_QUEUE_DEPTH - 2) * P
    * - reorder buffer
-     - (W + 96) * 65,536 <= (ROB_DEPTH - 2) * P
+     - (W + 124) * 65,536 <= (ROB_DEPTH - 2) * P
    * - K-best size
      - search_mode is DF, or 1 <= kbest_k <= 8
    * - floor
@@ -116,16 +116,17 @@ table is ignored (invalid configuration).
      - the bound load is a descriptor miss, or its layer and port counts
        equal layers and ports
 
-The constant 96 is the worst-case result-collection delay, one result a
-cycle over NUM_PE * 4 contexts, for the default build of 24 PEs. Both depths
-are 512, so the capacity checks read (W + 96) * 65,536 <= 510 * P, and the
-product 510 * P equals (P << 9) - (P << 1). At the default settings
-(W = 896, P = 3.625) the largest legal W is 1,752. At P = 2.0 it is 924.
+The constant 124 is COLLECT_MAX, the worst-case result-collection delay of
+the search section, for the default build of 24 PEs. Both depths are 512,
+so the capacity checks read (W + 124) * 65,536 <= 510 * P, and the product
+510 * P equals (P << 9) - (P << 1). At the default settings (W = 896,
+P = 3.625) the largest legal W is 1,724. At P = 2.0 it is 896.
 
 F_MIN covers the 48-cycle check, the bind and the rotation unit's read of
 group 0 ahead of R_0. W_MIN keeps the output slot of every RE behind its
 rotation slot by more than E_TAIL, so an erasure written at R_k always
-reaches the reorder buffer before O_k - EGRESS_LEAD.
+reaches the reorder buffer before O_k - EGRESS_LEAD. At W = W_MIN a job's
+time limit on its first turn (R_k + 11) is 7 nodes.
 
 Overlap check and flush
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -368,7 +369,8 @@ Module ports
 ~~~~~~~~~~~~
 
 ``asd_timing`` has one parameter, ``NUM_PE`` (default 24), which sets the
-collection delay of the capacity checks to ``NUM_PE * 4`` cycles.
+collection delay of the capacity checks to COLLECT_MAX cycles, as the
+search section defines it for ``NUM_PE`` PEs.
 
 .. list-table:: Ports of ``asd_timing``
    :header-rows: 1
