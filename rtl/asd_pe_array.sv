@@ -1,11 +1,15 @@
-// Search PE array with per-context free status and the result collector.
+// Search PE array with per-context free status and the registered result collector.
 module asd_pe_array
   import asd_pkg::*;
   import asd_pe_pkg::*;
 #(
-    parameter  int NUM_PE  = 24,
+    parameter int NUM_PE = 24,
     localparam int NUM_CTX = NUM_PE * CTX_PER_PE,
-    localparam int CTX_W   = $clog2(NUM_CTX)
+    localparam int CTX_W = $clog2(NUM_CTX),
+    localparam int COLLECT_GROUP = 6,  // PEs per group
+    localparam int NUM_GROUPS = (NUM_PE + COLLECT_GROUP - 1) / COLLECT_GROUP,
+    localparam int PICK_N = 8,  // round-robin width
+    localparam int PICK_W = $clog2(PICK_N)
 ) (
     input logic   clk,
     input logic   rst_n,
@@ -31,15 +35,35 @@ module asd_pe_array
     output result_t pe_llr_result
 );
 
+  // First candidate above the last pick, else the lowest candidate
+  function automatic logic [PICK_W-1:0] round_robin(logic [PICK_N-1:0] candidates,
+                                                    logic [PICK_W-1:0] last);
+    logic [PICK_W-1:0] pick;
+    pick = '0;
+    for (int i = PICK_N - 1; i >= 0; i--) begin
+      if (candidates[i]) begin
+        pick = PICK_W'(i);
+      end
+    end
+    for (int i = PICK_N - 1; i >= 0; i--) begin
+      if (candidates[i] && PICK_W'(i) > last) begin
+        pick = PICK_W'(i);
+      end
+    end
+    return pick;
+  endfunction
 
-  logic [NUM_CTX-1:0] slot_valid;
-  logic [NUM_CTX-1:0] slot_take;
-  result_t slot_result[NUM_CTX];
+  function automatic logic dropped(sym_tag_t tag, logic [K_W-1:0] k);
+    return tim_abort || (tim_flush_valid && tag == tim_flush_tag && k >= tim_flush_k);
+  endfunction
+
+  logic [NUM_PE-1:0] result_valid;
+  logic [NUM_PE-1:0] result_ready;
+  result_t result[NUM_PE];
 
   // PES
   for (genvar p = 0; p < NUM_PE; p++) begin : g_pe
     logic start_valid;
-    result_t pe_slot_result[CTX_PER_PE];
 
     assign start_valid = disp_pe_start_valid && (((CTX_W + 1)'(disp_pe_ctx) >> CTX_LOCAL_W) == (CTX_W + 1)'(p));
 
@@ -55,78 +79,119 @@ module asd_pe_array
         .tim_flush_valid(tim_flush_valid),
         .tim_flush_tag(tim_flush_tag),
         .tim_flush_k(tim_flush_k),
-        .slot_valid(slot_valid[CTX_PER_PE*p+:CTX_PER_PE]),
-        .slot_result(pe_slot_result),
-        .slot_take(slot_take[CTX_PER_PE*p+:CTX_PER_PE])
+        .result_valid(result_valid[p]),
+        .result_ready(result_ready[p]),
+        .result(result[p])
     );
-
-    for (genvar c = 0; c < CTX_PER_PE; c++) begin : g_slot
-      assign slot_result[CTX_PER_PE*p+c] = pe_slot_result[c];
-    end
   end
 
-  // COLLECTOR
-  logic [CTX_W-1:0] last_pick_q;
+  // OUTPUT REGISTER
   logic output_valid_q;
   result_t output_q;
-  logic [NUM_CTX-1:0] after_last;
-  logic [NUM_CTX-1:0] grant;
-  logic [CTX_W-1:0] grant_index;
-  logic collect;
-  result_t granted;
+  logic [PICK_W-1:0] output_last_q;
+  logic [NUM_GROUPS-1:0] group_valid;
+  logic [NUM_GROUPS-1:0] group_drop;
+  logic [NUM_GROUPS-1:0] group_candidate;
+  logic [NUM_GROUPS-1:0] group_take;
+  result_t group_result[NUM_GROUPS];
+  logic output_free;
+  logic output_load;
+  logic [PICK_W-1:0] output_pick;
+  result_t output_next;
+
+  assign group_candidate = group_valid & ~group_drop;
+  assign output_free = !output_valid_q || pe_llr_result_ready;
+  assign output_load = output_free && (group_candidate != '0);
+  assign output_pick = round_robin(PICK_N'(group_candidate), output_last_q);
 
   always_comb begin
-    for (int c = 0; c < NUM_CTX; c++) begin
-      after_last[c] = slot_valid[c] && (c > int'(last_pick_q));
+    output_next = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      group_take[g] = output_load && (output_pick == PICK_W'(g));
+      output_next   = output_next | ((output_pick == PICK_W'(g)) ? group_result[g] : '0);
     end
   end
-
-  // Round robin: the first full slot above the last pick, else the lowest
-  always_comb begin
-    logic [NUM_CTX-1:0] candidates;
-    candidates = (after_last != '0) ? after_last : slot_valid;
-    grant = '0;
-    grant_index = '0;
-    for (int c = NUM_CTX - 1; c >= 0; c--) begin
-      if (candidates[c]) begin
-        grant = '0;
-        grant[c] = 1'b1;
-        grant_index = CTX_W'(c);
-      end
-    end
-  end
-
-  always_comb begin
-    granted = '0;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      granted = granted | (grant[c] ? slot_result[c] : '0);
-    end
-  end
-
-  assign collect   = (slot_valid != '0) && (!output_valid_q || pe_llr_result_ready);
-  assign slot_take = collect ? grant : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_pick_q <= CTX_W'(NUM_CTX - 1);
       output_valid_q <= 1'b0;
-    end else begin
-      if (collect) begin
-        last_pick_q <= grant_index;
-        output_valid_q <= 1'b1;
-      end else if (pe_llr_result_ready) begin
-        output_valid_q <= 1'b0;
-      end
+      output_last_q  <= PICK_W'(NUM_GROUPS - 1);
+    end else if (output_load) begin
+      output_valid_q <= 1'b1;
+      output_last_q  <= output_pick;
+    end else if (output_free) begin
+      output_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (collect) begin
-      output_q <= granted;
+    if (output_load) begin
+      output_q <= output_next;
     end
   end
 
   assign pe_llr_result_valid = output_valid_q;
   assign pe_llr_result = output_q;
+
+  // GROUP REGISTERS
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+    localparam int FIRST = g * COLLECT_GROUP;
+    localparam int SIZE = (NUM_PE - FIRST < COLLECT_GROUP) ? NUM_PE - FIRST : COLLECT_GROUP;
+
+    logic [PICK_N-1:0] pe_candidate;
+    logic valid_q;
+    result_t result_q;
+    logic [PICK_W-1:0] last_q;
+    logic [PICK_W-1:0] pick;
+    result_t next;
+    logic drop;
+    logic free;
+    logic load;
+
+    always_comb begin
+      pe_candidate = '0;
+      for (int i = 0; i < SIZE; i++) begin
+        pe_candidate[i] = result_valid[FIRST+i] && !dropped(result[FIRST+i].tag, result[FIRST+i].k);
+      end
+    end
+
+    always_comb begin
+      next = '0;
+      for (int i = 0; i < SIZE; i++) begin
+        next = next | ((pick == PICK_W'(i)) ? result[FIRST+i] : '0);
+      end
+    end
+
+    assign drop = valid_q && dropped(result_q.tag, result_q.k);
+    assign free = !valid_q || group_take[g] || drop;
+    assign load = free && (pe_candidate != '0);
+    assign pick = round_robin(pe_candidate, last_q);
+
+    for (genvar i = 0; i < SIZE; i++) begin : g_ready
+      assign result_ready[FIRST+i] = load && (pick == PICK_W'(i));
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_q <= 1'b0;
+        last_q  <= PICK_W'(SIZE - 1);
+      end else if (load) begin
+        valid_q <= 1'b1;
+        last_q  <= pick;
+      end else if (free) begin
+        valid_q <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (load) begin
+        result_q <= next;
+      end
+    end
+
+    assign group_valid[g]  = valid_q;
+    assign group_drop[g]   = drop;
+    assign group_result[g] = result_q;
+  end
 
 endmodule

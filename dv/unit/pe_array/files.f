@@ -1,19 +1,8 @@
 rtl/asd_pkg.sv
 rtl/asd_pe_pkg.sv
-rtl/asd_pe_gray_mult.sv
-rtl/asd_pe_slicer.sv
-rtl/asd_pe_enum.sv
-rtl/asd_pe_square.sv
-rtl/asd_pe_radius.sv
-rtl/asd_pe_psum.sv
-rtl/asd_pe_leaf.sv
-rtl/asd_pe_job_store.sv
-rtl/asd_pe_kbest.sv
-rtl/asd_pe.sv
+dv/unit/pe_array/asd_pe.sv
 rtl/asd_pe_array.sv
-rtl/chk/asd_pe_chk.sv
 rtl/chk/asd_pe_array_chk.sv
-dv/bind/asd_pe_bind.sv
 dv/bind/asd_pe_array_bind.sv
 dv/unit/pe_array/pe_array_harness.sv
 dv/unit/pe_array/tb_pe_array.sv

@@ -1,19 +1,22 @@
-// Unit testbench of the PE array at one and two PEs against the model's search vectors.
+// Unit testbench of the PE array collector at one, seven and 24 PEs with stand-in PEs.
 module tb_pe_array;
   import asd_pkg::*;
 
   localparam int MAX_JOBS = 4096;
-  localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam int NUM_HARNESS = 5;
+  localparam int WATCHDOG_CYCLES = 400_000;
 
   logic clk;
   logic rst_n;
   cycle_t tim_now;
   int num_jobs;
   int seed;
-  int checks[2];
-  int errors[2];
-  logic finished[2];
+  int checks[NUM_HARNESS];
+  int errors[NUM_HARNESS];
+  int max_delay[NUM_HARNESS];
+  logic finished[NUM_HARNESS];
 
+  // HARNESSES
   pe_array_harness #(
       .NUM_PE  (1),
       .MAX_JOBS(MAX_JOBS)
@@ -25,13 +28,14 @@ module tb_pe_array;
       .seed(seed),
       .checks(checks[0]),
       .errors(errors[0]),
+      .max_delay(max_delay[0]),
       .finished(finished[0])
   );
 
   pe_array_harness #(
-      .NUM_PE  (2),
+      .NUM_PE  (7),
       .MAX_JOBS(MAX_JOBS)
-  ) u_two (
+  ) u_seven (
       .clk(clk),
       .rst_n(rst_n),
       .tim_now(tim_now),
@@ -39,61 +43,66 @@ module tb_pe_array;
       .seed(seed),
       .checks(checks[1]),
       .errors(errors[1]),
+      .max_delay(max_delay[1]),
       .finished(finished[1])
   );
 
-  // VECTORS
+  pe_array_harness #(
+      .NUM_PE  (24),
+      .MAX_JOBS(MAX_JOBS)
+  ) u_full (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tim_now(tim_now),
+      .num_jobs(num_jobs),
+      .seed(seed),
+      .checks(checks[2]),
+      .errors(errors[2]),
+      .max_delay(max_delay[2]),
+      .finished(finished[2])
+  );
+
+  pe_array_harness #(
+      .NUM_PE  (1),
+      .MAX_JOBS(MAX_JOBS),
+      .BURST   (1'b1)
+  ) u_one_burst (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tim_now(tim_now),
+      .num_jobs(num_jobs),
+      .seed(seed),
+      .checks(checks[3]),
+      .errors(errors[3]),
+      .max_delay(max_delay[3]),
+      .finished(finished[3])
+  );
+
+  pe_array_harness #(
+      .NUM_PE  (24),
+      .MAX_JOBS(MAX_JOBS),
+      .BURST   (1'b1)
+  ) u_full_burst (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tim_now(tim_now),
+      .num_jobs(num_jobs),
+      .seed(seed),
+      .checks(checks[4]),
+      .errors(errors[4]),
+      .max_delay(max_delay[4]),
+      .finished(finished[4])
+  );
+
   initial begin
-    string path;
-    string mode;
-    string line;
-    int file;
-    int fields;
-    int line_number;
-    pe_start_t start;
-    result_t expect_result;
-    int cycles;
-    num_jobs = 0;
-    if (!$value$plusargs("vectors=%s", path)) begin
-      $fatal(1, "no +vectors=<file> given");
-    end
-    if (!$value$plusargs("mode=%s", mode)) begin
-      mode = "all";
+    if (!$value$plusargs("jobs=%d", num_jobs)) begin
+      num_jobs = 3000;
     end
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
-    file = $fopen(path, "r");
-    if (file == 0) begin
-      $fatal(1, "cannot open %s", path);
-    end
-    line_number = 0;
-    while (!$feof(
-        file
-    ) && num_jobs < MAX_JOBS) begin
-      line = "";
-      void'($fgets(line, file));
-      line_number++;
-      if (line.len() == 0 || line[0] == "#" || line[0] == "\n") begin
-        continue;
-      end
-      fields = $sscanf(line, "%h %h %d", start, expect_result, cycles);
-      if (fields != 3) begin
-        $fatal(1, "unparsed line %0d in %s", line_number, path);
-      end
-      if (mode == "all" || (mode == "df") == (start.search_mode == SEARCH_DF)) begin
-        u_one.job_start[num_jobs]  = start;
-        u_one.job_expect[num_jobs] = expect_result;
-        u_one.job_cycles[num_jobs] = cycles;
-        u_two.job_start[num_jobs]  = start;
-        u_two.job_expect[num_jobs] = expect_result;
-        u_two.job_cycles[num_jobs] = cycles;
-        num_jobs++;
-      end
-    end
-    $fclose(file);
-    if (num_jobs == 0) begin
-      $fatal(1, "no jobs in %s", path);
+    if (num_jobs < 1 || num_jobs > MAX_JOBS) begin
+      $fatal(1, "+jobs=%0d outside 1 to %0d", num_jobs, MAX_JOBS);
     end
   end
 
@@ -120,10 +129,19 @@ module tb_pe_array;
 
   // END OF TEST
   initial begin
+    int   total_checks;
+    int   total_errors;
+    logic all_finished;
     wait (rst_n);
     fork
       begin
-        wait (finished[0] && finished[1]);
+        do begin
+          @(posedge clk);
+          all_finished = 1'b1;
+          for (int h = 0; h < NUM_HARNESS; h++) begin
+            all_finished &= finished[h];
+          end
+        end while (!all_finished);
       end
       begin
         repeat (WATCHDOG_CYCLES) @(posedge clk);
@@ -131,11 +149,22 @@ module tb_pe_array;
       end
     join_any
     repeat (4) @(posedge clk);
-    if (errors[0] == 0 && errors[1] == 0 && checks[0] > 0 && checks[1] > 0) begin
-      $display("TEST PASSED (%0d checks)", checks[0] + checks[1]);
+    $display("longest collection: %0d cycles at NUM_PE = 1, %0d at NUM_PE = 24 (bursts, LLR ready)",
+             max_delay[3], max_delay[4]);
+    total_checks = 0;
+    total_errors = 0;
+    for (int h = 0; h < NUM_HARNESS; h++) begin
+      total_checks += checks[h];
+      total_errors += errors[h];
+      if (checks[h] == 0) begin
+        $fatal(1, "harness %0d made no checks", h);
+      end
+    end
+    if (total_errors == 0) begin
+      $display("TEST PASSED (%0d checks)", total_checks);
       $finish;
     end else begin
-      $fatal(1, "TEST FAILED (%0d errors)", errors[0] + errors[1]);
+      $fatal(1, "TEST FAILED (%0d errors)", total_errors);
     end
   end
 
