@@ -437,13 +437,13 @@ campaign, which is not built yet.
      - ``top_one_pe``
      - fails (two LLRs of a layer swapped)
    * - ``asd_llr``
-     - ``* s1_gain) + ROUND_HALF;``
-     - ``* s1_gain) + (ROUND_HALF >> 1);``
+     - ``tree[0][ROWS-1][ROUND_BIT] = 1'b1;``
+     - ``tree[0][ROWS-1][ROUND_BIT-1] = 1'b1;``
      - ``unit-llr``
      - fails (wrong LLR rounding)
    * - ``asd_llr``
-     - as above
-     - as above
+     - ``* s1_gain) + ROUND_HALF;`` (the earlier 24 x 24 product)
+     - ``* s1_gain) + (ROUND_HALF >> 1);``
      - ``top_one_pe``
      - passes, every LLR of that test sits at the search clip
 
