@@ -150,8 +150,8 @@ The strobe check keeps Q within the queue by requiring
    (W - E_TAIL - SEARCH_FIXED_LAT) * 2^16 < (READY_QUEUE_DEPTH - 2) * P
 
 with P in its 16.16 register form. The ready-queue check of the timing
-section, (W + COLLECT_MAX) * 2^16 <= (READY_QUEUE_DEPTH - 2) * P with
-COLLECT_MAX = 124, is stricter than this. At the default L, F and P, Q is
+section, (W + 96) * 2^16 <= (READY_QUEUE_DEPTH - 2) * P, is stricter than
+this. At the default L, F and P, Q is
 207 of 512. An assertion checks that
 the queue is never full when a job arrives.
 

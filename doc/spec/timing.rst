@@ -100,9 +100,9 @@ table is ignored (invalid configuration).
    * - search window
      - W >= 192 (``W_MIN``)
    * - ready queue
-     - (W + 124) * 65,536 <= (READY_QUEUE_DEPTH - 2) * P
+     - (W + 96) * 65,536 <= (READY_QUEUE_DEPTH - 2) * P
    * - reorder buffer
-     - (W + 124) * 65,536 <= (ROB_DEPTH - 2) * P
+     - (W + 96) * 65,536 <= (ROB_DEPTH - 2) * P
    * - K-best size
      - search_mode is DF, or 1 <= kbest_k <= 8
    * - floor
@@ -116,11 +116,18 @@ table is ignored (invalid configuration).
      - the bound load is a descriptor miss, or its layer and port counts
        equal layers and ports
 
-The constant 124 is COLLECT_MAX, the worst-case result-collection delay of
-the search section, for the default build of 24 PEs. Both depths are 512,
-so the capacity checks read (W + 124) * 65,536 <= 510 * P, and the product
-510 * P equals (P << 9) - (P << 1). At the default settings (W = 896,
-P = 3.625) the largest legal W is 1,724. At P = 2.0 it is 896.
+The constant 96 is NUM_PE * 4 for the default build of 24 PEs. Both depths
+are 512, so the capacity checks read (W + 96) * 65,536 <= 510 * P, and the
+product 510 * P equals (P << 9) - (P << 1). At the default settings
+(W = 896, P = 3.625) the largest legal W is 1,752. At P = 2.0 it is 924.
+
+The checks keep the result collection of every RE ahead of the rotation
+slot of the RE 512 places later, which the dispatcher's budget table needs.
+A result is taken by the LLR unit by D_k + COLLECT_MAX = R_k + W - E_TAIL +
+COLLECT_MAX (the worst-case delay of the search section). COLLECT_MAX is
+less than E_TAIL + NUM_PE * 4 for every NUM_PE from 1 to 24, so the result
+is taken before R_k + W + NUM_PE * 4, and the check places that cycle
+before R_(k+510).
 
 F_MIN covers the 48-cycle check, the bind and the rotation unit's read of
 group 0 ahead of R_0. W_MIN keeps the output slot of every RE behind its
@@ -369,8 +376,7 @@ Module ports
 ~~~~~~~~~~~~
 
 ``asd_timing`` has one parameter, ``NUM_PE`` (default 24), which sets the
-collection delay of the capacity checks to COLLECT_MAX cycles, as the
-search section defines it for ``NUM_PE`` PEs.
+constant of the capacity checks to ``NUM_PE * 4`` cycles.
 
 .. list-table:: Ports of ``asd_timing``
    :header-rows: 1
