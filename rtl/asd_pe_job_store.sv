@@ -1,21 +1,62 @@
-// Per-context job store of one search PE.
+// Per-context job store of one search PE, read once per visit.
 module asd_pe_job_store
   import asd_pkg::*;
   import asd_pe_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        write_valid,
-    input  logic      [CTX_LOCAL_W-1:0] write_ctx,
-    input  pe_start_t                   write_data,
-    output pe_start_t                   entries    [CTX_PER_PE]
+    input logic clk,
+
+    input logic                        write_valid,
+    input logic      [CTX_LOCAL_W-1:0] write_ctx,
+    input pe_start_t                   write_data,
+
+    // LOOP FIELDS, DATA ONE CYCLE AFTER THE ADDRESS
+    input  logic      [CTX_LOCAL_W-1:0] read_ctx,
+    output loop_job_t                   read_data,
+
+    output job_head_t heads[CTX_PER_PE]
 );
 
-  // The entries hold data only. Every reader qualifies them with the
-  // context state, which is reset.
+  loop_job_t write_loop;
+
+  always_comb begin
+    write_loop.y = write_data.job.y;
+    write_loop.r = write_data.job.r;
+    write_loop.level_mods = write_data.job.level_mods;
+    write_loop.layers = write_data.job.layers;
+    write_loop.search_mode = write_data.search_mode;
+    write_loop.kbest_k = write_data.kbest_k;
+    write_loop.budget = write_data.budget;
+    write_loop.bias = write_data.job.bias;
+    write_loop.widen = write_data.job.widen;
+    write_loop.clip = write_data.job.clip;
+  end
+
+  asd_ram_1r1w #(
+      .DEPTH(CTX_PER_PE),
+      .WIDTH($bits(loop_job_t))
+  ) u_loop (
+      .clk(clk),
+      .re(1'b1),
+      .raddr(read_ctx),
+      .rdata(read_data),
+      .we(write_valid),
+      .waddr(write_ctx),
+      .wdata(write_loop)
+  );
+
+  // HEADS
+  // The heads hold data only. Every reader qualifies them with the context
+  // state, which is reset.
   always_ff @(posedge clk) begin
     for (int c = 0; c < CTX_PER_PE; c++) begin
       if (write_valid && write_ctx == CTX_LOCAL_W'(c)) begin
-        entries[c] <= write_data;
+        heads[c].seq <= write_data.job.seq;
+        heads[c].tag <= write_data.job.tag;
+        heads[c].k <= write_data.job.k;
+        heads[c].layers <= write_data.job.layers;
+        heads[c].level_mods <= write_data.job.level_mods;
+        heads[c].inv_noise <= write_data.job.inv_noise;
+        heads[c].perm <= write_data.job.perm;
       end
     end
   end

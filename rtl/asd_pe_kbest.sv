@@ -1,4 +1,4 @@
-// K-best survivor and candidate lists of the four contexts of a PE.
+// Sorted K-best survivor and candidate lists of the four contexts, as node slots.
 module asd_pe_kbest
   import asd_pkg::*;
   import asd_pe_pkg::*;
@@ -12,91 +12,93 @@ module asd_pe_kbest
     input logic                   init_valid,
     input logic [CTX_LOCAL_W-1:0] init_ctx,
 
-    // SURVIVOR READS BY STAGE
-    input  logic    [CTX_LOCAL_W-1:0]           s1_ctx,
-    input  logic    [    INDEX_W-1:0]           s1_parent,
-    output b_cplx_t [ MAX_LAYERS-2:0]           s1_psum,
-    input  logic    [CTX_LOCAL_W-1:0]           s2_ctx,
-    input  logic    [    INDEX_W-1:0]           s2_parent,
-    output b_cplx_t [ MAX_LAYERS-2:0]           s2_psum,
-    input  logic    [CTX_LOCAL_W-1:0]           s3_ctx,
-    input  logic    [    INDEX_W-1:0]           s3_parent,
-    output b_cplx_t [ MAX_LAYERS-2:0]           s3_psum,
-    output logic    [ BIAS_SUM_W-1:0]           s3_bias_sum,
-    output logic    [ MAX_LAYERS-1:0][1:0][3:0] s3_labels,
-    input  logic    [CTX_LOCAL_W-1:0]           s4_ctx,
-    input  logic    [    INDEX_W-1:0]           s4_parent,
-    output logic    [      PED_W-1:0]           s4_ped,
-    output logic    [ MAX_LAYERS-1:0][1:0][3:0] s4_labels,
-
     // CANDIDATE BOUND FOR S3
-    output logic               s3_cand_full,
-    output logic [  PED_W-1:0] s3_cand_last_ped,
-    input  logic [        3:0] s3_k,
-    // COUNTS FOR S4
-    output logic [COUNT_W-1:0] s4_survivor_count,
+    input  logic [CTX_LOCAL_W-1:0] s3_ctx,
+    input  logic [            3:0] s3_k,
+    output logic                   s3_cand_full,
+    output logic [      PED_W-1:0] s3_cand_last_ped,
+
+    // LISTS OF THE S4 CONTEXT
+    input  logic [CTX_LOCAL_W-1:0] s4_ctx,
+    input  logic [    INDEX_W-1:0] s4_parent,
+    input  logic [            3:0] s4_k,
+    output logic [    COUNT_W-1:0] s4_survivor_count,
+    output logic                   s4_select,           // node list that holds the survivors
+    output logic [    INDEX_W-1:0] s4_parent_slot,
+    output logic [    INDEX_W-1:0] s4_next_parent_slot,
 
     // INSERT AND LEVEL SWAP FROM S4
-    input logic            insert_valid,
-    input survivor_t       insert_entry,
-    input logic      [3:0] insert_k,
-    input logic            swap_valid
+    input  logic               insert_valid,
+    input  logic [  PED_W-1:0] insert_ped,
+    output logic [INDEX_W-1:0] insert_slot,   // node slot that takes the new candidate
+    output logic [INDEX_W-1:0] head_slot,     // first candidate after this visit
+    input  logic               swap_valid
 );
 
-  // Packed, so that the lists stay flops rather than an inferred memory
-  survivor_t [CTX_PER_PE-1:0][1:0][KBEST_MAX-1:0] list_q;
-  logic [CTX_PER_PE-1:0] select_q;  // which list holds the survivors
+  logic [CTX_PER_PE-1:0] select_q;
   logic [COUNT_W-1:0] survivor_count_q[CTX_PER_PE];
   logic [COUNT_W-1:0] cand_count_q[CTX_PER_PE];
+  logic [INDEX_W-1:0] survivor_slot_q[CTX_PER_PE][KBEST_MAX];
+  logic [INDEX_W-1:0] cand_slot_q[CTX_PER_PE][KBEST_MAX];
+  logic [PED_W-1:0] cand_ped_q[CTX_PER_PE][KBEST_MAX];
 
-  // READS
-  assign s1_psum = list_q[s1_ctx][select_q[s1_ctx]][s1_parent].psum;
-  assign s2_psum = list_q[s2_ctx][select_q[s2_ctx]][s2_parent].psum;
-  assign s3_psum = list_q[s3_ctx][select_q[s3_ctx]][s3_parent].psum;
-  assign s3_bias_sum = list_q[s3_ctx][select_q[s3_ctx]][s3_parent].bias_sum;
-  assign s3_labels = list_q[s3_ctx][select_q[s3_ctx]][s3_parent].labels;
-  assign s4_ped = list_q[s4_ctx][select_q[s4_ctx]][s4_parent].ped;
-  assign s4_labels = list_q[s4_ctx][select_q[s4_ctx]][s4_parent].labels;
-  assign s4_survivor_count = survivor_count_q[s4_ctx];
-
-  logic [INDEX_W-1:0] s3_last_index;
-  assign s3_last_index = INDEX_W'(s3_k - 4'd1);
+  // S3 BOUND
   assign s3_cand_full = (cand_count_q[s3_ctx] == COUNT_W'(s3_k));
-  assign s3_cand_last_ped = list_q[s3_ctx][!select_q[s3_ctx]][s3_last_index].ped;
+  assign s3_cand_last_ped = cand_ped_q[s3_ctx][INDEX_W'(s3_k-4'd1)];
+
+  // S4 READS
+  assign s4_survivor_count = survivor_count_q[s4_ctx];
+  assign s4_select = select_q[s4_ctx];
+  assign s4_parent_slot = survivor_slot_q[s4_ctx][s4_parent];
+  assign s4_next_parent_slot = survivor_slot_q[s4_ctx][s4_parent+1'b1];
 
   // SORTED INSERT
-  // The new entry goes after every entry with an equal or lower PED, and the
-  // entries behind it move down one place, dropping the K-th.
-  survivor_t cand_current[KBEST_MAX];
-  survivor_t cand_next[KBEST_MAX];
+  // The new candidate goes after every candidate with an equal or lower PED,
+  // and the ones behind it move down one place. A full list drops its last
+  // candidate, whose node slot the new one takes.
+  logic [COUNT_W-1:0] cand_count;
+  logic [INDEX_W-1:0] cand_slot_next[KBEST_MAX];
+  logic [PED_W-1:0] cand_ped_next[KBEST_MAX];
   logic [COUNT_W-1:0] cand_count_next;
+  logic cand_full;
+
+  assign cand_count = cand_count_q[s4_ctx];
+  assign cand_full = (cand_count == COUNT_W'(s4_k));
+  assign insert_slot = cand_full ? cand_slot_q[s4_ctx][INDEX_W'(s4_k-4'd1)] : INDEX_W'(cand_count);
+  assign cand_count_next = cand_full ? cand_count : cand_count + 1'b1;
 
   always_comb begin
     logic [KBEST_MAX-1:0] after;
     for (int e = 0; e < KBEST_MAX; e++) begin
-      cand_current[e] = list_q[s4_ctx][!select_q[s4_ctx]][e];
-      after[e] = (COUNT_W'(e) < cand_count_q[s4_ctx]) && (cand_current[e].ped > insert_entry.ped);
+      after[e] = (COUNT_W'(e) < cand_count) && (cand_ped_q[s4_ctx][e] > insert_ped);
     end
     for (int e = 0; e < KBEST_MAX; e++) begin
       if (e > 0 && after[e-1]) begin
-        cand_next[e] = cand_current[e-1];
-      end else if (after[e] || COUNT_W'(e) == cand_count_q[s4_ctx]) begin
-        cand_next[e] = insert_entry;
+        cand_slot_next[e] = cand_slot_q[s4_ctx][e-1];
+        cand_ped_next[e]  = cand_ped_q[s4_ctx][e-1];
+      end else if (after[e] || COUNT_W'(e) == cand_count) begin
+        cand_slot_next[e] = insert_slot;
+        cand_ped_next[e]  = insert_ped;
       end else begin
-        cand_next[e] = cand_current[e];
+        cand_slot_next[e] = cand_slot_q[s4_ctx][e];
+        cand_ped_next[e]  = cand_ped_q[s4_ctx][e];
       end
-    end
-    if (cand_count_q[s4_ctx] == COUNT_W'(insert_k)) begin
-      cand_count_next = cand_count_q[s4_ctx];
-    end else begin
-      cand_count_next = cand_count_q[s4_ctx] + 1'b1;
     end
   end
 
+  assign head_slot = insert_valid ? cand_slot_next[0] : cand_slot_q[s4_ctx][0];
+
+  // LIST UPDATE
+  // The slot and PED lists hold data only, qualified by the counts.
   always_ff @(posedge clk) begin
-    if (insert_valid) begin
-      for (int e = 0; e < KBEST_MAX; e++) begin
-        list_q[s4_ctx][!select_q[s4_ctx]][e] <= cand_next[e];
+    for (int c = 0; c < CTX_PER_PE; c++) begin
+      if (s4_ctx == CTX_LOCAL_W'(c)) begin
+        if (swap_valid) begin
+          survivor_slot_q[c] <= insert_valid ? cand_slot_next : cand_slot_q[c];
+        end else if (insert_valid) begin
+          cand_slot_q[c] <= cand_slot_next;
+          cand_ped_q[c]  <= cand_ped_next;
+        end
       end
     end
   end
@@ -114,14 +116,12 @@ module asd_pe_kbest
         if (init_valid && init_ctx == CTX_LOCAL_W'(c)) begin
           survivor_count_q[c] <= COUNT_W'(1);
           cand_count_q[c] <= '0;
-        end else if (s4_ctx == CTX_LOCAL_W'(c) && (insert_valid || swap_valid)) begin
-          if (swap_valid) begin
-            select_q[c] <= !select_q[c];
-            survivor_count_q[c] <= insert_valid ? cand_count_next : cand_count_q[c];
-            cand_count_q[c] <= '0;
-          end else begin
-            cand_count_q[c] <= cand_count_next;
-          end
+        end else if (s4_ctx == CTX_LOCAL_W'(c) && swap_valid) begin
+          select_q[c] <= !select_q[c];
+          survivor_count_q[c] <= insert_valid ? cand_count_next : cand_count;
+          cand_count_q[c] <= '0;
+        end else if (s4_ctx == CTX_LOCAL_W'(c) && insert_valid) begin
+          cand_count_q[c] <= cand_count_next;
         end
       end
     end

@@ -54,6 +54,16 @@ package asd_pe_pkg;
     label_t  sym_im;
   } level_enum_t;
 
+  // Next position of a context after a visit
+  typedef enum logic [2:0] {
+    MOVE_DESCEND = 3'd0,
+    MOVE_STAY    = 3'd1,
+    MOVE_ASCEND  = 3'd2,
+    MOVE_PARENT  = 3'd3,  // next K-best survivor at the same level
+    MOVE_LEVEL   = 3'd4,  // first K-best survivor of the next level
+    MOVE_STOP    = 3'd5
+  } move_e;
+
   // Leaf handed to the side pipeline
   typedef struct packed {
     logic [CTX_LOCAL_W-1:0] ctx;
@@ -66,13 +76,52 @@ package asd_pe_pkg;
     logic [PED_W-1:0] clip;
   } leaf_t;
 
-  // K-best survivor or candidate: a path with the partial sums of its lower levels
+  // Path node: a depth-first path entry or a K-best survivor or candidate,
+  // with the partial sums of its lower levels
   typedef struct packed {
     logic [PED_W-1:0] ped;
     logic [BIAS_SUM_W-1:0] bias_sum;
     logic [MAX_LAYERS-1:0][1:0][3:0] labels;
     b_cplx_t [MAX_LAYERS-2:0] psum;
-  } survivor_t;
+  } node_t;
+
+  // Job fields read by the loop, once per visit
+  typedef struct packed {
+    yt_t [MAX_LAYERS-1:0] y;
+    rs_tri_t r;
+    mod_e [MAX_LAYERS-1:0] level_mods;
+    logic [2:0] layers;
+    search_mode_e search_mode;
+    logic [3:0] kbest_k;
+    logic [BUDGET_W-1:0] budget;
+    logic [MAX_LAYERS-1:0][BIAS_W-1:0] bias;
+    logic [PED_W-1:0] widen;
+    logic [PED_W-1:0] clip;
+  } loop_job_t;
+
+  // Job fields of the result and of the flush compare
+  typedef struct packed {
+    re_seq_t seq;
+    sym_tag_t tag;
+    re_index_t k;
+    logic [2:0] layers;
+    mod_e [MAX_LAYERS-1:0] level_mods;
+    logic [INV_NOISE_W-1:0] inv_noise;
+    perm_t perm;
+  } job_head_t;
+
+  // Coefficients R_ji of a child at level i for the lower levels j. Entry
+  // (j, i) of the upper triangle sits at i*(i-1)/2 + j, and products for
+  // j >= i are formed from a neighbouring entry and never used.
+  function automatic rs_cplx_t lower_coefficient(rs_cplx_t [NUM_UPPER-1:0] upper,
+                                                 logic [LEVEL_W-1:0] level, int j);
+    int index;
+    index = int'(level) * (int'(level) - 1) / 2 + j;
+    if (level == '0) begin
+      return upper[0];
+    end
+    return upper[(index>NUM_UPPER-1)?NUM_UPPER-1 : index];
+  endfunction
 
   function automatic label_t to_gray(logic [3:0] index);
     return index ^ (index >> 1);

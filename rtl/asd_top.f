@@ -17,10 +17,12 @@ rtl/asd_pe_gray_mult.sv
 rtl/asd_pe_job_store.sv
 rtl/asd_pe_kbest.sv
 rtl/asd_pe_leaf.sv
+rtl/asd_pe_nodes.sv
 rtl/asd_pe_psum.sv
 rtl/asd_pe_radius.sv
 rtl/asd_pe_slicer.sv
 rtl/asd_pe_square.sv
+rtl/asd_pe_step.sv
 rtl/asd_qr.sv
 rtl/asd_qr_array.sv
 rtl/asd_qr_diag.sv

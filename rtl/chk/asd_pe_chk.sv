@@ -13,7 +13,7 @@ module asd_pe_chk
 
     input logic                        start_accept,
     input logic      [CTX_LOCAL_W-1:0] start_ctx,
-    input pe_start_t                   jobs        [CTX_PER_PE],
+    input pe_start_t                   start,
     input logic      [ CTX_PER_PE-1:0] ctx_busy,
     input logic      [ CTX_PER_PE-1:0] kill_ctx,
 
@@ -39,6 +39,15 @@ module asd_pe_chk
     input logic                   result_write,
     input logic [CTX_LOCAL_W-1:0] result_ctx
 );
+
+  // JOBS
+  pe_start_t jobs[CTX_PER_PE];
+
+  always_ff @(posedge clk) begin
+    if (start_accept) begin
+      jobs[start_ctx] <= start;
+    end
+  end
 
   // INDEPENDENT METRIC
   function automatic logic signed [MET_W+1:0] point_norm(label_t label, mod_e mod);

@@ -1,5 +1,6 @@
 rtl/asd_pkg.sv
 rtl/asd_pe_pkg.sv
+rtl/asd_ram_1r1w.sv
 rtl/asd_pe_gray_mult.sv
 rtl/asd_pe_slicer.sv
 rtl/asd_pe_enum.sv
@@ -9,6 +10,8 @@ rtl/asd_pe_psum.sv
 rtl/asd_pe_leaf.sv
 rtl/asd_pe_job_store.sv
 rtl/asd_pe_kbest.sv
+rtl/asd_pe_nodes.sv
+rtl/asd_pe_step.sv
 rtl/asd_pe.sv
 rtl/asd_pe_array.sv
 rtl/chk/asd_pe_chk.sv
