@@ -34,6 +34,7 @@ module asd_pe_leaf
   logic [MAX_LAYERS-1:0][1:0][3:0] x_ml_q[CTX_PER_PE];
   logic [MAX_BITS-1:0] x_ml_bits_q[CTX_PER_PE];
   logic signed [MET_W-1:0] lam_bar_q[CTX_PER_PE][MAX_BITS];
+  logic [CTX_PER_PE-1:0] fresh_q;  // no leaf accepted yet, every lambda_bar reads as INF
   logic [MAX_LAYERS-1:0][MET_W-1:0] layer_max_q[CTX_PER_PE];
 
   // STAGE REGISTERS
@@ -62,9 +63,7 @@ module asd_pe_leaf
 
   logic l4_valid_q;
   logic [CTX_LOCAL_W-1:0] l4_ctx_q;
-  logic signed [MET_W-1:0] l4_bar_q[MAX_BITS];
   logic signed [MET_W-1:0] l4_pair_max_q[MAX_LAYERS][2];
-  logic signed [MET_W-1:0] l4_lam_ml_q;
   logic [MAX_LAYERS-1:0][1:0][3:0] l4_x_ml_q;
   logic [MAX_BITS-1:0] l4_x_ml_bits_q;
 
@@ -125,7 +124,7 @@ module asd_pe_leaf
     for (int b = 0; b < MAX_BITS; b++) begin
       logic signed [MET_W-1:0] current;
       logic signed [MET_W-1:0] candidate;
-      current   = lam_bar_q[l2_ctx_q][b];
+      current   = fresh_q[l2_ctx_q] ? MET_INF : lam_bar_q[l2_ctx_q][b];
       candidate = current;
       if (l2_differs_q[b]) begin
         if (l2_new_ml_q) begin
@@ -193,11 +192,26 @@ module asd_pe_leaf
   always_ff @(posedge clk) begin
     if (l3_valid_q) begin
       l4_ctx_q <= l3_ctx_q;
-      l4_bar_q <= l3_bar_q;
       l4_pair_max_q <= l3_pair_max;
-      l4_lam_ml_q <= l3_lam_ml_q;
       l4_x_ml_q <= l3_x_ml_q;
       l4_x_ml_bits_q <= l3_x_ml_bits_q;
+    end
+  end
+
+  // L3 METRIC WRITE
+  // The metrics are written one cycle ahead of x_ML and the per-layer
+  // maxima. Their next reader is the context's next leaf, at least four
+  // cycles later, while the radius must see x_ML and the maxima of a leaf
+  // only from the second visit after it.
+  logic l3_write;
+
+  assign l3_write = l3_valid_q && !kill_ctx[l3_ctx_q];
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CTX_PER_PE; c++) begin
+      if (l3_write && l3_ctx_q == CTX_LOCAL_W'(c)) begin
+        lam_bar_q[c] <= l3_bar_q;
+      end
     end
   end
 
@@ -216,32 +230,30 @@ module asd_pe_leaf
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fresh_q <= '1;
       for (int c = 0; c < CTX_PER_PE; c++) begin
         lam_ml_q[c] <= MET_INF;
         x_ml_q[c] <= '0;
         x_ml_bits_q[c] <= '0;
         layer_max_q[c] <= {MAX_LAYERS{MET_INF}};
-        for (int b = 0; b < MAX_BITS; b++) begin
-          lam_bar_q[c][b] <= MET_INF;
-        end
       end
     end else begin
       for (int c = 0; c < CTX_PER_PE; c++) begin
         if (init_valid && init_ctx == CTX_LOCAL_W'(c)) begin
+          fresh_q[c] <= 1'b1;
           lam_ml_q[c] <= MET_INF;
           x_ml_q[c] <= '0;
           x_ml_bits_q[c] <= '0;
           layer_max_q[c] <= {MAX_LAYERS{MET_INF}};
-          for (int b = 0; b < MAX_BITS; b++) begin
-            lam_bar_q[c][b] <= MET_INF;
+        end else begin
+          if (l3_write && l3_ctx_q == CTX_LOCAL_W'(c)) begin
+            fresh_q[c]  <= 1'b0;
+            lam_ml_q[c] <= l3_lam_ml_q;
           end
-        end else if (l4_write && l4_ctx_q == CTX_LOCAL_W'(c)) begin
-          lam_ml_q[c] <= l4_lam_ml_q;
-          x_ml_q[c] <= l4_x_ml_q;
-          x_ml_bits_q[c] <= l4_x_ml_bits_q;
-          layer_max_q[c] <= l4_layer_max;
-          for (int b = 0; b < MAX_BITS; b++) begin
-            lam_bar_q[c][b] <= l4_bar_q[b];
+          if (l4_write && l4_ctx_q == CTX_LOCAL_W'(c)) begin
+            x_ml_q[c] <= l4_x_ml_q;
+            x_ml_bits_q[c] <= l4_x_ml_bits_q;
+            layer_max_q[c] <= l4_layer_max;
           end
         end
       end
@@ -254,6 +266,7 @@ module asd_pe_leaf
   assign result_x_ml = x_ml_q[result_ctx];
   assign result_erasure = (lam_ml_q[result_ctx] == MET_INF);
 
+  // An erased result ignores the differences, so a fresh context needs no INF here
   always_comb begin
     for (int b = 0; b < MAX_BITS; b++) begin
       logic signed [MET_W:0] difference;

@@ -31,17 +31,44 @@ module asd_pe_chk
     input leaf_t                   leaf,
 
     // Soft state
-    input logic signed [MET_W-1:0] lam_bar[CTX_PER_PE][MAX_BITS],
+    input logic signed [MET_W-1:0] lam_bar_stored[CTX_PER_PE][MAX_BITS],
+    input logic [CTX_PER_PE-1:0] lam_bar_fresh,
+    input logic [CTX_PER_PE-1:0] layer_max_pending,  // metrics written, maxima not yet
     input logic signed [MET_W-1:0] lam_ml[CTX_PER_PE],
     input logic [MAX_LAYERS-1:0][1:0][3:0] x_ml[CTX_PER_PE],
     input logic [MAX_LAYERS-1:0][MET_W-1:0] layer_max[CTX_PER_PE],
 
     input logic                   result_write,
-    input logic [CTX_LOCAL_W-1:0] result_ctx
+    input logic [CTX_LOCAL_W-1:0] result_ctx,
+
+    // RAM handshakes
+    input logic [CTX_LOCAL_W-1:0] job_read_ctx,
+    input logic                   s1_valid,
+    input logic                   s1_top,
+    input logic                   node_read,
+    input logic [CTX_LOCAL_W+3:0] node_read_addr,
+    input logic [CTX_LOCAL_W+3:0] node_write_addr,
+    input logic                   node_write,
+    input logic [CTX_LOCAL_W-1:0] s4_node_ctx,
+
+    // K-best slot lists
+    input logic [3:0] survivor_count[CTX_PER_PE],
+    input logic [3:0] cand_count[CTX_PER_PE],
+    input logic [2:0] survivor_slot[CTX_PER_PE][KBEST_MAX],
+    input logic [2:0] cand_slot[CTX_PER_PE][KBEST_MAX]
 );
 
   // JOBS
   pe_start_t jobs[CTX_PER_PE];
+  logic signed [MET_W-1:0] lam_bar[CTX_PER_PE][MAX_BITS];
+
+  always_comb begin
+    for (int c = 0; c < CTX_PER_PE; c++) begin
+      for (int b = 0; b < MAX_BITS; b++) begin
+        lam_bar[c][b] = lam_bar_fresh[c] ? MET_INF : lam_bar_stored[c][b];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (start_accept) begin
@@ -206,7 +233,7 @@ module asd_pe_chk
     for (genvar l = 0; l < MAX_LAYERS; l++) begin : g_level
       a_layer_max :
       assert property (@(posedge clk) disable iff (!rst_n)
-          ctx_busy[c] && l < int'(jobs[c].job.layers) |->
+          ctx_busy[c] && !layer_max_pending[c] && l < int'(jobs[c].job.layers) |->
           $signed(
           layer_max[c][l]
       ) == used_max(
@@ -229,6 +256,71 @@ module asd_pe_chk
         jobs[c].job
     ) && lam_ml[c] == MET_INF |-> min_lambda_q[c] == (MET_W + 2)'(MET_INF));
   end
+
+  // JOB STORE PORTS
+  // A start writes the phase context while the next context is read.
+  a_job_read_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) start_accept |-> start_ctx != job_read_ctx);
+
+  // NODE STORE PORTS
+  logic node_read_q;
+  logic [CTX_LOCAL_W-1:0] node_read_ctx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      node_read_q <= 1'b0;
+      node_read_ctx_q <= '0;
+    end else begin
+      node_read_q <= node_read;
+      node_read_ctx_q <= node_read_addr[CTX_LOCAL_W+3:4];
+    end
+  end
+
+  // Every visit below the root takes the node read on the cycle before it
+  a_node_read_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_valid && !s1_top |-> node_read_q && node_read_ctx_q == phase);
+
+  // Each context reads and writes only its own nodes
+  a_node_read_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      node_read |-> node_read_addr[CTX_LOCAL_W+3:4] == s4_node_ctx);
+
+  a_node_write_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      node_write |-> node_write_addr[CTX_LOCAL_W+3:4] == s4_node_ctx);
+
+  // K-BEST SLOT LISTS
+  // The listed survivors and candidates of a context sit in distinct node slots.
+  function automatic logic slots_distinct(logic [2:0] slots[KBEST_MAX], logic [3:0] count);
+    for (int a = 0; a < KBEST_MAX; a++) begin
+      for (int b = a + 1; b < KBEST_MAX; b++) begin
+        if (b < int'(count) && slots[a] == slots[b]) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  for (genvar c = 0; c < CTX_PER_PE; c++) begin : g_lists
+    a_survivor_slots :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_busy[c] && jobs[c].search_mode == SEARCH_KBEST |->
+        int'(survivor_count[c]) <= int'(jobs[c].kbest_k) &&
+        slots_distinct(
+        survivor_slot[c], survivor_count[c]
+    ));
+
+    a_candidate_slots :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_busy[c] && jobs[c].search_mode == SEARCH_KBEST |->
+        int'(cand_count[c]) <= int'(jobs[c].kbest_k) &&
+        slots_distinct(
+        cand_slot[c], cand_count[c]
+    ));
+  end
+
   /* verilator lint_on SYNCASYNCNET */
   /* verilator lint_on UNUSEDSIGNAL */
 
