@@ -20,17 +20,18 @@ module asd_pe
     input sym_tag_t           tim_flush_tag,
     input logic     [K_W-1:0] tim_flush_k,
 
-    // RESULT SLOTS
-    output logic    [CTX_PER_PE-1:0] slot_valid,
-    output result_t                  slot_result[CTX_PER_PE],
-    input  logic    [CTX_PER_PE-1:0] slot_take
+    // RESULT
+    output logic    result_valid,  // the PE's result register holds a result
+    input  logic    result_ready,  // the array takes it on this cycle when both are high
+    output result_t result
 );
 
-  typedef enum logic [1:0] {
-    CTX_IDLE   = 2'd0,
-    CTX_SEARCH = 2'd1,
-    CTX_WAIT   = 2'd2,
-    CTX_FINISH = 2'd3
+  typedef enum logic [2:0] {
+    CTX_IDLE   = 3'd0,
+    CTX_SEARCH = 3'd1,
+    CTX_WAIT   = 3'd2,
+    CTX_FINISH = 3'd3,
+    CTX_DONE   = 3'd4   // holds its result until the result register loads it
   } ctx_state_e;
 
   // Job fields that S4 and the leaf pipeline read
@@ -57,8 +58,6 @@ module asd_pe
   logic [NODE_W-1:0] nodes_q[CTX_PER_PE];
   level_enum_t enum_q[CTX_PER_PE][MAX_LAYERS];
   logic [KBEST_INDEX_W-1:0] parent_q[CTX_PER_PE];  // K-best survivor being expanded
-  logic [CTX_PER_PE-1:0] slot_valid_q;
-  result_t slot_q[CTX_PER_PE];
 
   // ISSUE PHASE
   // The phase is rebuilt from a local flop one cycle ahead so that the
@@ -94,7 +93,7 @@ module asd_pe
 
   // KILL
   logic [CTX_PER_PE-1:0] kill_ctx;
-  logic [CTX_PER_PE-1:0] kill_slot;
+  logic result_drop;
 
   function automatic logic flush_match(sym_tag_t tag, logic [K_W-1:0] k);
     return tim_abort || (tim_flush_valid && tag == tim_flush_tag && k >= tim_flush_k);
@@ -102,10 +101,11 @@ module asd_pe
 
   always_comb begin
     for (int c = 0; c < CTX_PER_PE; c++) begin
-      kill_ctx[c]  = (ctx_state_q[c] != CTX_IDLE) && flush_match(heads[c].tag, heads[c].k);
-      kill_slot[c] = slot_valid_q[c] && flush_match(slot_q[c].tag, slot_q[c].k);
+      kill_ctx[c] = (ctx_state_q[c] != CTX_IDLE) && flush_match(heads[c].tag, heads[c].k);
     end
   end
+
+  assign result_drop  = result_valid && flush_match(result.tag, result.k);
 
   assign start_accept = start_valid && !flush_match(start.job.tag, start.job.k);
 
@@ -654,18 +654,19 @@ module asd_pe
     end
   end
 
-  // RESULT FORMATION
+  // RESULT
+  logic [CTX_PER_PE-1:0] ctx_finished;
+  logic result_load;
   logic [CTX_LOCAL_W-1:0] result_ctx;
   logic [MAX_LAYERS-1:0][1:0][3:0] result_x_ml;
   logic [MAX_BITS-1:0][DIFF_W-1:0] result_diff;
   logic result_erasure;
-  logic result_write;
-  logic result_finish;
-  result_t result;
 
-  assign result_ctx = phase;
-  assign result_finish = (ctx_state_q[result_ctx] == CTX_FINISH);
-  assign result_write = result_finish && !kill_ctx[result_ctx];
+  always_comb begin
+    for (int c = 0; c < CTX_PER_PE; c++) begin
+      ctx_finished[c] = (ctx_state_q[c] == CTX_DONE) && !kill_ctx[c];
+    end
+  end
 
   asd_pe_leaf u_leaf (
       .clk(clk),
@@ -684,36 +685,22 @@ module asd_pe
       .result_erasure(result_erasure)
   );
 
-  always_comb begin
-    int unsigned bits;
-    bits = 0;
-    result = '0;
-    result.seq = heads[result_ctx].seq;
-    result.tag = heads[result_ctx].tag;
-    result.k = heads[result_ctx].k;
-    result.erasure = result_erasure;
-    result.layers = heads[result_ctx].layers;
-    result.level_mods = heads[result_ctx].level_mods;
-    result.nodes = nodes_q[result_ctx];
-    result.inv_noise = heads[result_ctx].inv_noise;
-    result.perm = heads[result_ctx].perm;
-    if (!result_erasure) begin
-      for (int l = 0; l < MAX_LAYERS; l++) begin
-        if (l < int'(heads[result_ctx].layers)) begin
-          bits = bits_per_axis(heads[result_ctx].level_mods[l]);
-          result.x_ml[l][0] = to_index(result_x_ml[l][0]);
-          result.x_ml[l][1] = to_index(result_x_ml[l][1]);
-          for (int a = 0; a < 2; a++) begin
-            for (int j = 0; j < 4; j++) begin
-              if (j < int'(bits)) begin
-                result.diff[8*l+4*a+j] = result_diff[8*l+4*a+j];
-              end
-            end
-          end
-        end
-      end
-    end
-  end
+  asd_pe_result u_result (
+      .clk(clk),
+      .rst_n(rst_n),
+      .finished(ctx_finished),
+      .load(result_load),
+      .load_ctx(result_ctx),
+      .head(heads[result_ctx]),
+      .nodes(nodes_q[result_ctx]),
+      .x_ml(result_x_ml),
+      .diff(result_diff),
+      .erasure(result_erasure),
+      .drop(result_drop),
+      .result_valid(result_valid),
+      .result_ready(result_ready),
+      .result(result)
+  );
 
   // CONTEXT STATE UPDATE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -765,6 +752,8 @@ module asd_pe
         end else if (phase == CTX_LOCAL_W'(c) && ctx_state_q[c] == CTX_WAIT) begin
           ctx_state_q[c] <= CTX_FINISH;
         end else if (phase == CTX_LOCAL_W'(c) && ctx_state_q[c] == CTX_FINISH) begin
+          ctx_state_q[c] <= CTX_DONE;
+        end else if (result_load && result_ctx == CTX_LOCAL_W'(c)) begin
           ctx_state_q[c] <= CTX_IDLE;
         end
       end
@@ -790,41 +779,15 @@ module asd_pe
     end
   end
 
-  // RESULT SLOTS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_valid_q <= '0;
-    end else begin
-      for (int c = 0; c < CTX_PER_PE; c++) begin
-        if (kill_slot[c] || slot_take[c]) begin
-          slot_valid_q[c] <= 1'b0;
-        end else if (result_write && result_ctx == CTX_LOCAL_W'(c)) begin
-          slot_valid_q[c] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    // The slot data does not wait for the flush decision, which only gates
-    // the valid bit.
-    if (result_finish) begin
-      slot_q[result_ctx] <= result;
-    end
-  end
-
   // STATUS
   logic [CTX_PER_PE-1:0] ctx_busy;
 
   always_comb begin
     for (int c = 0; c < CTX_PER_PE; c++) begin
       ctx_busy[c] = (ctx_state_q[c] != CTX_IDLE);
-      ctx_free[c] = !ctx_busy[c] && !slot_valid_q[c];
     end
   end
 
-  // A slot being dropped is hidden from the collector on the same cycle
-  assign slot_valid  = slot_valid_q & ~kill_slot;
-  assign slot_result = slot_q;
+  assign ctx_free = ~ctx_busy;
 
 endmodule

@@ -31,15 +31,15 @@ module asd_pe_array
     output result_t pe_llr_result
 );
 
+  localparam int PE_W = (NUM_PE > 1) ? $clog2(NUM_PE) : 1;
 
-  logic [NUM_CTX-1:0] slot_valid;
-  logic [NUM_CTX-1:0] slot_take;
-  result_t slot_result[NUM_CTX];
+  logic [NUM_PE-1:0] pe_result_valid;
+  logic [NUM_PE-1:0] pe_result_ready;
+  result_t pe_result[NUM_PE];
 
   // PES
   for (genvar p = 0; p < NUM_PE; p++) begin : g_pe
     logic start_valid;
-    result_t pe_slot_result[CTX_PER_PE];
 
     assign start_valid = disp_pe_start_valid && (((CTX_W + 1)'(disp_pe_ctx) >> CTX_LOCAL_W) == (CTX_W + 1)'(p));
 
@@ -55,60 +55,61 @@ module asd_pe_array
         .tim_flush_valid(tim_flush_valid),
         .tim_flush_tag(tim_flush_tag),
         .tim_flush_k(tim_flush_k),
-        .slot_valid(slot_valid[CTX_PER_PE*p+:CTX_PER_PE]),
-        .slot_result(pe_slot_result),
-        .slot_take(slot_take[CTX_PER_PE*p+:CTX_PER_PE])
+        .result_valid(pe_result_valid[p]),
+        .result_ready(pe_result_ready[p]),
+        .result(pe_result[p])
     );
-
-    for (genvar c = 0; c < CTX_PER_PE; c++) begin : g_slot
-      assign slot_result[CTX_PER_PE*p+c] = pe_slot_result[c];
-    end
   end
 
   // COLLECTOR
-  logic [CTX_W-1:0] last_pick_q;
+  // One round robin over the PE result registers. A result that a flush
+  // drops on this cycle is not a candidate.
+  logic [PE_W-1:0] last_pick_q;
   logic output_valid_q;
   result_t output_q;
-  logic [NUM_CTX-1:0] after_last;
-  logic [NUM_CTX-1:0] grant;
-  logic [CTX_W-1:0] grant_index;
+  logic [NUM_PE-1:0] candidate;
+  logic [NUM_PE-1:0] after_last;
+  logic [NUM_PE-1:0] grant;
+  logic [PE_W-1:0] grant_index;
   logic collect;
   result_t granted;
 
   always_comb begin
-    for (int c = 0; c < NUM_CTX; c++) begin
-      after_last[c] = slot_valid[c] && (c > int'(last_pick_q));
+    for (int p = 0; p < NUM_PE; p++) begin
+      candidate[p] = pe_result_valid[p] && !tim_abort && !(tim_flush_valid &&
+          pe_result[p].tag == tim_flush_tag && pe_result[p].k >= tim_flush_k);
+      after_last[p] = candidate[p] && (p > int'(last_pick_q));
     end
   end
 
-  // Round robin: the first full slot above the last pick, else the lowest
+  // Round robin: the first candidate above the last pick, else the lowest
   always_comb begin
-    logic [NUM_CTX-1:0] candidates;
-    candidates = (after_last != '0) ? after_last : slot_valid;
+    logic [NUM_PE-1:0] candidates;
+    candidates = (after_last != '0) ? after_last : candidate;
     grant = '0;
     grant_index = '0;
-    for (int c = NUM_CTX - 1; c >= 0; c--) begin
-      if (candidates[c]) begin
+    for (int p = NUM_PE - 1; p >= 0; p--) begin
+      if (candidates[p]) begin
         grant = '0;
-        grant[c] = 1'b1;
-        grant_index = CTX_W'(c);
+        grant[p] = 1'b1;
+        grant_index = PE_W'(p);
       end
     end
   end
 
   always_comb begin
     granted = '0;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      granted = granted | (grant[c] ? slot_result[c] : '0);
+    for (int p = 0; p < NUM_PE; p++) begin
+      granted = granted | (grant[p] ? pe_result[p] : '0);
     end
   end
 
-  assign collect   = (slot_valid != '0) && (!output_valid_q || pe_llr_result_ready);
-  assign slot_take = collect ? grant : '0;
+  assign collect = (candidate != '0) && (!output_valid_q || pe_llr_result_ready);
+  assign pe_result_ready = collect ? grant : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_pick_q <= CTX_W'(NUM_CTX - 1);
+      last_pick_q <= PE_W'(NUM_PE - 1);
       output_valid_q <= 1'b0;
     end else begin
       if (collect) begin

@@ -20,6 +20,7 @@ rtl/asd_pe_leaf.sv
 rtl/asd_pe_nodes.sv
 rtl/asd_pe_psum.sv
 rtl/asd_pe_radius.sv
+rtl/asd_pe_result.sv
 rtl/asd_pe_slicer.sv
 rtl/asd_pe_square.sv
 rtl/asd_pe_step.sv

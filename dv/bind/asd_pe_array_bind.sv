@@ -8,8 +8,8 @@ bind asd_pe_array asd_pe_array_chk #(
     .disp_pe_ctx(disp_pe_ctx),
     .disp_pe_start(disp_pe_start),
     .pe_disp_ctx_free(pe_disp_ctx_free),
-    .slot_valid(slot_valid),
-    .slot_take(slot_take),
+    .pe_candidate(candidate),
+    .pe_take(pe_result_ready),
     .pe_llr_result_valid(pe_llr_result_valid),
     .pe_llr_result_ready(pe_llr_result_ready),
     .pe_llr_result(pe_llr_result)

@@ -15,8 +15,8 @@ module asd_pe_array_chk
     input logic [CTX_W-1:0] disp_pe_ctx,
     input pe_start_t disp_pe_start,
     input logic [NUM_CTX-1:0] pe_disp_ctx_free,
-    input logic [NUM_CTX-1:0] slot_valid,
-    input logic [NUM_CTX-1:0] slot_take,
+    input logic [NUM_PE-1:0] pe_candidate,  // PE result register valid and not dropped
+    input logic [NUM_PE-1:0] pe_take,
     input logic pe_llr_result_valid,
     input logic pe_llr_result_ready,
     input result_t pe_llr_result
@@ -39,23 +39,23 @@ module asd_pe_array_chk
   end
 
   // ROUND-ROBIN BOUND
-  // Cycles on which the collector was free to pick and passed a full slot
-  logic [$clog2(NUM_CTX+1)-1:0] passed_q[NUM_CTX];
+  // Cycles on which the collector was free to pick and passed a waiting PE
+  logic [$clog2(NUM_PE+1)-1:0] passed_q[NUM_PE];
   logic collector_free;
 
   assign collector_free = !pe_llr_result_valid || pe_llr_result_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int c = 0; c < NUM_CTX; c++) begin
-        passed_q[c] <= '0;
+      for (int p = 0; p < NUM_PE; p++) begin
+        passed_q[p] <= '0;
       end
     end else begin
-      for (int c = 0; c < NUM_CTX; c++) begin
-        if (!slot_valid[c] || slot_take[c]) begin
-          passed_q[c] <= '0;
+      for (int p = 0; p < NUM_PE; p++) begin
+        if (!pe_candidate[p] || pe_take[p]) begin
+          passed_q[p] <= '0;
         end else if (collector_free) begin
-          passed_q[c] <= passed_q[c] + 1'b1;
+          passed_q[p] <= passed_q[p] + 1'b1;
         end
       end
     end
@@ -90,22 +90,22 @@ module asd_pe_array_chk
 
   // COLLECTOR
   a_take_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(slot_take));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pe_take));
 
   a_take_full :
-  assert property (@(posedge clk) disable iff (!rst_n) (slot_take & ~slot_valid) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (pe_take & ~pe_candidate) == '0);
 
   a_collect_when_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_valid != '0 && (!pe_llr_result_valid || pe_llr_result_ready) |-> slot_take != '0);
+      pe_candidate != '0 && (!pe_llr_result_valid || pe_llr_result_ready) |-> pe_take != '0);
 
   a_result_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       held_q |-> pe_llr_result_valid && pe_llr_result == held_result_q);
 
-  for (genvar c = 0; c < NUM_CTX; c++) begin : g_fair
+  for (genvar p = 0; p < NUM_PE; p++) begin : g_fair
     a_round_robin :
-    assert property (@(posedge clk) disable iff (!rst_n) int'(passed_q[c]) < NUM_CTX);
+    assert property (@(posedge clk) disable iff (!rst_n) int'(passed_q[p]) < NUM_PE);
   end
 
   /* verilator lint_on SYNCASYNCNET */

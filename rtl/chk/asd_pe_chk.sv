@@ -41,6 +41,12 @@ module asd_pe_chk
     input logic                   result_write,
     input logic [CTX_LOCAL_W-1:0] result_ctx,
 
+    // Result register
+    input logic    result_valid,
+    input logic    result_ready,
+    input logic    result_drop,
+    input result_t result,
+
     // RAM handshakes
     input logic [CTX_LOCAL_W-1:0] job_read_ctx,
     input logic                   s1_valid,
@@ -256,6 +262,27 @@ module asd_pe_chk
         jobs[c].job
     ) && lam_ml[c] == MET_INF |-> min_lambda_q[c] == (MET_W + 2)'(MET_INF));
   end
+
+  // RESULT REGISTER
+  // A result that is neither taken nor dropped stays for the next cycle
+  logic result_held_q;
+  result_t result_previous_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_held_q <= 1'b0;
+    end else begin
+      result_held_q <= result_valid && !result_ready && !result_drop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    result_previous_q <= result;
+  end
+
+  a_result_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_held_q |-> result_valid && result == result_previous_q);
 
   // JOB STORE PORTS
   // A start writes the phase context while the next context is read.

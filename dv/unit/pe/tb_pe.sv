@@ -17,9 +17,9 @@ module tb_pe;
   logic tim_flush_valid;
   sym_tag_t tim_flush_tag;
   logic [K_W-1:0] tim_flush_k;
-  logic [CTX_PER_PE-1:0] slot_valid;
-  result_t slot_result[CTX_PER_PE];
-  logic [CTX_PER_PE-1:0] slot_take;
+  logic result_valid;
+  logic result_ready;
+  result_t result;
 
   asd_pe u_pe (
       .clk(clk),
@@ -33,9 +33,9 @@ module tb_pe;
       .tim_flush_valid(tim_flush_valid),
       .tim_flush_tag(tim_flush_tag),
       .tim_flush_k(tim_flush_k),
-      .slot_valid(slot_valid),
-      .slot_result(slot_result),
-      .slot_take(slot_take)
+      .result_valid(result_valid),
+      .result_ready(result_ready),
+      .result(result)
   );
 
   // VECTORS
@@ -117,38 +117,26 @@ module tb_pe;
     end
   end
 
-  // DISPATCH AND COLLECTION
+  // DISPATCH
   int next_job;
   int done_jobs;
-  int ctx_job[CTX_PER_PE];
-  cycle_t ctx_start[CTX_PER_PE];
-  logic [CTX_PER_PE-1:0] slot_checked;
 
   initial begin
     start_valid = 1'b0;
     start_ctx = '0;
     start = '0;
-    slot_take = '0;
+    result_ready = 1'b0;
     tim_abort = 1'b0;
     tim_flush_valid = 1'b0;
     tim_flush_tag = '0;
     tim_flush_k = '0;
     next_job = 0;
-    done_jobs = 0;
-    checks = 0;
-    errors = 0;
-    slot_checked = '0;
     void'($urandom(seed));
     wait (rst_n);
     forever begin
       @(negedge clk);
-      start_valid = 1'b0;
-      slot_take   = '0;
-      for (int c = 0; c < CTX_PER_PE; c++) begin
-        if (slot_valid[c] && slot_checked[c] && ($urandom % 4 != 0)) begin
-          slot_take[c] = 1'b1;
-        end
-      end
+      start_valid  = 1'b0;
+      result_ready = ($urandom % 4 != 0);
       if (next_job < num_jobs && ctx_free[tim_now[1:0]] && ($urandom % 8 != 0)) begin
         start_valid = 1'b1;
         start_ctx = tim_now[1:0];
@@ -157,52 +145,104 @@ module tb_pe;
     end
   end
 
-  always @(posedge clk) begin
-    if (tim_now != '0) begin
+  // RESULT REGISTER MODEL
+  // A context is finished from its start plus the expected cycle count. On
+  // every cycle on which the register is empty or taken, the first finished
+  // context after the one loaded last is loaded and is free on the next cycle.
+  logic model_busy[CTX_PER_PE];
+  int model_job[CTX_PER_PE];
+  cycle_t model_finished_at[CTX_PER_PE];
+  logic model_valid;
+  int model_result_job;
+  int model_last;
+
+  initial begin
+    for (int c = 0; c < CTX_PER_PE; c++) begin
+      model_busy[c] = 1'b0;
+    end
+    model_valid = 1'b0;
+    model_last = CTX_PER_PE - 1;
+    checks = 0;
+    errors = 0;
+    done_jobs = 0;
+    wait (rst_n);
+    forever begin
+      logic [CTX_PER_PE-1:0] candidates;
+      logic [CTX_PER_PE-1:0] above;
+      int pick;
+      @(posedge clk);
+
+      for (int c = 0; c < CTX_PER_PE; c++) begin
+        checks++;
+        if (ctx_free[c] !== !model_busy[c]) begin
+          errors++;
+          $error("cycle %0d: context %0d free %0b, expected %0b", tim_now, c, ctx_free[c],
+                 !model_busy[c]);
+        end
+      end
+
+      checks++;
+      if (result_valid !== model_valid) begin
+        errors++;
+        $error("cycle %0d: result valid %0b, expected %0b", tim_now, result_valid, model_valid);
+      end
+      if (model_valid && result_ready) begin
+        check_result(model_result_job);
+        model_valid = 1'b0;
+        done_jobs++;
+      end
+
+      candidates = '0;
+      for (int c = 0; c < CTX_PER_PE; c++) begin
+        candidates[c] = model_busy[c] && (tim_now >= model_finished_at[c]);
+      end
+      above = '0;
+      for (int c = 0; c < CTX_PER_PE; c++) begin
+        above[c] = candidates[c] && (c > model_last);
+      end
+      if (above != '0) begin
+        candidates = above;
+      end
+      pick = -1;
+      for (int c = CTX_PER_PE - 1; c >= 0; c--) begin
+        if (candidates[c]) begin
+          pick = c;
+        end
+      end
+      if (pick >= 0 && !model_valid) begin
+        model_valid = 1'b1;
+        model_result_job = model_job[pick];
+        model_last = pick;
+        model_busy[pick] = 1'b0;
+      end
+
       if (start_valid) begin
-        ctx_job[start_ctx] <= next_job;
-        ctx_start[start_ctx] <= tim_now;
+        model_busy[start_ctx] = 1'b1;
+        model_job[start_ctx] = next_job;
+        model_finished_at[start_ctx] = tim_now + cycle_t'(job_cycles[next_job]);
         next_job <= next_job + 1;
       end
-      for (int c = 0; c < CTX_PER_PE; c++) begin
-        if (slot_take[c]) begin
-          slot_checked[c] <= 1'b0;
-        end else if (slot_valid[c] && !slot_checked[c]) begin
-          check_result(2'(c));
-          slot_checked[c] <= 1'b1;
-        end
+
+      if (errors > 10) begin
+        $fatal(1, "too many errors");
       end
     end
   end
 
-  task automatic check_result(logic [1:0] c);
-    int index;
-    int elapsed;
-    index   = ctx_job[c];
-    elapsed = int'(tim_now - ctx_start[c]);
-    checks += 2;
-    done_jobs++;
-    if (slot_result[c] !== job_expect[index]) begin
+  task automatic check_result(int index);
+    checks++;
+    if (result !== job_expect[index]) begin
       errors++;
       $error("job %0d: result differs (nodes %0d expected %0d, erasure %0b expected %0b)", index,
-             slot_result[c].nodes, job_expect[index].nodes, slot_result[c].erasure,
-             job_expect[index].erasure);
+             result.nodes, job_expect[index].nodes, result.erasure, job_expect[index].erasure);
       for (int b = 0; b < MAX_BITS; b++) begin
-        if (slot_result[c].diff[b] !== job_expect[index].diff[b]) begin
-          $display("  diff[%0d] %0d expected %0d", b, slot_result[c].diff[b],
-                   job_expect[index].diff[b]);
+        if (result.diff[b] !== job_expect[index].diff[b]) begin
+          $display("  diff[%0d] %0d expected %0d", b, result.diff[b], job_expect[index].diff[b]);
         end
       end
-      if (slot_result[c].x_ml !== job_expect[index].x_ml) begin
-        $display("  x_ml %h expected %h", slot_result[c].x_ml, job_expect[index].x_ml);
+      if (result.x_ml !== job_expect[index].x_ml) begin
+        $display("  x_ml %h expected %h", result.x_ml, job_expect[index].x_ml);
       end
-    end
-    if (elapsed != job_cycles[index]) begin
-      errors++;
-      $error("job %0d: result after %0d cycles, expected %0d", index, elapsed, job_cycles[index]);
-    end
-    if (errors > 10) begin
-      $fatal(1, "too many errors");
     end
   endtask
 

@@ -1,4 +1,4 @@
-// One PE array under random dispatch, flushes and backpressure, checked against a slot and collector model.
+// One PE array under random dispatch, flushes and backpressure, checked against a collector model.
 module pe_array_harness
   import asd_pkg::*;
 #(
@@ -99,12 +99,18 @@ module pe_array_harness
     end
   end
 
-  // SLOT AND COLLECTOR MODEL
-  // A context is busy from its start until its slot is collected or dropped,
-  // and its slot is full from start plus the expected cycle count.
+  // COLLECTOR MODEL
+  // A context is busy from its start until its PE result register loads it
+  // or it is dropped, and it is finished from start plus the expected cycle
+  // count. Each PE register and the output register load by round robin on
+  // every cycle on which they are empty or taken. PE registers and contexts
+  // are dropped by flushes and aborts, the output register never.
   logic model_busy[NUM_CTX];
   int model_job[NUM_CTX];
   cycle_t model_full_at[NUM_CTX];
+  logic model_pe_valid[NUM_PE];
+  int model_pe_job[NUM_PE];
+  int model_pe_last[NUM_PE];
   logic model_out_valid;
   int model_out_job;
   int model_last;
@@ -119,16 +125,20 @@ module pe_array_harness
     for (int c = 0; c < NUM_CTX; c++) begin
       model_busy[c] = 1'b0;
     end
+    for (int p = 0; p < NUM_PE; p++) begin
+      model_pe_valid[p] = 1'b0;
+      model_pe_last[p]  = CTX_PER_PE - 1;
+    end
     model_out_valid = 1'b0;
-    model_last = NUM_CTX - 1;
+    model_last = NUM_PE - 1;
     resolved = 0;
     checks = 0;
     errors = 0;
     next_job = 0;
     wait (rst_n);
     forever begin
-      logic [NUM_CTX-1:0] candidates;
-      logic [NUM_CTX-1:0] above;
+      logic [NUM_PE-1:0] pe_candidates;
+      logic [NUM_PE-1:0] pe_above;
       int pick;
       @(posedge clk);
 
@@ -167,30 +177,59 @@ module pe_array_harness
           resolved++;
         end
       end
+      for (int p = 0; p < NUM_PE; p++) begin
+        if (model_pe_valid[p] && dropped(12'(model_pe_job[p]))) begin
+          model_pe_valid[p] = 1'b0;
+          resolved++;
+        end
+      end
 
-      // Collection
-      candidates = '0;
-      for (int c = 0; c < NUM_CTX; c++) begin
-        candidates[c] = model_busy[c] && (tim_now >= model_full_at[c]);
+      // Output register load from the PE registers
+      pe_above = '0;
+      for (int p = 0; p < NUM_PE; p++) begin
+        pe_candidates[p] = model_pe_valid[p];
+        pe_above[p] = pe_candidates[p] && (p > model_last);
       end
-      above = '0;
-      for (int c = 0; c < NUM_CTX; c++) begin
-        above[c] = candidates[c] && (c > model_last);
-      end
-      if (above != '0) begin
-        candidates = above;
+      if (pe_above != '0) begin
+        pe_candidates = pe_above;
       end
       pick = -1;
-      for (int c = NUM_CTX - 1; c >= 0; c--) begin
-        if (candidates[c]) begin
-          pick = c;
+      for (int p = NUM_PE - 1; p >= 0; p--) begin
+        if (pe_candidates[p]) begin
+          pick = p;
         end
       end
       if (pick >= 0 && !model_out_valid) begin
         model_out_valid = 1'b1;
-        model_out_job = model_job[pick];
+        model_out_job = model_pe_job[pick];
         model_last = pick;
-        model_busy[pick] = 1'b0;
+        model_pe_valid[pick] = 1'b0;
+      end
+
+      // PE register loads from the finished contexts
+      for (int p = 0; p < NUM_PE; p++) begin
+        logic [CTX_PER_PE-1:0] candidates;
+        logic [CTX_PER_PE-1:0] above;
+        int local_pick;
+        for (int c = 0; c < CTX_PER_PE; c++) begin
+          candidates[c] = model_busy[CTX_PER_PE*p+c] && (tim_now >= model_full_at[CTX_PER_PE*p+c]);
+          above[c] = candidates[c] && (c > model_pe_last[p]);
+        end
+        if (above != '0) begin
+          candidates = above;
+        end
+        local_pick = -1;
+        for (int c = CTX_PER_PE - 1; c >= 0; c--) begin
+          if (candidates[c]) begin
+            local_pick = c;
+          end
+        end
+        if (local_pick >= 0 && !model_pe_valid[p]) begin
+          model_pe_valid[p] = 1'b1;
+          model_pe_job[p] = model_job[CTX_PER_PE*p+local_pick];
+          model_pe_last[p] = local_pick;
+          model_busy[CTX_PER_PE*p+local_pick] = 1'b0;
+        end
       end
 
       // Start
