@@ -86,8 +86,7 @@ module asd_pe
       .write_valid(start_accept),
       .write_ctx(start_ctx),
       .write_data(start),
-      .read_ctx(phase + 1'b1),
-      .read_data(s1_job),
+      .s1_job(s1_job),
       .heads(heads)
   );
 
@@ -288,58 +287,26 @@ module asd_pe
   end
 
   // S2 RESIDUALS AND PRODUCTS
-  label_t s2_top_label;
-  label_t s2_second_re;
-  label_t s2_second_im;
-  logic signed [PROD_W-1:0] s2_point_re;
-  logic signed [PROD_W-1:0] s2_point_im;
-  logic signed [PROD_W-1:0] s2_second_point_re;
-  logic signed [PROD_W-1:0] s2_second_point_im;
-  prod_cplx_t s2_product[NUM_LOWER];
+  logic signed [B_W-1:0] s2_residual_re;
+  logic signed [B_W-1:0] s2_residual_im;
+  logic signed [B_W-1:0] s2_second_re;
+  logic signed [B_W-1:0] s2_second_im;
   logic [8:0] s2_norm;
+  prod_cplx_t s2_product[NUM_LOWER];
 
-  assign s2_top_label = top_label(s2_mod_q);
-
-  // Second point of each axis, used only on a level's first child
-  assign s2_second_re = ((s2_up_re_q && s2_sym_re_q != s2_top_label) || s2_sym_re_q == '0) ?
-      gray_up(
-      s2_sym_re_q
-  ) : gray_down(
-      s2_sym_re_q
-  );
-  assign s2_second_im = ((s2_up_im_q && s2_sym_im_q != s2_top_label) || s2_sym_im_q == '0) ?
-      gray_up(
-      s2_sym_im_q
-  ) : gray_down(
-      s2_sym_im_q
-  );
-
-  asd_pe_gray_mult u_point_re (
-      .r(s2_diag_q),
+  asd_pe_points u_points (
+      .b(s2_b_q),
+      .r_diag(s2_diag_q),
       .mod(s2_mod_q),
-      .label(s2_sym_re_q),
-      .product(s2_point_re)
-  );
-
-  asd_pe_gray_mult u_point_im (
-      .r(s2_diag_q),
-      .mod(s2_mod_q),
-      .label(s2_sym_im_q),
-      .product(s2_point_im)
-  );
-
-  asd_pe_gray_mult u_second_re (
-      .r(s2_diag_q),
-      .mod(s2_mod_q),
-      .label(s2_second_re),
-      .product(s2_second_point_re)
-  );
-
-  asd_pe_gray_mult u_second_im (
-      .r(s2_diag_q),
-      .mod(s2_mod_q),
-      .label(s2_second_im),
-      .product(s2_second_point_im)
+      .sym_re(s2_sym_re_q),
+      .sym_im(s2_sym_im_q),
+      .up_re(s2_up_re_q),
+      .up_im(s2_up_im_q),
+      .residual_re(s2_residual_re),
+      .residual_im(s2_residual_im),
+      .second_re(s2_second_re),
+      .second_im(s2_second_im),
+      .norm(s2_norm)
   );
 
   asd_pe_psum u_psum (
@@ -350,11 +317,6 @@ module asd_pe
       .product(s2_product)
   );
 
-  assign s2_norm = 9'(point_square(
-      s2_sym_re_q, s2_mod_q
-  )) + 9'(point_square(
-      s2_sym_im_q, s2_mod_q
-  ));
 
   logic s3_valid_q;
   logic [LEVEL_W-1:0] s3_level_q;
@@ -395,10 +357,10 @@ module asd_pe
   end
 
   always_ff @(posedge clk) begin
-    s3_residual_re_q <= s2_b_q.i - B_W'(s2_point_re);
-    s3_residual_im_q <= s2_b_q.q - B_W'(s2_point_im);
-    s3_second_re_q <= s2_b_q.i - B_W'(s2_second_point_re);
-    s3_second_im_q <= s2_b_q.q - B_W'(s2_second_point_im);
+    s3_residual_re_q <= s2_residual_re;
+    s3_residual_im_q <= s2_residual_im;
+    s3_second_re_q <= s2_second_re;
+    s3_second_im_q <= s2_second_im;
     s3_product_q <= s2_product;
     s3_norm_q <= s2_norm;
     s3_parent_q <= s2_parent_q;
@@ -629,29 +591,14 @@ module asd_pe
   assign s4_leaf_valid = s4_live && s4_inside && (s4_level_q == '0);
 
   always_comb begin
-    int unsigned bits;
     s4_leaf.ctx = s4_ctx_q;
     s4_leaf.ped = s4_ped;
     s4_leaf.bias_sum = s4_bias_sum_q;
     s4_leaf.radius = s4_radius_q;
     s4_leaf.clip = s4_job_q.clip;
     s4_leaf.labels = s4_labels;
-    s4_leaf.label_bits = '0;
-    s4_leaf.used = '0;
-    for (int l = 0; l < MAX_LAYERS; l++) begin
-      bits = 0;
-      if (l < int'(s4_job_q.layers)) begin
-        bits = bits_per_axis(s4_job_q.level_mods[l]);
-        for (int a = 0; a < 2; a++) begin
-          for (int j = 0; j < 4; j++) begin
-            if (j < int'(bits)) begin
-              s4_leaf.used[8*l+4*a+j] = 1'b1;
-              s4_leaf.label_bits[8*l+4*a+j] = s4_labels[l][a][int'(bits)-1-j];
-            end
-          end
-        end
-      end
-    end
+    s4_leaf.used = used_bits(s4_job_q.layers, s4_job_q.level_mods);
+    s4_leaf.label_bits = label_bits(s4_labels, s4_job_q.level_mods) & s4_leaf.used;
   end
 
   // RESULT

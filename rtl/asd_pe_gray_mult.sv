@@ -11,9 +11,10 @@ module asd_pe_gray_mult
 );
 
   logic [3:0] index;
+  logic positive;
+  logic [2:0] half;  // the point is +-(2 half + 1)
   logic signed [PROD_W-1:0] r_ext;
-  logic signed [PROD_W-1:0] index_sum;
-  logic signed [PROD_W-1:0] offset;
+  logic signed [PROD_W-1:0] magnitude;
 
   // GRAY TO BINARY
   assign index[3] = label[3];
@@ -21,21 +22,34 @@ module asd_pe_gray_mult
   assign index[1] = index[2] ^ label[1];
   assign index[0] = index[1] ^ label[0];
 
-  // SHIFT AND ADD
-  // The point is 2n - (m - 1), so the product is the sum of 2^(k+1) R over
-  // the set bits of n, less (m - 1) R.
-  assign r_ext = PROD_W'(r);
-
+  // SIGN AND MAGNITUDE OF THE POINT
+  // The top index bit of the modulation gives the sign. The bits below it
+  // count up from the origin, inverted on the negative side.
   always_comb begin
-    index_sum = '0;
-    for (int k = 0; k < 4; k++) begin
-      if (index[k]) begin
-        index_sum = index_sum + (r_ext <<< (k + 1));
+    case (mod)
+      MOD_QPSK: begin
+        positive = index[0];
+        half = '0;
       end
-    end
+      MOD_QAM16: begin
+        positive = index[1];
+        half = {2'b00, index[0] ^ !index[1]};
+      end
+      MOD_QAM64: begin
+        positive = index[2];
+        half = {1'b0, index[1:0] ^ {2{!index[2]}}};
+      end
+      default: begin
+        positive = index[3];
+        half = index[2:0] ^ {3{!index[3]}};
+      end
+    endcase
   end
 
-  assign offset  = (r_ext <<< bits_per_axis(mod)) - r_ext;
-  assign product = index_sum - offset;
+  // SHIFT AND ADD
+  assign r_ext = PROD_W'(r);
+  assign magnitude = r_ext + ({PROD_W{half[0]}} & (r_ext <<< 1)) +
+      ({PROD_W{half[1]}} & (r_ext <<< 2)) + ({PROD_W{half[2]}} & (r_ext <<< 3));
+  assign product = positive ? magnitude : -magnitude;
 
 endmodule

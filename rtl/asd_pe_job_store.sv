@@ -1,21 +1,23 @@
-// Per-context job store of one search PE, read once per visit.
+// Per-context job store of one search PE, turning with the issue phase.
 module asd_pe_job_store
   import asd_pkg::*;
   import asd_pe_pkg::*;
 (
     input logic clk,
 
-    input logic                        write_valid,
+    input logic                        write_valid,  // start of the context in S1 on this cycle
     input logic      [CTX_LOCAL_W-1:0] write_ctx,
     input pe_start_t                   write_data,
 
-    // LOOP FIELDS, DATA ONE CYCLE AFTER THE ADDRESS
-    input  logic      [CTX_LOCAL_W-1:0] read_ctx,
-    output loop_job_t                   read_data,
-
+    output loop_job_t s1_job,  // job of the context in S1
     output job_head_t heads[CTX_PER_PE]
 );
 
+  // LOOP FIELDS
+  // Entry k holds the job of the context that reaches S1 k cycles later, so
+  // S1 reads entry 0 without a multiplexer and a start, which always names
+  // the context in S1, enters at the back.
+  loop_job_t ring_q[CTX_PER_PE];
   loop_job_t write_loop;
 
   always_comb begin
@@ -31,18 +33,14 @@ module asd_pe_job_store
     write_loop.clip = write_data.job.clip;
   end
 
-  asd_ram_1r1w #(
-      .DEPTH(CTX_PER_PE),
-      .WIDTH($bits(loop_job_t))
-  ) u_loop (
-      .clk(clk),
-      .re(1'b1),
-      .raddr(read_ctx),
-      .rdata(read_data),
-      .we(write_valid),
-      .waddr(write_ctx),
-      .wdata(write_loop)
-  );
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < CTX_PER_PE - 1; k++) begin
+      ring_q[k] <= ring_q[k+1];
+    end
+    ring_q[CTX_PER_PE-1] <= write_valid ? write_loop : ring_q[0];
+  end
+
+  assign s1_job = ring_q[0];
 
   // HEADS
   // The heads hold data only. Every reader qualifies them with the context

@@ -118,27 +118,35 @@ module asd_pe_leaf
   end
 
   // L2 COUNTER-HYPOTHESIS UPDATE AND CLIP
+  // The update of a used bit is min(lambda_bar, lambda, clip bound) where it
+  // differs and min(lambda_bar, clip bound) elsewhere, so the two bounds are
+  // taken once per leaf and each bit needs one compare. A differing bit of a
+  // new x_ML takes min(old lambda_ML, clip bound).
+  logic signed [CLIP_W-1:0] l2_lam_bound;
+  logic signed [MET_W-1:0] l2_old_bound;
   logic signed [MET_W-1:0] l2_bar[MAX_BITS];
+
+  assign l2_lam_bound = ($signed(
+      CLIP_W'(l2_lam_q)
+  ) > l2_clip_bound_q) ? l2_clip_bound_q : CLIP_W'(l2_lam_q);
+  assign l2_old_bound = ($signed(
+      CLIP_W'(l2_lam_ml_old_q)
+  ) > l2_clip_bound_q) ? MET_W'(l2_clip_bound_q) : l2_lam_ml_old_q;
 
   always_comb begin
     for (int b = 0; b < MAX_BITS; b++) begin
-      logic signed [MET_W-1:0] current;
-      logic signed [MET_W-1:0] candidate;
-      current   = fresh_q[l2_ctx_q] ? MET_INF : lam_bar_q[l2_ctx_q][b];
-      candidate = current;
-      if (l2_differs_q[b]) begin
-        if (l2_new_ml_q) begin
-          candidate = l2_lam_ml_old_q;
-        end else if (l2_lam_q < current) begin
-          candidate = l2_lam_q;
-        end
-      end
+      logic signed [ MET_W-1:0] current;
+      logic signed [CLIP_W-1:0] bound;
+      current = fresh_q[l2_ctx_q] ? MET_INF : lam_bar_q[l2_ctx_q][b];
+      bound   = l2_differs_q[b] ? l2_lam_bound : l2_clip_bound_q;
       if (!l2_used_q[b]) begin
         l2_bar[b] = current;
-      end else if ($signed(CLIP_W'(candidate)) > l2_clip_bound_q) begin
-        l2_bar[b] = MET_W'(l2_clip_bound_q);
+      end else if (l2_differs_q[b] && l2_new_ml_q) begin
+        l2_bar[b] = l2_old_bound;
+      end else if ($signed(CLIP_W'(current)) > bound) begin
+        l2_bar[b] = MET_W'(bound);
       end else begin
-        l2_bar[b] = candidate;
+        l2_bar[b] = current;
       end
     end
   end

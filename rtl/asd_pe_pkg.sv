@@ -123,6 +123,40 @@ package asd_pe_pkg;
     return upper[(index>NUM_UPPER-1)?NUM_UPPER-1 : index];
   endfunction
 
+  // Bits used by a path, b = 8l + 4a + j for label bit j of axis a at level l
+  function automatic logic [MAX_BITS-1:0] used_bits(logic [2:0] layers,
+                                                    mod_e [MAX_LAYERS-1:0] level_mods);
+    logic [MAX_BITS-1:0] used;
+    used = '0;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      for (int a = 0; a < 2; a++) begin
+        for (int j = 0; j < 4; j++) begin
+          used[8*l+4*a+j] = (l < int'(layers)) && (j < int'(bits_per_axis(level_mods[l])));
+        end
+      end
+    end
+    return used;
+  endfunction
+
+  // Label bits of a path, label bit 0 the MSB of its axis, unused bits undefined
+  function automatic logic [MAX_BITS-1:0] label_bits(logic [MAX_LAYERS-1:0][1:0][3:0] labels,
+                                                     mod_e [MAX_LAYERS-1:0] level_mods);
+    logic [MAX_BITS-1:0] bits;
+    int unsigned width;
+    bits = '0;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      width = bits_per_axis(level_mods[l]);
+      for (int a = 0; a < 2; a++) begin
+        for (int j = 0; j < 4; j++) begin
+          if (j < int'(width)) begin
+            bits[8*l+4*a+j] = labels[l][a][int'(width)-1-j];
+          end
+        end
+      end
+    end
+    return bits;
+  endfunction
+
   function automatic label_t to_gray(logic [3:0] index);
     return index ^ (index >> 1);
   endfunction

@@ -18,6 +18,7 @@ rtl/asd_pe_job_store.sv
 rtl/asd_pe_kbest.sv
 rtl/asd_pe_leaf.sv
 rtl/asd_pe_nodes.sv
+rtl/asd_pe_points.sv
 rtl/asd_pe_psum.sv
 rtl/asd_pe_radius.sv
 rtl/asd_pe_result.sv

@@ -29,7 +29,6 @@ bind asd_pe asd_pe_chk u_asd_pe_chk (
     .result_ready(result_ready),
     .result_drop(result_drop),
     .result(result),
-    .job_read_ctx(phase + 1'b1),
     .s1_valid(s1_valid),
     .s1_top(s1_top),
     .node_read(node_read),

@@ -48,7 +48,6 @@ module asd_pe_chk
     input result_t result,
 
     // RAM handshakes
-    input logic [CTX_LOCAL_W-1:0] job_read_ctx,
     input logic                   s1_valid,
     input logic                   s1_top,
     input logic                   node_read,
@@ -284,10 +283,11 @@ module asd_pe_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       result_held_q |-> result_valid && result == result_previous_q);
 
-  // JOB STORE PORTS
-  // A start writes the phase context while the next context is read.
-  a_job_read_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) start_accept |-> start_ctx != job_read_ctx);
+  // JOB STORE
+  // The job store turns with the phase and takes a start for the context in S1 only
+  a_start_in_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase_settled_q && start_accept |-> start_ctx == phase);
 
   // NODE STORE PORTS
   logic node_read_q;
