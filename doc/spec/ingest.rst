@@ -6,13 +6,35 @@ The ingest unit (``asd_re_ingest``) takes one RE per beat from
 buffer, where it waits for the rotation unit to read it at its rotation
 slot. The buffer has 1,024 entries, and RE k of any symbol uses entry
 k mod 1,024. Every entry has a valid bit in a reset flop and the (tag, k)
-of the RE it holds in plain flops. The samples sit in two one-port RAM banks
-behind the RAM wrapper, even k in bank 0 and odd k in bank 1, entry
-address k[9:1]. Each bank has a write buffer of four entries, so the
-rotation read always gets its bank at once and an ingest write waits in
-the buffer instead. A beat written on cycle w enters the buffer of its
-bank on w, and the buffer writes its oldest entry into the RAM on every
-cycle on which the bank has no read.
+of the RE it holds in plain flops. The samples sit in two RAM banks behind
+the two-port wrapper (``asd_ram_1r1w``, one read and one write port), even
+k in bank 0 and odd k in bank 1, entry address k[9:1]. A beat is written
+into its bank on the cycle it leaves the holding register, and a rotation
+read of the same bank on that cycle uses the read port, so a read and a
+write never wait for each other and the unit has no write buffer.
+
+Bank ports
+~~~~~~~~~~
+
+We use two-port banks because a one-port bank with a small write buffer
+cannot be kept from filling. With reads first, the buffer of a one-port
+bank grows by one word on every cycle on which the bank is read while a
+beat for it arrives, and shrinks only on a cycle with neither. The worst
+case comes from the rates:
+
+- beats enter at up to one per cycle, and a stream that skips every second
+  subcarrier sends all of them to one bank;
+- such a run continues as long as the bank has a free entry, which is its
+  512 entries plus one for each entry that a rotation read frees meanwhile;
+- rotation reads alternate banks except at a symbol boundary, so one bank
+  is read about once every 2P cycles (once in 4 at P = 2.0).
+
+At P = 2.0 the run lasts up to 512 * 4 / 3, about 680 cycles, in which the
+bank is read about 170 times, so the buffer would need about 170 words of
+256 bits (about 80 at the default P of 3.625). A buffer of any smaller
+depth would have to lower ``tready`` for an entry that is free. The
+two-port banks remove the case, so back-pressure comes only from an entry
+that still holds an RE.
 
 Cycles are counted as in the verification plan: a signal is "on cycle n"
 when it has that value at rising edge n.
@@ -137,26 +159,30 @@ Writes and back-pressure
 
 An accepted beat waits in a holding register from cycle c + 1. A beat
 dropped under rules 1 to 4 leaves it on c + 1. A beat under rule 5 is
-written on the first cycle w >= c + 1 on which entry k mod 1,024 is free
-and the write buffer of its bank has room. On cycle w it is dropped
-instead of written:
+written on the first cycle w >= c + 1 on which entry k mod 1,024 is free.
+On cycle w it is dropped instead of written:
 
 - as past-limit, when k >= ``live_limit`` of t on cycle w, or entry t of
   the table is no longer valid;
 - as late, when a rotation read of (t, k) was made on a cycle from c + 1 to
-  w, which can only happen after a long stall on a full write buffer.
+  w. This needs a wait for an entry that holds an RE whose slot comes after
+  that of (t, k), which a stream can only cause by going back to an older
+  symbol.
 
 A written beat makes its entry hold (t, k) from cycle w + 1. ``tready`` is
 low on a cycle exactly when one of these holds:
 
 - ``rst_n`` is low, or the cycle is the first one after the reset release;
-- the holding register has a rule 5 beat that cannot be written on that
-  cycle, because its entry holds an RE or its bank's write buffer is full.
+- the holding register has a rule 5 beat whose entry holds an RE on that
+  cycle.
 
-In a stream without gaps the entry of RE k is still held only by RE
-k - 1,024 of the same symbol, or by an RE of an older symbol, and either
-is read by its rotation slot. A write buffer fills only when beats skip
-subcarriers so that one bank receives a beat on most cycles.
+Nothing else lowers ``tready``. In particular a run of beats that skips
+subcarriers, so that one bank takes a beat on every cycle, is accepted at
+one beat per cycle as long as the entries are free. The entry of RE k of a
+symbol can be held by RE k - 1,024 of the same symbol or by an RE of an
+older symbol, and each of these is freed by its rotation read, a flush or
+an abort. A beat is therefore held off only while its entry holds an RE
+whose slot has not come.
 
 Rotation read
 ~~~~~~~~~~~~~
@@ -174,8 +200,8 @@ request on cycle r:
   (k + 1,024 of the same symbol, or an RE of a newer symbol) that was
   written early into the empty entry, and that RE must not be lost.
 
-The read always gets its bank on cycle r. Data still in the write buffer is
-forwarded to the answer.
+The read uses the read port of its bank on cycle r, whatever the write
+port does.
 
 Flush, abort and reset
 ~~~~~~~~~~~~~~~~~~~~~~
