@@ -378,10 +378,12 @@ Reorder buffer
 ^^^^^^^^^^^^^^
 
 The reorder buffer has ``ROB_DEPTH`` (512) entries. RE sequence number seq
-uses entry seq mod 512. The LLR data and keep of an entry sit in two
-one-port RAM banks chosen by bit 0 of seq, and each bank has an eight-entry
-write buffer in front of it. The entry's state (valid, erasure and seq bits
-15 to 9) is held in flops, so an erasure record never needs a RAM port.
+uses entry seq mod 512. The LLR data and keep of an entry sit in two RAM
+banks chosen by bit 0 of seq, each behind the two-port wrapper
+(``asd_ram_1r1w``, one read and one write port), so a write never waits for
+a read and the banks have no write buffer. The entry's state (valid,
+erasure and seq bits 15 to 9) is held in flops, so an erasure record never
+needs a RAM port.
 
 Three sources write the buffer, and each can write on every cycle:
 
@@ -392,16 +394,15 @@ Three sources write the buffer, and each can write on every cycle:
 A write on cycle c sets the entry valid, stores its seq and erasure flag,
 and is seen by a read on cycle c + 1 or later. Writes from different
 sources on one cycle always name different REs. An LLR word's data and keep
-go to its bank's write buffer on cycle c and on to the RAM on a later cycle
-on which the bank is not read. An erasure record writes no data.
+are written into its bank on cycle c. An erasure record writes no data.
 
 Read and output timing
 ^^^^^^^^^^^^^^^^^^^^^^
 
 The timing unit pulses ``tim_egr_slot_valid`` with ``tim_egr_slot`` (tag,
 k, seq, last) on cycle O_k - EGRESS_LEAD for every RE that is not flushed.
-On that cycle the egress reads entry seq mod 512. The read always takes the
-bank's port, and a word still in the write buffer is served from there.
+On that cycle the egress reads entry seq mod 512 through the read port of
+its bank.
 
 - Hit: the entry is valid and holds exactly seq. The word is the entry's
   data and keep, or an erasure word if the erasure flag is set. The entry's
@@ -546,15 +547,35 @@ Ports
      - 1 each
      - counter pulses above
 
-Limits
-^^^^^^
+Write buffer bound
+^^^^^^^^^^^^^^^^^^
 
-The write buffer of a bank grows only on a cycle where the bank is read
-while a word for it arrives, and a bank is read at most once every four
-cycles. It can therefore only fill when words for one bank arrive on
-nearly every cycle for about 32 cycles. A word that finds its write buffer
-full is lost, and its read misses. A bound checker asserts that this never
-happens.
+We use two-port banks because a one-port bank with a small write buffer
+can lose a word. With reads first, the buffer of a one-port bank grows by
+one word on every cycle on which the bank is read while a word for it
+arrives, and shrinks only on a cycle with neither. The worst case comes
+from the rates:
+
+- the LLR unit writes at most one word per cycle, and erasure records
+  write no data;
+- when easy and hard REs alternate, the easy REs of one parity finish
+  first, and the collector can hand over their results on every cycle for
+  as long as it has some waiting, which is up to NUM_PE * 4 = 96 results
+  and more when further searches end meanwhile;
+- the slot reads alternate banks except at a symbol boundary, so one bank
+  is read about once every 2P cycles (once in 4 at P = 2.0).
+
+A run of 96 words for one bank at P = 2.0 meets about 24 reads of that
+bank, and a longer run meets more. An eight-word buffer overflows after
+about 32 cycles of such a run, and a buffer sized for the whole run would
+need well over 24 words of 288 bits in each bank. The two-port banks take
+every word on the cycle it arrives, so no word can be lost.
+
+The banks add no drain time. A word written on cycle c is read from the RAM
+by a read on c + 1 or later, as the entry state is. E_TAIL therefore covers
+the same 109 cycles as before (collection 96, LLR unit 4, one cycle and
+EGRESS_LEAD 8), with 19 cycles of margin. A bound checker asserts that
+every LLR word with data is written into its bank on its arrival cycle.
 
 Test vectors
 ~~~~~~~~~~~~
