@@ -37,7 +37,6 @@ module asd_re_ingest
   localparam int K_HIGH_W = K_W - ENTRY_W;
   localparam int BANK_DEPTH = RE_BUF_DEPTH / 2;
   localparam int SAMPLE_W = MAX_PORTS * $bits(iq_t);
-  localparam int WRITE_BUFFER_DEPTH = 4;
   localparam int SPLIT_W = ENTRY_W / 2;  // entry index split for the flush compare
   localparam int SPLIT_SIZE = 1 << SPLIT_W;
   localparam int UPPER_W = ENTRY_W - SPLIT_W;
@@ -220,7 +219,6 @@ module asd_re_ingest
   logic hold_read_now;
   logic hold_missed;
   logic write_fire;
-  logic [1:0] bank_write_ready;
 
   assign hold_entry = hold_q.k[ENTRY_W-1:0];
   assign hold_bank = hold_q.k[0];
@@ -228,8 +226,7 @@ module asd_re_ingest
       (entry_k_high_q[hold_entry] == hold_q.k[K_W-1:ENTRY_W]);
 
   assign hold_candidate = hold_q.valid && (hold_q.kind == BEAT_WRITE);
-  assign hold_blocked = hold_candidate &&
-      (entry_valid_q[hold_entry] || !bank_write_ready[hold_bank]);
+  assign hold_blocked = hold_candidate && entry_valid_q[hold_entry];
   assign hold_leave = hold_q.valid && !hold_blocked;
 
   assign hold_past_limit = !tim_sym_table[hold_q.tag].valid ||
@@ -359,13 +356,10 @@ module asd_re_ingest
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     asd_re_bank #(
         .DEPTH(BANK_DEPTH),
-        .WIDTH(SAMPLE_W),
-        .BUFFER_DEPTH(WRITE_BUFFER_DEPTH)
+        .WIDTH(SAMPLE_W)
     ) u_bank (
         .clk(clk),
-        .rst_n(rst_n),
         .write_valid(write_fire && (hold_bank == bank[0])),
-        .write_ready(bank_write_ready[bank]),
         .write_addr(hold_q.k[ENTRY_W-1:1]),
         .write_data(hold_sample_q),
         .read_valid(rot_ing_rd_valid && (rot_ing_rd_k[0] == bank[0])),

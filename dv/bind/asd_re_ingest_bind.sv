@@ -8,6 +8,8 @@ bind asd_re_ingest asd_re_ingest_chk u_asd_re_ingest_chk (
     .rot_ing_rd_k(rot_ing_rd_k),
     .ing_rot_rd_hit(ing_rot_rd_hit),
     .ing_rot_rd_sample(ing_rot_rd_sample),
+    .hold_write(hold_candidate),
+    .hold_entry(hold_entry),
     .write_fire(write_fire),
     .write_tag(hold_q.tag),
     .write_k(hold_q.k),

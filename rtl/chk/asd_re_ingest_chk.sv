@@ -1,7 +1,9 @@
 // Bound checker for asd_re_ingest: entry ownership, read data and reset behaviour.
 module asd_re_ingest_chk
   import asd_pkg::*;
-(
+#(
+    localparam int ENTRY_W = $clog2(RE_BUF_DEPTH)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -12,6 +14,8 @@ module asd_re_ingest_chk
     input re_index_t                     rot_ing_rd_k,
     input logic                          ing_rot_rd_hit,
     input iq_t        [   MAX_PORTS-1:0] ing_rot_rd_sample,
+    input logic                          hold_write,
+    input logic       [     ENTRY_W-1:0] hold_entry,
     input logic                          write_fire,
     input sym_tag_t                      write_tag,
     input re_index_t                     write_k,
@@ -20,8 +24,6 @@ module asd_re_ingest_chk
     input sym_tag_t   [RE_BUF_DEPTH-1:0] entry_tag_q,
     input logic       [RE_BUF_DEPTH-1:0] entry_clear
 );
-
-  localparam int ENTRY_W = $clog2(RE_BUF_DEPTH);
 
   typedef iq_t [MAX_PORTS-1:0] sample_t;
 
@@ -69,6 +71,12 @@ module asd_re_ingest_chk
   // simulation, not by the level, so the check starts one edge into the reset.
   a_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n [* 2] |-> !s_axis_re_tready);
+
+  // BACK-PRESSURE
+  a_ready_low_only_for_held_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !s_axis_re_tready |-> hold_write && entry_valid_q[hold_entry]);
 
   // OWNERSHIP
   a_write_to_free_entry :

@@ -1,5 +1,5 @@
 rtl/asd_pkg.sv
-rtl/asd_ram_1p.sv
+rtl/asd_ram_1r1w.sv
 rtl/asd_re_bank.sv
 rtl/asd_re_ingest.sv
 rtl/chk/asd_re_ingest_chk.sv

@@ -6,7 +6,6 @@ module tb_re_ingest;
   localparam longint STROBE_TO_VISIBLE = 49;
   localparam longint INGEST_LEAD = longint'(X_ING);
   localparam int BUFFER_ENTRIES = RE_BUF_DEPTH;
-  localparam int WRITE_BUFFER_DEPTH = 4;
   localparam longint P_2 = 64'h0002_0000;
   localparam longint P_4 = 64'h0004_0000;
 
@@ -113,6 +112,7 @@ module tb_re_ingest;
   answer_t answers[$];
   bit hit_map[int][int];
   bit read_map[int][int];
+  longint accept_cycle[int][int];
   longint cycle;
   int checks;
   int next_id;
@@ -155,7 +155,6 @@ module tb_re_ingest;
   bit model_valid_before[NUM_SYM_TAGS];
   model_hold_t model_hold;
   model_entry_t model_entry[];
-  int model_buffer[2];
   bit model_flush_pending;
   int model_flush_tag;
   int model_flush_k;
@@ -275,7 +274,6 @@ module tb_re_ingest;
       model_valid_before[tag] = 1'b0;
     end
     for (int entry = 0; entry < BUFFER_ENTRIES; entry++) model_entry[entry].valid = 1'b0;
-    model_buffer = '{0, 0};
     model_flush_pending = 1'b0;
     model_abort_pending = 1'b0;
     answers.delete();
@@ -428,8 +426,7 @@ module tb_re_ingest;
       // MODEL OUTPUTS
       entry = model_hold.k % BUFFER_ENTRIES;
       candidate = model_hold.valid && model_hold.kind == KIND_WRITE;
-      blocked = candidate && (model_entry[entry].valid ||
-                              model_buffer[model_hold.k % 2] == WRITE_BUFFER_DEPTH);
+      blocked = candidate && model_entry[entry].valid;
       leave = model_hold.valid && !blocked;
       same = model_entry[entry].valid && model_entry[entry].tag == model_hold.tag &&
           model_entry[entry].k == model_hold.k;
@@ -539,15 +536,6 @@ module tb_re_ingest;
           end
         end
 
-        // Write buffers
-        for (int bank = 0; bank < 2; bank++) begin
-          bit push;
-          bit drain;
-          push  = write && (model_hold.k % 2 == bank);
-          drain = model_buffer[bank] > 0 && !(read_valid && read_k % 2 == bank);
-          model_buffer[bank] += int'(push) - int'(drain);
-        end
-
         model_flush_pending = flush_valid;
         model_flush_tag = flush_tag;
         model_flush_k = flush_k;
@@ -588,6 +576,7 @@ module tb_re_ingest;
             model_seen[tag] = 1'b1;
             model_last[tag] = k;
           end
+          accept_cycle[symbol][k] = cycle;
           void'(beats.pop_front());
         end else if (leave) begin
           model_hold.valid = 1'b0;
@@ -753,9 +742,9 @@ module tb_re_ingest;
     release_all();
 
     // SKIPPED SUBCARRIERS
-    // Only even REs arrive, one per cycle from the first rotation slots on, so bank 0 takes a
-    // write on every cycle and a read on every fourth. Its write buffer fills and holds
-    // tready low.
+    // Only even REs arrive, one per cycle, so bank 0 takes a write on every cycle and a read
+    // on every fourth. The first 600 beats find free entries and must be taken on consecutive
+    // cycles. Later beats catch up with the rotation and wait for their entries.
     start_scenario("even REs only");
     base = cycle + 2;
     id_first = add_symbol(3, 12, base, 128, P_2, 3000, 1'b0);
@@ -766,6 +755,21 @@ module tb_re_ingest;
         $fatal(1, "even REs only: RE %0d hit %0b", k, hit_map[id_first][k]);
       checks++;
     end
+    for (int k = 2; k < 1200; k += 2) begin
+      if (accept_cycle[12][k] != accept_cycle[12][k-2] + 1)
+        $fatal(
+            1,
+            "even REs only: RE %0d taken on cycle %0d, RE %0d on %0d",
+            k - 2,
+            accept_cycle[12][k-2],
+            k,
+            accept_cycle[12][k]
+        );
+      checks++;
+    end
+    if (accept_cycle[12][2998] == accept_cycle[12][0] + 1499)
+      $fatal(1, "even REs only: no beat waited for a held entry");
+    checks++;
     expect_count("sequence", seen_sequence, 0);
     expect_count("late", seen_late, 0);
     release_all();
