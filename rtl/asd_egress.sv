@@ -50,8 +50,6 @@ module asd_egress
   localparam int BANK_ADDR_W = ROB_INDEX_W - 1;
   localparam int LAP_W = SEQ_W - ROB_INDEX_W;
   localparam int NUM_BANKS = 2;
-  localparam int WBUF_DEPTH = 8;
-  localparam int WBUF_SLOT_W = $clog2(WBUF_DEPTH);
   localparam int DELAY_STAGES = EGRESS_LEAD - 2;  // read and select take the first two
 
   typedef struct packed {
@@ -139,97 +137,33 @@ module asd_egress
     end
   end
 
-  // WRITE BUFFERS AND BANKS
+  // BANKS
   logic read_bank;
   logic [BANK_ADDR_W-1:0] read_addr;
-  logic [NUM_BANKS-1:0][WBUF_DEPTH-1:0] wbuf_hit;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_BANKS-1:0] wbuf_lost;  // observed by the checker only
-  /* verilator lint_on UNUSEDSIGNAL */
-  payload_t [NUM_BANKS-1:0] wbuf_hit_payload;
   payload_t [NUM_BANKS-1:0] bank_rdata;
   logic [NUM_BANKS-1:0] bank_read;
   logic [NUM_BANKS-1:0] bank_write;
+  payload_t write_payload;
 
+  assign write_payload = '{keep: llr_egr_word.keep, data: llr_egr_word.data};
   assign read_bank = tim_egr_slot.seq[0];
   assign read_addr = tim_egr_slot.seq[ROB_INDEX_W-1:1];
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    logic [WBUF_DEPTH-1:0] wbuf_valid_q;
-    logic [WBUF_DEPTH-1:0][BANK_ADDR_W-1:0] wbuf_addr_q;
-    payload_t [WBUF_DEPTH-1:0] wbuf_payload_q;
-    logic [WBUF_SLOT_W-1:0] drain_slot;
-    logic [WBUF_SLOT_W-1:0] fill_slot;
-    logic fill_found;
-    logic fill;
-    logic [BANK_ADDR_W-1:0] ram_addr;
+    assign bank_read[bank]  = tim_egr_slot_valid && (read_bank == 1'(bank));
+    assign bank_write[bank] = word_data_write && (llr_egr_word.seq[0] == 1'(bank));
 
-    assign bank_read[bank] = tim_egr_slot_valid && (read_bank == 1'(bank));
-    assign fill = word_data_write && (llr_egr_word.seq[0] == 1'(bank));
-
-    // Lowest valid entry drains, lowest free entry fills
-    always_comb begin
-      bank_write[bank] = 1'b0;
-      drain_slot = '0;
-      fill_found = 1'b0;
-      fill_slot = '0;
-      for (int slot = WBUF_DEPTH - 1; slot >= 0; slot--) begin
-        if (wbuf_valid_q[slot]) begin
-          bank_write[bank] = !bank_read[bank];
-          drain_slot = WBUF_SLOT_W'(slot);
-        end else begin
-          fill_found = 1'b1;
-          fill_slot  = WBUF_SLOT_W'(slot);
-        end
-      end
-    end
-
-    assign wbuf_lost[bank] = fill && !fill_found;
-
-    always_comb begin
-      wbuf_hit_payload[bank] = '0;
-      for (int slot = 0; slot < WBUF_DEPTH; slot++) begin
-        wbuf_hit[bank][slot] = wbuf_valid_q[slot] && (wbuf_addr_q[slot] == read_addr);
-        if (wbuf_hit[bank][slot]) begin
-          wbuf_hit_payload[bank] = wbuf_payload_q[slot];
-        end
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        wbuf_valid_q <= '0;
-      end else if (tim_abort) begin
-        wbuf_valid_q <= '0;
-      end else begin
-        if (bank_write[bank]) begin
-          wbuf_valid_q[drain_slot] <= 1'b0;
-        end
-        if (fill && fill_found) begin
-          wbuf_valid_q[fill_slot] <= 1'b1;
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (fill && fill_found) begin
-        wbuf_addr_q[fill_slot] <= llr_egr_word.seq[ROB_INDEX_W-1:1];
-        wbuf_payload_q[fill_slot] <= '{keep: llr_egr_word.keep, data: llr_egr_word.data};
-      end
-    end
-
-    assign ram_addr = bank_read[bank] ? read_addr : wbuf_addr_q[drain_slot];
-
-    asd_ram_1p #(
+    asd_ram_1r1w #(
         .DEPTH(BANK_DEPTH),
         .WIDTH($bits(payload_t))
     ) u_ram (
         .clk  (clk),
-        .ce   (bank_read[bank] || bank_write[bank]),
+        .re   (bank_read[bank]),
+        .raddr(read_addr),
+        .rdata(bank_rdata[bank]),
         .we   (bank_write[bank]),
-        .addr (ram_addr),
-        .wdata(wbuf_payload_q[drain_slot]),
-        .rdata(bank_rdata[bank])
+        .waddr(llr_egr_word.seq[ROB_INDEX_W-1:1]),
+        .wdata(write_payload)
     );
   end
 
@@ -240,8 +174,6 @@ module asd_egress
   logic r1_bank;
   logic r1_hit;
   logic r1_erasure;
-  logic r1_from_wbuf;
-  payload_t r1_wbuf_payload;
   logic [KEEP_W-1:0] r1_erase_keep;
   logic [SYMIDX_W-1:0] r1_symbol;
   logic read_hit;
@@ -264,8 +196,6 @@ module asd_egress
       r1_bank <= read_bank;
       r1_hit <= read_hit;
       r1_erasure <= entry_erasure_q[read_index];
-      r1_from_wbuf <= |wbuf_hit[read_bank];
-      r1_wbuf_payload <= wbuf_hit_payload[read_bank];
       r1_erase_keep <= layout_keep(
           tim_sym_table[tim_egr_slot.tag].cfg.layers, tim_sym_table[tim_egr_slot.tag].cfg.mods
       );
@@ -277,7 +207,7 @@ module asd_egress
   out_word_t r1_word;
   payload_t  r1_payload;
 
-  assign r1_payload = r1_from_wbuf ? r1_wbuf_payload : bank_rdata[r1_bank];
+  assign r1_payload = bank_rdata[r1_bank];
 
   always_comb begin
     r1_word.symbol = r1_symbol;

@@ -11,7 +11,6 @@ bind asd_egress asd_egress_chk u_asd_egress_chk (
     .disp_egr_erase(disp_egr_erase),
     .bank_read(bank_read),
     .bank_write(bank_write),
-    .wbuf_lost(wbuf_lost),
     .push_valid(push_valid),
     .m_axis_llr_tvalid(m_axis_llr_tvalid),
     .m_axis_llr_tready(m_axis_llr_tready),

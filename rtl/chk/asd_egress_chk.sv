@@ -1,4 +1,4 @@
-// Bound checker for asd_egress: read priority, write buffers, slot spacing and the output stream.
+// Bound checker for asd_egress: bank ports, slot spacing and the output stream.
 module asd_egress_chk
   import asd_pkg::*;
 (
@@ -17,7 +17,6 @@ module asd_egress_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [1:0] bank_read,
     input logic [1:0] bank_write,
-    input logic [1:0] wbuf_lost,
     input logic push_valid,
     input logic m_axis_llr_tvalid,
     input logic m_axis_llr_tready,
@@ -50,9 +49,6 @@ module asd_egress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     tim_egr_slot_valid |-> bank_read[tim_egr_slot.seq[0]]);
 
-  a_read_never_delayed :
-  assert property (@(posedge clk) disable iff (!rst_n) (bank_read & bank_write) == '0);
-
   a_read_reaches_fifo :
   assert property (@(posedge clk) disable iff (!rst_n)
     tim_egr_slot_valid |-> ##(EGRESS_LEAD - 1) push_valid);
@@ -61,8 +57,9 @@ module asd_egress_chk
   assert property (@(posedge clk) disable iff (!rst_n) egr_tim_fatal |-> $past(tim_egr_slot_valid));
 
   // WRITES
-  a_write_buffer_not_lost :
-  assert property (@(posedge clk) disable iff (!rst_n) wbuf_lost == '0);
+  a_word_not_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    llr_egr_word_valid && !llr_egr_word.erasure |-> bank_write[llr_egr_word.seq[0]]);
 
   a_word_rot_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -475,6 +475,30 @@ module tb_egress;
     run("every_slot");
   endtask
 
+  // Odd REs arrive as LLR words in runs of 96 on consecutive cycles, as when easy and hard
+  // REs alternate, while the slot reads keep taking bank 1 every fourth cycle. Even REs are
+  // rotation erasures.
+  task automatic scenario_one_bank_run();
+    int first;
+    longint run_cycle;
+    clear_plan();
+    set_tag(0, 4, 32'hAA, 3);
+    first = add_symbol(0, 10, 900, 32'h0002_0000, 800, 1000);
+    run_cycle = 0;
+    for (int index = first; index < plan.size(); index++) begin
+      longint read_cycle;
+      read_cycle = plan[index].out_cycle - LEAD;
+      if (plan[index].k % 2 == 0) begin
+        place_write(index, SOURCE_ROT, read_cycle - 700, read_cycle - 700);
+      end else begin
+        if ((plan[index].k / 2) % 96 == 0) run_cycle = read_cycle - 120;
+        place_write(index, SOURCE_LLR, run_cycle, run_cycle);
+        run_cycle++;
+      end
+    end
+    run("one_bank_run");
+  endtask
+
   // Missing, late, boundary and stale entries
   task automatic scenario_errors();
     int first;
@@ -592,6 +616,7 @@ module tb_egress;
     scenario_basic();
     scenario_back_to_back();
     scenario_every_slot();
+    scenario_one_bank_run();
     scenario_errors();
     if (total_fatals != 4) fail($sformatf("errors: %0d fatal pulses, expected 4", total_fatals));
     scenario_backpressure();
