@@ -100,6 +100,33 @@ module asd_chan_store
     end
   end
 
+  // CLAIM REGISTER
+  // A claim is applied on the cycle after it arrives, so the fetch unit's claim decision
+  // does not fan out to the valid bits of a whole bank in the same cycle.
+  typedef struct packed {
+    logic       valid;
+    logic       bank;
+    logic [2:0] layers;
+    logic [3:0] ports;
+    logic       regularize;
+  } claim_t;
+
+  claim_t claim_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_q <= '0;
+    end else begin
+      claim_q.valid <= fetch_store_claim_valid;
+      if (fetch_store_claim_valid) begin
+        claim_q.bank <= fetch_store_claim_bank;
+        claim_q.layers <= fetch_store_claim_layers;
+        claim_q.ports <= fetch_store_claim_ports;
+        claim_q.regularize <= fetch_store_claim_regularize;
+      end
+    end
+  end
+
   // GROUP VALID BITS
   logic [NUM_BANKS-1:0][MAX_GROUPS-1:0] group_valid_q;
   logic read_in_range;
@@ -112,7 +139,7 @@ module asd_chan_store
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         group_valid_q[bank] <= '0;
-      end else if (fetch_store_claim_valid && (fetch_store_claim_bank == bank)) begin
+      end else if (claim_q.valid && (claim_q.bank == bank)) begin
         group_valid_q[bank] <= '0;
       end else if (write_commit && write_in_range && (write_buffer_q.bank == bank)) begin
         group_valid_q[bank][write_buffer_q.group] <= 1'b1;
@@ -130,10 +157,10 @@ module asd_chan_store
       bank_regularize_q <= '0;
       bank_layers_q <= '0;
       bank_ports_q <= '0;
-    end else if (fetch_store_claim_valid) begin
-      bank_regularize_q[fetch_store_claim_bank] <= fetch_store_claim_regularize;
-      bank_layers_q[fetch_store_claim_bank] <= fetch_store_claim_layers;
-      bank_ports_q[fetch_store_claim_bank] <= fetch_store_claim_ports;
+    end else if (claim_q.valid) begin
+      bank_regularize_q[claim_q.bank] <= claim_q.regularize;
+      bank_layers_q[claim_q.bank] <= claim_q.layers;
+      bank_ports_q[claim_q.bank] <= claim_q.ports;
     end
   end
 
@@ -240,19 +267,32 @@ module asd_chan_store
   end
 
   // BANK BUSY
+  // The busy flags are registered because the fetch unit's claim depends on them in the
+  // same cycle. A bank only becomes busy while the fetch unit still holds its load or counts
+  // one of its groups in flight, so the extra cycle never lets a claim through.
+  logic [NUM_BANKS-1:0] bank_busy_now;
+
   always_comb begin
-    store_fetch_bank_busy = '0;
+    bank_busy_now = '0;
     for (int tag = 0; tag < NUM_SYM_TAGS; tag++) begin
       if (tim_sym_table[tag].valid && !tim_sym_table[tag].ignored &&
           !tim_sym_table[tag].channel_miss && (next_k_q[tag] < tim_sym_table[tag].live_limit)) begin
-        store_fetch_bank_busy[tim_sym_table[tag].bank] = 1'b1;
+        bank_busy_now[tim_sym_table[tag].bank] = 1'b1;
       end
     end
     if (tim_hold_valid) begin
-      store_fetch_bank_busy[tim_hold_bank] = 1'b1;
+      bank_busy_now[tim_hold_bank] = 1'b1;
     end
     if (write_buffer_valid_q) begin
-      store_fetch_bank_busy[write_buffer_q.bank] = 1'b1;
+      bank_busy_now[write_buffer_q.bank] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_fetch_bank_busy <= '0;
+    end else begin
+      store_fetch_bank_busy <= bank_busy_now;
     end
   end
 

@@ -215,9 +215,14 @@ is set, in which case nothing is written and the bit stays clear. Either way
 the store pulses ``store_fetch_written_valid`` with the bank on the next
 cycle.
 
-A claim clears all valid bits of its bank on the claim cycle. The fetch unit
-never claims a bank with groups in flight, so a claim and a write to the
-same bank never meet.
+A claim on cycle c is registered and clears all valid bits of its bank
+and records its layer count, port count and regularization flag on cycle
+c + 1, so a read on c + 2 or later sees the new state. The register keeps
+the claim from fanning out to 819 valid bits in the cycle the fetch unit
+decides it. The fetch unit never claims a bank with groups in flight, so a
+claim and a write to the same bank never meet, and no RE is read from a
+bank that is free for the writer, so no read falls between the claim and
+its effect.
 
 Reads
 ^^^^^
@@ -241,10 +246,30 @@ A bank stays busy for the writer while any of these holds:
 The next k to rotate of a tag is 0 while the entry is not valid, and becomes
 k + 1 on each rotation progress event of the tag (``rot_store_done_valid``),
 which the rotation unit sends on the cycle of the RE's group read, whether
-or not it reads. ``store_fetch_bank_busy`` is formed from these on the
-same cycle, without a register. So a bank is released on the cycle after
-the last group read of the last symbol bound to it, after a flush as soon as
-every kept RE has been read, and at once after an abort.
+or not it reads. ``store_fetch_bank_busy`` is registered. It is high on
+cycle n when one of these held on cycle n - 1, so that the claim decision
+of the fetch unit does not depend on the symbol table in the same cycle. A
+bank is therefore released two cycles after the last group read of the
+last symbol bound to it, after a flush two cycles after the read of the
+last kept RE, and after an abort on the cycle after the live limits fall.
+
+The register delays every release by one cycle, which can only postpone a
+claim. It also delays the rise of the flag, and the rule that a bank busy
+for the writer is never claimed still holds, because a bank only becomes
+busy while the fetch unit already keeps it from being claimed:
+
+- the entry of a reloading strobe names a bank from its decision on, and
+  that bank holds the load answered at the strobe's bind request. The
+  fetch unit keeps the load until a newer bind request, which comes at
+  least 8 cycles after the next strobe and so after the decision;
+- the entry of a strobe that does not reload names the bank of the slot
+  hold, which is busy already, and the slot hold moves to a new bank only
+  at a reloading decision, for the load just described;
+- a group enters the write buffer from the QR, and the fetch unit counts
+  it in flight until ``store_fetch_written_valid``.
+
+A bound checker asserts that no claim meets a bank that is busy on the
+claim cycle itself.
 
 A reset clears the valid bits, the write buffer and the per-tag progress.
 RAM contents are kept but can no longer be read as valid.

@@ -8,6 +8,7 @@ bind asd_chan_store asd_chan_store_chk u_asd_chan_store_chk (
     .fetch_store_claim_valid(fetch_store_claim_valid),
     .fetch_store_claim_bank(fetch_store_claim_bank),
     .store_fetch_bank_busy(store_fetch_bank_busy),
+    .bank_busy_now(bank_busy_now),
     .rot_store_rd_valid(rot_store_rd_valid),
     .write_buffer_bank(write_buffer_q.bank)
 );

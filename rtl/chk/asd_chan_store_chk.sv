@@ -11,6 +11,7 @@ module asd_chan_store_chk
     input logic       fetch_store_claim_valid,
     input logic       fetch_store_claim_bank,
     input logic [1:0] store_fetch_bank_busy,
+    input logic [1:0] bank_busy_now,
     input logic       rot_store_rd_valid,
     input logic       write_buffer_bank
 );
@@ -36,6 +37,10 @@ module asd_chan_store_chk
   a_claim_free_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
     fetch_store_claim_valid |-> !store_fetch_bank_busy[fetch_store_claim_bank]);
+
+  a_claim_not_busy_now :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_store_claim_valid |-> !bank_busy_now[fetch_store_claim_bank]);
 
   a_claim_not_buffered :
   assert property (@(posedge clk) disable iff (!rst_n)

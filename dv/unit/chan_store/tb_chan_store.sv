@@ -93,6 +93,12 @@ module tb_chan_store;
   chan_group_t expect_response_data;
   bit expect_written;
   bit expect_written_bank;
+  bit [1:0] model_busy_q;
+  bit model_claim_valid;
+  bit model_claim_bank;
+  bit model_claim_regularize;
+  bit [2:0] model_claim_layers;
+  bit [3:0] model_claim_ports;
   int checks;
   int last_write_cycle;
   int last_read_cycle;
@@ -119,7 +125,9 @@ module tb_chan_store;
     model_buffer_valid = 1'b0;
     for (int tag = 0; tag < NUM_SYM_TAGS; tag++) model_next_k[tag] = 0;
     expect_response = 1'b0;
-    expect_written  = 1'b0;
+    expect_written = 1'b0;
+    model_busy_q = '0;
+    model_claim_valid = 1'b0;
   endtask
 
   task automatic check(input bit condition, input string what);
@@ -131,8 +139,8 @@ module tb_chan_store;
   task automatic step();
     bit drain;
     #1;
-    check(store_fetch_bank_busy == model_busy(), $sformatf(
-          "bank busy %b, expected %b", store_fetch_bank_busy, model_busy()));
+    check(store_fetch_bank_busy == model_busy_q, $sformatf(
+          "bank busy %b, expected %b", store_fetch_bank_busy, model_busy_q));
     check(store_fetch_written_valid == expect_written, "written pulse");
     if (expect_written) check(store_fetch_written_bank == expect_written_bank, "written bank");
     if (expect_response) begin
@@ -144,6 +152,9 @@ module tb_chan_store;
         check(store_rot_rd_data == expect_response_data, "group data");
       end
     end
+
+    // The busy flags of this cycle show on the next one.
+    model_busy_q = model_busy();
 
     // Reads see the state before this cycle's write.
     expect_response = rot_store_rd_valid;
@@ -177,14 +188,20 @@ module tb_chan_store;
       last_write_cycle = cycle_count;
     end
 
-    if (fetch_store_claim_valid) begin
+    // A claim takes effect one cycle after it arrives.
+    if (model_claim_valid) begin
       for (int group = 0; group < MAX_GROUPS; group++) begin
-        model_valid[fetch_store_claim_bank][group] = 1'b0;
+        model_valid[model_claim_bank][group] = 1'b0;
       end
-      model_regularize[fetch_store_claim_bank] = fetch_store_claim_regularize;
-      model_layers[fetch_store_claim_bank] = fetch_store_claim_layers;
-      model_ports[fetch_store_claim_bank] = fetch_store_claim_ports;
+      model_regularize[model_claim_bank] = model_claim_regularize;
+      model_layers[model_claim_bank] = model_claim_layers;
+      model_ports[model_claim_bank] = model_claim_ports;
     end
+    model_claim_valid = fetch_store_claim_valid;
+    model_claim_bank = fetch_store_claim_bank;
+    model_claim_regularize = fetch_store_claim_regularize;
+    model_claim_layers = fetch_store_claim_layers;
+    model_claim_ports = fetch_store_claim_ports;
 
     for (int tag = 0; tag < NUM_SYM_TAGS; tag++) begin
       if (!tim_sym_table[tag].valid) begin
@@ -305,10 +322,13 @@ module tb_chan_store;
     claim_bank(1'b0, 3'd4, 4'd8, 1'b1);
     set_entry(0, 1'b1, 1'b0, 13'd10);
     step();
+    step();
     check(store_fetch_bank_busy == 2'b01, "bound bank busy");
     for (int k = 0; k < 9; k++) done_event(2'd0, re_index_t'(k));
+    step();
     check(store_fetch_bank_busy == 2'b01, "busy before the last read");
     done_event(2'd0, re_index_t'(9));
+    step();
     check(store_fetch_bank_busy == 2'b00, "free after the last read");
 
     // A second symbol on the same bank keeps it.
@@ -318,8 +338,10 @@ module tb_chan_store;
     set_entry(2, 1'b1, 1'b0, 13'd4);
     step();
     for (int k = 0; k < 4; k++) done_event(2'd2, re_index_t'(k));
+    step();
     check(store_fetch_bank_busy == 2'b01, "kept by the later symbol");
     for (int k = 0; k < 6; k++) done_event(2'd1, re_index_t'(k));
+    step();
     check(store_fetch_bank_busy == 2'b00, "free after both symbols");
 
     // A flush lowers the limit below the next k and frees at once.
@@ -329,8 +351,10 @@ module tb_chan_store;
     set_entry(3, 1'b1, 1'b1, 13'd100);
     step();
     for (int k = 0; k < 5; k++) done_event(2'd3, re_index_t'(k));
+    step();
     check(store_fetch_bank_busy == 2'b10, "busy mid symbol");
     tim_sym_table[3].live_limit = (K_W + 1)'(5);
+    step();
     step();
     check(store_fetch_bank_busy == 2'b00, "free after a flush to read REs");
     tim_sym_table[3].live_limit = (K_W + 1)'(0);
@@ -342,9 +366,11 @@ module tb_chan_store;
     set_entry(1, 1'b1, 1'b0, 13'd20);
     tim_sym_table[1].channel_miss = 1'b1;
     step();
+    step();
     check(store_fetch_bank_busy == 2'b00, "ignored and missing symbols hold nothing");
     tim_hold_valid = 1'b1;
     tim_hold_bank  = 1'b1;
+    step();
     step();
     check(store_fetch_bank_busy == 2'b10, "slot hold");
     tim_hold_valid = 1'b0;
@@ -357,7 +383,6 @@ module tb_chan_store;
     for (int index = 0; index < RANDOM_CYCLES; index++) begin
       bit [1:0] busy;
       bit write_now;
-      busy = model_busy();
       write_now = (cycle_count - last_write_cycle >= 8) && ($urandom_range(99) < 30);
       if (write_now) begin
         qr_store_valid = 1'b1;
@@ -369,17 +394,6 @@ module tb_chan_store;
         rot_store_rd_bank = 1'($urandom_range(1));
         rot_store_rd_group = ($urandom_range(19) == 0) ? group_t'($urandom_range(1023)) :
             group_t'($urandom_range(MAX_GROUPS - 1));
-      end
-      if ($urandom_range(199) == 0) begin
-        bit bank;
-        bank = 1'($urandom_range(1));
-        if (!busy[bank] && !(write_now && qr_store_group.bank == bank)) begin
-          fetch_store_claim_valid = 1'b1;
-          fetch_store_claim_bank = bank;
-          fetch_store_claim_layers = 3'($urandom_range(4, 1));
-          fetch_store_claim_ports = 4'($urandom_range(8, 2));
-          fetch_store_claim_regularize = 1'($urandom_range(1));
-        end
       end
       if ($urandom_range(49) == 0) begin
         int tag;
@@ -396,6 +410,20 @@ module tb_chan_store;
       if ($urandom_range(299) == 0) begin
         tim_hold_valid = !tim_hold_valid;
         tim_hold_bank  = 1'($urandom_range(1));
+      end
+      // A claim needs the bank free in the registered flags, as the fetch unit sees them, and
+      // on this cycle, as the fetch unit's held loads guarantee.
+      busy = model_busy() | store_fetch_bank_busy;
+      if ($urandom_range(199) == 0) begin
+        bit bank;
+        bank = 1'($urandom_range(1));
+        if (!busy[bank] && !(write_now && qr_store_group.bank == bank)) begin
+          fetch_store_claim_valid = 1'b1;
+          fetch_store_claim_bank = bank;
+          fetch_store_claim_layers = 3'($urandom_range(4, 1));
+          fetch_store_claim_ports = 4'($urandom_range(8, 2));
+          fetch_store_claim_regularize = 1'($urandom_range(1));
+        end
       end
       step();
     end

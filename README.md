@@ -111,7 +111,7 @@ floorplan stage, before placement):
 | `asd_re_ingest` | +0.63 ns | 78,282 and 4 RAM macros |
 | `asd_chan_fetch` | +0.54 ns | 33,164 and 4 RAM macros |
 | `asd_qr_level` (largest level of the QR array) | +1.17 ns | 318,507 |
-| `asd_chan_store` | +0.76 ns | 27,513 and 54 RAM macros |
+| `asd_chan_store` | +0.38 ns | 27,610 and 54 RAM macros |
 | `asd_rotate` | +1.05 ns | 150,955 |
 | `asd_dispatch` | +0.29 ns | 30,968 and 48 RAM macros |
 | `asd_pe` (one PE, with K-best) | +0.58 ns | 298,767 |
