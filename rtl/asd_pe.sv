@@ -34,16 +34,6 @@ module asd_pe
     CTX_DONE   = 3'd4   // holds its result until the result register loads it
   } ctx_state_e;
 
-  // Job fields that S4 and the leaf pipeline read
-  typedef struct packed {
-    logic [2:0] layers;
-    search_mode_e search_mode;
-    logic [3:0] kbest_k;
-    logic [BUDGET_W-1:0] budget;
-    mod_e [MAX_LAYERS-1:0] level_mods;
-    logic [PED_W-1:0] clip;
-  } visit_job_t;
-
   localparam int NUM_LOWER = MAX_LAYERS - 1;
   localparam int INC_W = PED_W + 1;
   localparam logic signed [RADIUS_W-1:0] RADIUS_OPEN = RADIUS_W'(PED_MAX);
@@ -130,7 +120,7 @@ module asd_pe
   // K-BEST LISTS
   logic [CTX_LOCAL_W-1:0] s3_ctx_q;
   logic [CTX_LOCAL_W-1:0] s4_ctx_q;
-  logic [3:0] s3_kbest_k;
+  visit_job_t s3_job_q;
   visit_job_t s4_job_q;
   logic s3_cand_full;
   logic [PED_W-1:0] s3_cand_last_ped;
@@ -150,7 +140,7 @@ module asd_pe
       .init_valid(start_accept),
       .init_ctx(start_ctx),
       .s3_ctx(s3_ctx_q),
-      .s3_k(s3_kbest_k),
+      .s3_k(s3_job_q.kbest_k),
       .s3_cand_full(s3_cand_full),
       .s3_cand_last_ped(s3_cand_last_ped),
       .s4_ctx(s4_ctx_q),
@@ -180,13 +170,12 @@ module asd_pe
   logic s1_up_im;
   mod_e s1_mod;
   logic signed [RS_W-1:0] s1_diag;
-  visit_job_t s1_visit_job;
 
   assign s1_ctx   = phase;
   assign s1_valid = (ctx_state_q[s1_ctx] == CTX_SEARCH) && !kill_ctx[s1_ctx];
   assign s1_level = level_q[s1_ctx];
-  assign s1_top   = (s1_level == LEVEL_W'(s1_job.layers - 3'd1));
-  assign s1_mod   = s1_job.level_mods[s1_level];
+  assign s1_top   = (s1_level == LEVEL_W'(s1_job.visit.layers - 3'd1));
+  assign s1_mod   = s1_job.visit.level_mods[s1_level];
   assign s1_diag  = s1_job.r.diag[s1_level];
 
   // The root has PED zero, no path and the sample as partial sums. Below it
@@ -204,15 +193,6 @@ module asd_pe
       s1_parent = node_read_data;
       s1_b = node_read_data.psum[(s1_level>2'd2)?2 : int'(s1_level)];
     end
-  end
-
-  always_comb begin
-    s1_visit_job.layers = s1_job.layers;
-    s1_visit_job.search_mode = s1_job.search_mode;
-    s1_visit_job.kbest_k = s1_job.kbest_k;
-    s1_visit_job.budget = s1_job.budget;
-    s1_visit_job.level_mods = s1_job.level_mods;
-    s1_visit_job.clip = s1_job.clip;
   end
 
   asd_pe_slicer #(
@@ -283,7 +263,7 @@ module asd_pe
     s2_parent_q <= s1_parent;
     s2_bias_q <= s1_job.bias[s1_level];
     s2_widen_q <= s1_job.widen;
-    s2_job_q <= s1_visit_job;
+    s2_job_q <= s1_job.visit;
   end
 
   // S2 RESIDUALS AND PRODUCTS
@@ -334,7 +314,6 @@ module asd_pe
   node_t s3_parent_q;
   logic [BIAS_W-1:0] s3_bias_q;
   logic [PED_W-1:0] s3_widen_q;
-  visit_job_t s3_job_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -369,7 +348,6 @@ module asd_pe
     s3_job_q <= s2_job_q;
   end
 
-  assign s3_kbest_k = s3_job_q.kbest_k;
 
   // S3 SQUARES, RADIUS AND PARTIAL SUMS
   logic [SUM_W-9:0] s3_square_scaled;

@@ -23,14 +23,14 @@ module asd_pe_job_store
   always_comb begin
     write_loop.y = write_data.job.y;
     write_loop.r = write_data.job.r;
-    write_loop.level_mods = write_data.job.level_mods;
-    write_loop.layers = write_data.job.layers;
-    write_loop.search_mode = write_data.search_mode;
-    write_loop.kbest_k = write_data.kbest_k;
-    write_loop.budget = write_data.budget;
     write_loop.bias = write_data.job.bias;
     write_loop.widen = write_data.job.widen;
-    write_loop.clip = write_data.job.clip;
+    write_loop.visit.layers = write_data.job.layers;
+    write_loop.visit.search_mode = write_data.search_mode;
+    write_loop.visit.kbest_k = write_data.kbest_k;
+    write_loop.visit.budget = write_data.budget;
+    write_loop.visit.level_mods = write_data.job.level_mods;
+    write_loop.visit.clip = write_data.job.clip;
   end
 
   always_ff @(posedge clk) begin

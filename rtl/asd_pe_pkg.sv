@@ -85,18 +85,23 @@ package asd_pe_pkg;
     b_cplx_t [MAX_LAYERS-2:0] psum;
   } node_t;
 
-  // Job fields read by the loop, once per visit
+  // Job fields that S4 and the leaf pipeline read
   typedef struct packed {
-    yt_t [MAX_LAYERS-1:0] y;
-    rs_tri_t r;
-    mod_e [MAX_LAYERS-1:0] level_mods;
     logic [2:0] layers;
     search_mode_e search_mode;
     logic [3:0] kbest_k;
     logic [BUDGET_W-1:0] budget;
+    mod_e [MAX_LAYERS-1:0] level_mods;
+    logic [PED_W-1:0] clip;
+  } visit_job_t;
+
+  // Job fields read by the loop, once per visit
+  typedef struct packed {
+    yt_t [MAX_LAYERS-1:0] y;
+    rs_tri_t r;
     logic [MAX_LAYERS-1:0][BIAS_W-1:0] bias;
     logic [PED_W-1:0] widen;
-    logic [PED_W-1:0] clip;
+    visit_job_t visit;
   } loop_job_t;
 
   // Job fields of the result and of the flush compare
