@@ -143,15 +143,35 @@ it is 0 (plain QR).
 CORDIC operations
 ~~~~~~~~~~~~~~~~~
 
-Every CORDIC runs N = 16 iterations, k = 0..15, on W-bit values. The R part
-of the array uses W = 24 and the Q part W = 20, both with 18 fraction bits.
-The gain of 16 iterations is compensated after every CORDIC by the constant
-KINV = 39797, which is round(2^16 / K) for K = prod over k of
-sqrt(1 + 2^(-2k)).
+The array has two parts that share the rotation directions. The R part
+(diagonal and R cells) works on W = 24 bits with 18 fraction bits and runs
+16 iterations. The Q part works on W = 18 bits with 16 fraction bits and
+replays only the first 14 directions of each CORDIC. The gain of an
+iteration sequence is compensated by a multiply with one of three
+constants, where K = prod over k = 0..15 of sqrt(1 + 2^(-2k)):
+
+.. list-table:: Gain constants
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Meaning
+   * - ``KINV``
+     - 39797
+     - round(2^16 / K)
+   * - ``KINV2``
+     - 24167
+     - round(2^16 / K^2)
+   * - ``KGAIN``
+     - 107922
+     - round(2^16 * K)
+
+The gain of the first 14 iterations differs from K by less than 2^-28, so
+the Q part uses the same constants.
 
 .. code-block:: text
 
-   comp(v, W) = wrap((v * 39797 + 32768) >> 16, W)
+   comp(v, g, W) = wrap((v * g + 32768) >> 16, W)
 
    vector(x, y, W):                    # drives y to zero, returns x and the rotation
        flip = (x < 0)
@@ -163,9 +183,9 @@ sqrt(1 + 2^(-2k)).
            x = wrap(x, W); y = wrap(y, W)
        return x, (flip, d)
 
-   rotate(a, b, (flip, d), W):         # the same rotation applied to (a, b)
+   rotate(a, b, (flip, d), N, W):      # the first N steps of the rotation applied to (a, b)
        if flip: a = wrap(-a, W); b = wrap(-b, W)
-       for k in 0..15:
+       for k in 0..N-1:
            if d[k] == 0: a, b = a + (b >> k), b - (a >> k)
            else:         a, b = a - (b >> k), b + (a >> k)
            a = wrap(a, W); b = wrap(b, W)
@@ -182,49 +202,72 @@ The array is triangular. Level i (0 to 3) has a diagonal cell that holds the
 real R_ii, rotation cells that hold the complex R_ij for j > i, and eight
 rotation cells that hold the complex Q_ic (c = 0..7). The Q cells become row
 i of Q1^H. A matrix is fed as eight rows. Row r carries the sorted, masked H
-row and the unit row e_r, and rows r >= P are all zero. A level that sees a
-zero diagonal input leaves its cells unchanged and passes the row on
-unchanged, so a zero row is a no-op. The internal value of an input sample
-is ``h << 5`` (Q2.13 to 18 fraction bits), and the internal 1.0 is 2^18.
+row and the unit row e_r, and rows r >= P are all zero. The internal value
+of an input sample is ``h << 5`` (Q2.13 to 18 fraction bits), and the
+internal 1.0 is 2^18 in the R part and 2^16 in the Q part.
+
+The cell state (R_ii, R_ij, Q_ic) is kept at unit gain, and its Givens
+result is compensated by ``KINV`` on every row. The row that a level passes
+on is not compensated, so it carries the gain K of that level's Givens
+CORDIC. The next level compensates the row once on entry with ``KINV2``,
+which covers both that gain and the gain of its own phase CORDIC, so the
+row meets the cell state at unit gain in the Givens CORDIC. Level 0 gets
+rows at unit gain and uses ``KINV`` on entry instead.
+
+A level whose diagonal input x[i] is zero as it arrives (before the entry
+compensation) skips the row. It leaves its cells unchanged and passes the
+row on as it came, so a zero row is a no-op. Level 0 is the exception,
+because a row that passes it must carry the gain K like a row that it
+rotated. Level 0 therefore multiplies a skipped row by ``KGAIN``.
 
 .. code-block:: text
 
    Rd[i] = s0;  Ru[i][j] = 0;  Q[i][c] = 0           # for every i, j > i, c
    for r in 0..7:
        x[j]  = (hr[r][perm[j]] << 5, hi[r][perm[j]] << 5)   for j in 0..3
-       xq[c] = (2^18 if (c == r and r < P) else 0, 0)        for c in 0..7
+       xq[c] = (2^16 if (c == r and r < P) else 0, 0)        for c in 0..7
        for i in 0..3:
-           if x[i] == (0, 0): continue              # cells unchanged, row passes on
+           if x[i] == (0, 0):                       # cells unchanged, row passes on
+               if i == 0:
+                   x[j]  = (comp(x[j].re, KGAIN, 24), comp(x[j].im, KGAIN, 24))    for j in 0..3
+                   xq[c] = (comp(xq[c].re, KGAIN, 18), comp(xq[c].im, KGAIN, 18))  for c in 0..7
+               continue
+
+           # entry: one compensation for the previous Givens and this phase
+           g = KINV if i == 0 else KINV2
+           for j in i..3:
+               x[j] = (comp(x[j].re, g, 24), comp(x[j].im, g, 24))
+           for c in 0..7:
+               xq[c] = (comp(xq[c].re, g, 18), comp(xq[c].im, g, 18))
 
            # phase: make the diagonal input real
-           mx, rp = vector(x[i].re, x[i].im, 24)
-           m = comp(mx, 24)
+           m, rp = vector(x[i].re, x[i].im, 24)
            for j in i+1..3:
-               a, b = rotate(x[j].re, x[j].im, rp, 24)
-               x[j] = (comp(a, 24), comp(b, 24))
+               x[j] = rotate(x[j].re, x[j].im, rp, 16, 24)
            for c in 0..7:
-               a, b = rotate(xq[c].re, xq[c].im, rp, 20)
-               xq[c] = (comp(a, 20), comp(b, 20))
+               xq[c] = rotate(xq[c].re, xq[c].im, rp, 14, 18)
 
            # Givens: rotate the real m into the diagonal
            rd, rg = vector(Rd[i], m, 24)
-           Rd[i] = comp(rd, 24)
+           Rd[i] = comp(rd, KINV, 24)
            for j in i+1..3:
                for part in (re, im):
-                   a, b = rotate(Ru[i][j].part, x[j].part, rg, 24)
-                   Ru[i][j].part = comp(a, 24);  x[j].part = comp(b, 24)
+                   a, b = rotate(Ru[i][j].part, x[j].part, rg, 16, 24)
+                   Ru[i][j].part = comp(a, KINV, 24);  x[j].part = b
            for c in 0..7:
                for part in (re, im):
-                   a, b = rotate(Q[i][c].part, xq[c].part, rg, 20)
-                   Q[i][c].part = comp(a, 20);  xq[c].part = comp(b, 20)
+                   a, b = rotate(Q[i][c].part, xq[c].part, rg, 14, 18)
+                   Q[i][c].part = comp(a, KINV, 18);  xq[c].part = b
 
-A nonzero x[i] always gives m >= 1, because the x of ``vector`` never
-decreases, so the skip rule is the only special case. The rotation of a
-phase CORDIC multiplies the incoming row by e^(-j phi),
-with phi the angle of x[i], and the Givens CORDIC then rotates the real pair
-(R_ii, |x[i]|). Both are unitary on the pair (array row, incoming row), so
-after the last row the array holds R of [H_sorted; s0 I] and Q1^H, the part
-of Q^H that multiplies the H rows, with y~ = Q1^H y.
+Note that the skip test looks at the row before the entry compensation. A
+tiny nonzero x[i] can compensate to zero, and the level then runs its
+CORDICs on a zero diagonal input (m = 0, every d[k] of the phase 0), which
+is still a unitary operation on the row. The rotation of a phase CORDIC
+multiplies the incoming row by e^(-j phi), with phi the angle of x[i], and
+the Givens CORDIC then rotates the real pair (R_ii, |x[i]|). Both are
+unitary on the pair (array row, incoming row), so after the last row the
+array holds R of [H_sorted; s0 I] and Q1^H, the part of Q^H that multiplies
+the H rows, with y~ = Q1^H y.
 
 Output formatting
 ~~~~~~~~~~~~~~~~~
@@ -236,8 +279,8 @@ Output formatting
    diag[i]        = rnd(Rd[i], 8, 0, 32767)            if i < L else 0   # Q5.10
    upper(i, j).re = rnd(Ru[i][j].re, 8, -32768, 32767) if j < L else 0
    upper(i, j).im = rnd(Ru[i][j].im, 8, -32768, 32767) if j < L else 0
-   qh[i][c].re    = rnd(Q[i][c].re, 4, -32768, 32767)  if i < L and c < P else 0  # Q1.14
-   qh[i][c].im    = rnd(Q[i][c].im, 4, -32768, 32767)  if i < L and c < P else 0
+   qh[i][c].re    = rnd(Q[i][c].re, 2, -32768, 32767)  if i < L and c < P else 0  # Q1.14
+   qh[i][c].im    = rnd(Q[i][c].im, 2, -32768, 32767)  if i < L and c < P else 0
 
 ``upper`` is packed in the order (0,1) (0,2) (1,2) (0,3) (1,3) (2,3), that is
 ``r.upper[j*(j-1)/2 + i]``, with ``i`` the real and ``q`` the imaginary
@@ -257,7 +300,8 @@ are:
   ``regularize`` = 1 its R_ii is s0 rounded, its upper row is zero, and its
   ``qh`` row is zero.
 - Dependent columns with ``regularize`` = 0 give a small or zero R_ii. Zero
-  is exact only when every diagonal input of that level is exactly zero.
+  is exact only when every diagonal input of that level is zero or
+  compensates to zero.
 - The diagonal is never negative, because the Givens vector never flips and
   the output clamps at 0.
 - ``layers`` = 0 gives an all-zero R and Q^H with ``perm[l]`` = l (0xE4),
@@ -314,25 +358,47 @@ Structure
      - phase rotation and the Givens rotation loop, replaying the diagonal
        cell's directions one cycle later
 
-A CORDIC stage holds two iterations, and the gain multiply has a stage of
-its own. The rotation cells of a level run one cycle behind the diagonal
-cell and take its direction bits from its stage registers, so every
-direction bit crosses the level in a full cycle. A level passes its row to
-the next one 20 cycles after it took it. The input buffer is eight row
-banks of ten entries in flops, and the level results wait in FIFOs of 9, 6
-and 4 entries for the last level.
+A CORDIC stage holds two iterations. The phase part of a cell takes 10
+stages (entry compensation, flip, eight iteration stages) and the Givens
+loop 9 (eight iteration stages, state compensation). The Q cells run seven
+iteration stages and fill the eighth with a plain register, so every cell
+of a level keeps the same timing. The rotation cells of a level run one
+cycle behind the diagonal cell and take its direction bits from its stage
+registers, so every direction bit crosses the level in a full cycle. A
+level passes its row to the next one 20 cycles after it took it.
+
+At level 0 only one Q entry of a row is nonzero, and it is the same
+constant for every row. Level 0 therefore has one phase rotator for the Q
+part, which turns that constant, and its Q cells hold only the Givens loop.
+The input buffer is eight row banks of ten entries in flops, and the level
+results wait in FIFOs of 9, 6 and 4 entries for the last level.
 
 Value bounds
 ~~~~~~~~~~~~
 
 Every column of [H; s0 I] has a norm below sqrt(8 * 32 + 16) < 16.5, and the
-vectors on which an R-part CORDIC acts are parts of such a column, so no
-R-part value exceeds 16.5 * K < 27.2 in magnitude, inside the 24-bit range of
-+-32. The Q-part vectors are parts of columns of a unitary matrix, so they
-stay below K < 1.65, inside the 20-bit range of +-2. The compensation
-product fits 40 bits. Measured against a floating-point QR of the same
-sorted, regularized matrix, the outputs are within about 1 LSB of R and 2
-LSB of Q^H.
+vectors on which an R-part CORDIC acts are parts of such a column. A row
+arrives at a level with gain K and is at gain 1/K after the entry
+compensation, and a Givens CORDIC brings it back to K, so no R-part value
+exceeds 16.5 * K < 27.2 in magnitude, inside the 24-bit range of +-32. The
+Q-part vectors are parts of columns of a unitary matrix, so they stay below
+K < 1.65, inside the 18-bit range of +-2. The compensation product fits 41
+bits.
+
+The R part keeps 16 iterations and 8 guard bits over its 10-bit output
+fraction, and its outputs stay within about 1 LSB of a floating-point QR of
+the same sorted, regularized matrix. The Q part is sized to the error
+budget of Q^H, which we set at 8 LSB of the 14-bit output fraction (2^-11,
+or -66 dB against a unit-norm row). That is more than 30 dB below the noise
+at 35 dB SNR, the top of the specified range, so it costs less than 0.01 dB
+of effective SNR. Two effects use the budget:
+
+- Every iteration truncates at the LSB. About 60 CORDICs reach one Q value,
+  and their truncation errors add like noise, so 16 fraction bits (2 guard
+  bits) give an RMS error below 2 LSB of the output.
+- The two omitted iterations turn by less than atan(2^-14) + atan(2^-15),
+  or 9.2e-5 rad. That moves a unit-norm value by at most 1.5 output LSB per
+  CORDIC, and these errors change sign from row to row.
 
 Results
 ~~~~~~~
