@@ -1,5 +1,7 @@
 rtl/asd_pkg.sv
 rtl/asd_const_table.sv
+rtl/asd_rotate_mac.sv
+rtl/asd_rotate_group.sv
 rtl/asd_rotate.sv
 rtl/chk/asd_rotate_chk.sv
 dv/bind/asd_rotate_bind.sv

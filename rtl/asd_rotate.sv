@@ -45,32 +45,11 @@ module asd_rotate
     output logic     rot_regs_late_channel
 );
 
-  localparam int HALF_LEVELS = MAX_LAYERS / 2;
   localparam int PRE_W = IQ_W + 1;  // pre-added operand
-  localparam int PROD_W = IQ_W + PRE_W;
-  localparam int SUM_W = 38;  // 16 products and the rounding constant
-  localparam int ROUND_SHIFT = 15;  // LSB 2^-27 to 2^-12
-  localparam int R_PROD_W = R_W + 17;  // R times an unsigned 16-bit factor
-  localparam int R_SHIFT = 14;  // Q5.10 times UQ0.16 to Q5.12
-  localparam int BIAS_PROD_W = NOISE_W + 16;
-  localparam int BIAS_SHIFT = 12;
-  localparam int WIDEN_TERM_W = BIAS_W + 9;
-  localparam int WIDEN_SUM_W = WIDEN_TERM_W + 2;
-  localparam int CLIP_PROD_W = NOISE_W + 8;
 
   localparam logic [15:0] RECIP_GROUP_4 = 16'd16384;
   localparam logic [15:0] RECIP_GROUP_6 = 16'd10923;
   localparam logic [15:0] RECIP_GROUP_12 = 16'd5462;
-
-  typedef logic signed [PRE_W-1:0] pre_t;
-  typedef logic signed [PROD_W-1:0] prod_t;
-  typedef logic signed [SUM_W-1:0] sum_t;
-
-  typedef struct packed {
-    logic signed [IQ_W-1:0] q;
-    pre_t minus;  // y.i - y.q
-    pre_t plus;  // y.i + y.q
-  } sample_pre_t;
 
   typedef struct packed {
     re_slot_t slot;
@@ -79,13 +58,6 @@ module asd_rotate
     logic sample_ok;
     logic channel_ok;
   } ctl_t;
-
-  // Group values carried with the RE
-  typedef struct packed {
-    mod_e [MAX_LAYERS-1:0] level_mods;
-    logic [INV_NOISE_W-1:0] inv_noise;
-    perm_t perm;
-  } group_info_t;
 
   // SLOT CAPTURE
   logic valid_s1;
@@ -286,7 +258,9 @@ module asd_rotate
   logic [2:0] layers_s4;
   mod_vec_t mods_s4;
   logic [7:0] search_clip_s4;
-  sample_pre_t [MAX_PORTS-1:0] sample_s4;
+  logic [MAX_PORTS-1:0][IQ_W-1:0] sample_b_s4;
+  logic [MAX_PORTS-1:0][PRE_W-1:0] sample_minus_s4;
+  logic [MAX_PORTS-1:0][PRE_W-1:0] sample_plus_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -308,29 +282,23 @@ module asd_rotate
       search_clip_s4 <= search_clip_s3;
       for (int port = 0; port < MAX_PORTS; port++) begin
         if (port < int'(ports_s3)) begin
-          sample_s4[port].q <= ing_rot_rd_sample[port].q;
-          sample_s4[port].minus <= PRE_W'(ing_rot_rd_sample[port].i) -
+          sample_b_s4[port] <= ing_rot_rd_sample[port].q;
+          sample_minus_s4[port] <= PRE_W'(ing_rot_rd_sample[port].i) -
               PRE_W'(ing_rot_rd_sample[port].q);
-          sample_s4[port].plus <= PRE_W'(ing_rot_rd_sample[port].i) +
+          sample_plus_s4[port] <= PRE_W'(ing_rot_rd_sample[port].i) +
               PRE_W'(ing_rot_rd_sample[port].q);
         end else begin
-          sample_s4[port] <= '0;
+          sample_b_s4[port] <= '0;
+          sample_minus_s4[port] <= '0;
+          sample_plus_s4[port] <= '0;
         end
       end
     end
   end
 
   // PRODUCTS
-  // Levels 0 and 1 are multiplied on R_k + 4 and levels 2 and 3 on R_k + 5, on the same 48
-  // multipliers.
   logic valid_s5;
-  logic mul_active;
-  logic mul_high;
-  logic prod_valid_s5;
-  logic prod_high_s5;
-  prod_t [HALF_LEVELS-1:0][MAX_PORTS-1:0] prod_c_minus_s5;  // c(a - b)
-  prod_t [HALF_LEVELS-1:0][MAX_PORTS-1:0] prod_d_plus_s5;  // d(a + b)
-  prod_t [HALF_LEVELS-1:0][MAX_PORTS-1:0] prod_b_diff_s5;  // b(c - d)
+  yt_t [MAX_LAYERS-1:0] mac_y;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -340,303 +308,76 @@ module asd_rotate
     end
   end
 
-  assign mul_high   = valid_s5;
-  assign mul_active = valid_s4 || valid_s5;
+  asd_rotate_mac u_mac (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .mac_first   (valid_s4),
+      .mac_second  (valid_s5),
+      .sample_b    (sample_b_s4),
+      .sample_minus(sample_minus_s4),
+      .sample_plus (sample_plus_s4),
+      .set_qh      (set_qh_q),
+      .set_qh_diff (set_qh_diff_q),
+      .mac_y       (mac_y)
+  );
+
+  // GROUP VALUES
+  // Formed once per loaded set from R_k + 4 and held, so only the RE's own values travel on.
+  logic form_start;
+  rs_tri_t group_r;
+  logic [MAX_LAYERS-1:0][BIAS_W-1:0] group_bias;
+  logic [PED_W-1:0] group_widen;
+  logic [PED_W-1:0] group_clip;
+  mod_e [MAX_LAYERS-1:0] group_level_mods;
+  logic [INV_NOISE_W-1:0] group_inv_noise;
+  perm_t group_perm;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prod_valid_s5 <= 1'b0;
-      prod_high_s5  <= 1'b0;
+      form_start <= 1'b0;
     end else begin
-      prod_valid_s5 <= mul_active;
-      prod_high_s5  <= mul_high;
+      form_start <= set_load;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (mul_active) begin
-      for (int half_level = 0; half_level < HALF_LEVELS; half_level++) begin
-        for (int port = 0; port < MAX_PORTS; port++) begin
-          qh_cplx_t coeff;
-          pre_t coeff_diff;
-          coeff = set_qh_q[mul_high?half_level+HALF_LEVELS : half_level][port];
-          coeff_diff = set_qh_diff_q[mul_high?half_level+HALF_LEVELS : half_level][port];
-          prod_c_minus_s5[half_level][port] <= coeff.i * sample_s4[port].minus;
-          prod_d_plus_s5[half_level][port]  <= coeff.q * sample_s4[port].plus;
-          prod_b_diff_s5[half_level][port]  <= sample_s4[port].q * coeff_diff;
-        end
-      end
-    end
-  end
-
-  // PARTIAL SUMS
-  localparam int NUM_PARTS = 2;
-  localparam int PORTS_PER_PART = MAX_PORTS / NUM_PARTS;
-
-  logic prod_valid_s6;
-  logic prod_high_s6;
-  sum_t [HALF_LEVELS-1:0][1:0][NUM_PARTS-1:0] part_s6;  // [level][i/q][part]
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prod_valid_s6 <= 1'b0;
-      prod_high_s6  <= 1'b0;
-    end else begin
-      prod_valid_s6 <= prod_valid_s5;
-      prod_high_s6  <= prod_high_s5;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (prod_valid_s5) begin
-      for (int half_level = 0; half_level < HALF_LEVELS; half_level++) begin
-        for (int part = 0; part < NUM_PARTS; part++) begin
-          sum_t real_sum;
-          sum_t imag_sum;
-          real_sum = '0;
-          imag_sum = '0;
-          for (int offset = 0; offset < PORTS_PER_PART; offset++) begin
-            real_sum += SUM_W'(prod_c_minus_s5[half_level][part*PORTS_PER_PART+offset]) +
-                SUM_W'(prod_b_diff_s5[half_level][part*PORTS_PER_PART+offset]);
-            imag_sum += SUM_W'(prod_d_plus_s5[half_level][part*PORTS_PER_PART+offset]) +
-                SUM_W'(prod_b_diff_s5[half_level][part*PORTS_PER_PART+offset]);
-          end
-          part_s6[half_level][0][part] <= real_sum;
-          part_s6[half_level][1][part] <= imag_sum;
-        end
-      end
-    end
-  end
-
-  // TOTAL WITH ROUNDING CONSTANT
-  logic prod_valid_s7;
-  logic prod_high_s7;
-  sum_t [HALF_LEVELS-1:0][1:0] total_s7;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prod_valid_s7 <= 1'b0;
-      prod_high_s7  <= 1'b0;
-    end else begin
-      prod_valid_s7 <= prod_valid_s6;
-      prod_high_s7  <= prod_high_s6;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (prod_valid_s6) begin
-      for (int half_level = 0; half_level < HALF_LEVELS; half_level++) begin
-        for (int part_index = 0; part_index < 2; part_index++) begin
-          total_s7[half_level][part_index] <= part_s6[half_level][part_index][0] +
-              part_s6[half_level][part_index][1] + (SUM_W'(1) <<< (ROUND_SHIFT - 1));
-        end
-      end
-    end
-  end
-
-  // SHIFT AND SATURATE
-  yt_t [HALF_LEVELS-1:0] half_result;
-  yt_t [HALF_LEVELS-1:0] low_result_s8;
-
-  function automatic logic signed [YT_W-1:0] saturate_yt(input sum_t value);
-    sum_t shifted;
-    shifted = value >>> ROUND_SHIFT;
-    if (shifted > SUM_W'((1 <<< (YT_W - 1)) - 1)) begin
-      return YT_W'((1 <<< (YT_W - 1)) - 1);
-    end else if (shifted < -SUM_W'(1 <<< (YT_W - 1))) begin
-      return YT_W'(-(1 <<< (YT_W - 1)));
-    end
-    return YT_W'(shifted);
-  endfunction
-
-  always_comb begin
-    for (int half_level = 0; half_level < HALF_LEVELS; half_level++) begin
-      half_result[half_level].i = saturate_yt(total_s7[half_level][0]);
-      half_result[half_level].q = saturate_yt(total_s7[half_level][1]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (prod_valid_s7 && !prod_high_s7) begin
-      low_result_s8 <= half_result;
-    end
-  end
-
-  // CHANNEL-SIDE PATH
-  // Per-RE copies of the scaled R, clip, bias and widen follow the RE down the pipeline, so
-  // a group change never reaches an RE that is still in flight.
-  mod_e [MAX_LAYERS-1:0] level_mods;
-  logic [MAX_LAYERS-1:0][15:0] level_factor;
-  logic [MAX_LAYERS-1:0][15:0] level_factor_square;
-  logic [MAX_LAYERS-1:0][8:0] level_max_energy;
-
-  for (genvar level = 0; level < MAX_LAYERS; level++) begin : g_level_const
-    assign level_mods[level] = (level < int'(layers_s4)) ? mods_s4[set_perm_q[level]] : MOD_QPSK;
-
-    asd_const_table u_const_table (
-        .mod          (level_mods[level]),
-        .factor       (level_factor[level]),
-        .factor_square(level_factor_square[level]),
-        .max_energy   (level_max_energy[level])
-    );
-  end
-
-  // Column of each upper entry in the package order (0,1) (0,2) (1,2) (0,3) (1,3) (2,3)
-  function automatic int upper_column(input int index);
-    return (index < 1) ? 1 : (index < 3) ? 2 : 3;
-  endfunction
-
-  function automatic logic signed [R_PROD_W-1:0] scale_product(input logic signed [R_W-1:0] value,
-                                                               input logic [15:0] factor);
-    return R_PROD_W'(value) * $signed({1'b0, factor});
-  endfunction
-
-  logic [MAX_LAYERS-1:0][R_PROD_W-1:0] diag_prod_s5;
-  logic [NUM_UPPER-1:0][1:0][R_PROD_W-1:0] upper_prod_s5;  // [entry][i/q]
-  logic [MAX_LAYERS-1:0][BIAS_PROD_W-1:0] bias_prod_s5;
-  logic [CLIP_PROD_W-1:0] clip_s5;
-  logic [MAX_LAYERS-1:0][8:0] max_energy_s5;
-  group_info_t info_s5;
-  logic regularize_s5;
-  logic [2:0] layers_s5;
-
-  always_ff @(posedge clk) begin
-    if (valid_s4) begin
-      for (int level = 0; level < MAX_LAYERS; level++) begin
-        diag_prod_s5[level] <= scale_product(set_r_q.diag[level], level_factor[level]);
-        bias_prod_s5[level] <= set_noise_q * level_factor_square[level];
-      end
-      for (int index = 0; index < NUM_UPPER; index++) begin
-        upper_prod_s5[index][0] <= scale_product(
-            set_r_q.upper[index].i, level_factor[upper_column(index)]
-        );
-        upper_prod_s5[index][1] <= scale_product(
-            set_r_q.upper[index].q, level_factor[upper_column(index)]
-        );
-      end
-      clip_s5 <= set_noise_q * search_clip_s4;
-      max_energy_s5 <= level_max_energy;
-      info_s5.level_mods <= level_mods;
-      info_s5.inv_noise <= set_inv_noise_q;
-      info_s5.perm <= set_perm_q;
-      regularize_s5 <= set_regularize_q;
-      layers_s5 <= layers_s4;
-    end
-  end
-
-  // SCALED R AND BIAS ROUNDING
-  function automatic logic signed [RS_W-1:0] round_scaled(input logic signed [R_PROD_W-1:0] value);
-    logic signed [R_PROD_W-1:0] shifted;
-    shifted = (value + (R_PROD_W'(1) <<< (R_SHIFT - 1))) >>> R_SHIFT;
-    if (shifted > R_PROD_W'((1 <<< (RS_W - 1)) - 1)) begin
-      return RS_W'((1 <<< (RS_W - 1)) - 1);
-    end else if (shifted < -R_PROD_W'(1 <<< (RS_W - 1))) begin
-      return RS_W'(-(1 <<< (RS_W - 1)));
-    end
-    return RS_W'(shifted);
-  endfunction
-
-  rs_tri_t r_s6;
-  logic [MAX_LAYERS-1:0][BIAS_W-1:0] bias_s6;
-  logic [CLIP_PROD_W-1:0] clip_s6;
-  logic [MAX_LAYERS-1:0][8:0] max_energy_s6;
-  group_info_t info_s6;
-
-  always_ff @(posedge clk) begin
-    if (valid_s5) begin
-      for (int level = 0; level < MAX_LAYERS; level++) begin
-        r_s6.diag[level] <= (level < int'(layers_s5)) ? round_scaled(diag_prod_s5[level]) : '0;
-        bias_s6[level] <= (regularize_s5 && (level < int'(layers_s5))) ?
-            BIAS_W'((bias_prod_s5[level] + BIAS_PROD_W'(1 << (BIAS_SHIFT - 1))) >> BIAS_SHIFT) :
-            '0;
-      end
-      for (int index = 0; index < NUM_UPPER; index++) begin
-        if (upper_column(index) < int'(layers_s5)) begin
-          r_s6.upper[index].i <= round_scaled(upper_prod_s5[index][0]);
-          r_s6.upper[index].q <= round_scaled(upper_prod_s5[index][1]);
-        end else begin
-          r_s6.upper[index] <= '0;
-        end
-      end
-      clip_s6 <= clip_s5;
-      max_energy_s6 <= max_energy_s5;
-      info_s6 <= info_s5;
-    end
-  end
-
-  // WIDEN TERMS
-  logic valid_s6;
-  rs_tri_t r_s7;
-  logic [MAX_LAYERS-1:0][BIAS_W-1:0] bias_s7;
-  logic [MAX_LAYERS-1:0][WIDEN_TERM_W-1:0] widen_term_s7;
-  logic [CLIP_PROD_W-1:0] clip_s7;
-  group_info_t info_s7;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s6 <= 1'b0;
-    end else begin
-      valid_s6 <= valid_s5;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s6) begin
-      for (int level = 0; level < MAX_LAYERS; level++) begin
-        widen_term_s7[level] <= bias_s6[level] * max_energy_s6[level];
-      end
-      r_s7 <= r_s6;
-      bias_s7 <= bias_s6;
-      clip_s7 <= clip_s6;
-      info_s7 <= info_s6;
-    end
-  end
-
-  // WIDEN SUM
-  logic valid_s7;
-  rs_tri_t r_s8;
-  logic [MAX_LAYERS-1:0][BIAS_W-1:0] bias_s8;
-  logic [PED_W-1:0] widen_s8;
-  logic [CLIP_PROD_W-1:0] clip_s8;
-  group_info_t info_s8;
-  logic [WIDEN_SUM_W-1:0] widen_sum;
-
-  always_comb begin
-    widen_sum = '0;
-    for (int level = 0; level < MAX_LAYERS; level++) begin
-      widen_sum += WIDEN_SUM_W'(widen_term_s7[level]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s7 <= 1'b0;
-    end else begin
-      valid_s7 <= valid_s6;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s7) begin
-      widen_s8 <= (widen_sum > WIDEN_SUM_W'(PED_MAX)) ? PED_MAX : PED_W'(widen_sum);
-      r_s8 <= r_s7;
-      bias_s8 <= bias_s7;
-      clip_s8 <= clip_s7;
-      info_s8 <= info_s7;
-    end
-  end
+  asd_rotate_group u_group (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .form_start      (form_start),
+      .set_r           (set_r_q),
+      .set_noise       (set_noise_q),
+      .set_inv_noise   (set_inv_noise_q),
+      .set_perm        (set_perm_q),
+      .set_regularize  (set_regularize_q),
+      .form_layers     (layers_s4),
+      .form_mods       (mods_s4),
+      .form_search_clip(search_clip_s4),
+      .group_r         (group_r),
+      .group_bias      (group_bias),
+      .group_widen     (group_widen),
+      .group_clip      (group_clip),
+      .group_level_mods(group_level_mods),
+      .group_inv_noise (group_inv_noise),
+      .group_perm      (group_perm)
+  );
 
   // CONTROL DELAY
+  logic valid_s6;
+  logic valid_s7;
+  logic valid_s8;
   ctl_t ctl_s5;
   ctl_t ctl_s6;
   ctl_t ctl_s7;
   ctl_t ctl_s8;
-  logic valid_s8;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_s6 <= 1'b0;
+      valid_s7 <= 1'b0;
       valid_s8 <= 1'b0;
     end else begin
+      valid_s6 <= valid_s5;
+      valid_s7 <= valid_s6;
       valid_s8 <= valid_s7;
     end
   end
@@ -688,19 +429,16 @@ module asd_rotate
       rot_disp_job.k <= ctl_s8.slot.k;
       rot_disp_job.deadline <= ctl_s8.deadline;
       rot_disp_job.layers <= ctl_s8.layers;
-      rot_disp_job.level_mods <= info_s8.level_mods;
+      rot_disp_job.level_mods <= group_level_mods;
       for (int level = 0; level < MAX_LAYERS; level++) begin
-        yt_t level_result;
-        level_result = (level < HALF_LEVELS) ? low_result_s8[level] :
-            half_result[level-HALF_LEVELS];
-        rot_disp_job.y[level] <= (level < int'(ctl_s8.layers)) ? level_result : '0;
+        rot_disp_job.y[level] <= (level < int'(ctl_s8.layers)) ? mac_y[level] : '0;
       end
-      rot_disp_job.r <= r_s8;
-      rot_disp_job.clip <= PED_W'(clip_s8);
-      rot_disp_job.bias <= bias_s8;
-      rot_disp_job.widen <= widen_s8;
-      rot_disp_job.inv_noise <= info_s8.inv_noise;
-      rot_disp_job.perm <= info_s8.perm;
+      rot_disp_job.r <= group_r;
+      rot_disp_job.clip <= group_clip;
+      rot_disp_job.bias <= group_bias;
+      rot_disp_job.widen <= group_widen;
+      rot_disp_job.inv_noise <= group_inv_noise;
+      rot_disp_job.perm <= group_perm;
     end
   end
 

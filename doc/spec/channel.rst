@@ -274,8 +274,8 @@ For the slot pulse of RE k of tag t on cycle R_k:
    * - R_k + 3
      - RE buffer and store answers; the group register set is loaded
    * - R_k + 4 to R_k + 8
-     - products for levels 0 and 1, then 2 and 3; sums, rounding; scaling
-       of R, clip, bias and widen
+     - products for levels 0 and 1, then 2 and 3; sums, rounding; per-group
+       values when the set was loaded on R_k + 3
    * - R_k + 9
      - ``rot_disp_job_valid`` or ``rot_egr_erase_valid``
 
@@ -307,9 +307,22 @@ the first RE whose read sees its valid bit set.
 The new set is loaded while the RE ahead, two or more cycles earlier, is
 still in its products. That RE reads the set for the last time on its own
 R + 5, which is at the latest the new RE's R_k + 3, and the load takes
-effect at the end of that cycle, so it never disturbs it. The per-group
-values (scaled R, clip, bias and widen) are formed from the set on R_k + 4
-and then travel with the RE, so no later stage reads the set.
+effect at the end of that cycle, so it never disturbs it.
+
+The per-group values (scaled R, clip, bias, widen, level modulations,
+1/sigma^2 and the permutation) are formed once for each loaded set and
+held for the REs of the group:
+
+- R_k + 4 and R_k + 5: the products for one half of the scaled R entries and
+  bias levels each, from the set and the loading RE's symbol entry, which
+  are both stable on these two cycles;
+- R_k + 6: rounding, and the held values except widen are replaced at the
+  end of the cycle;
+- R_k + 7: widen is replaced at the end of the cycle.
+
+The RE ahead reads the held values on its own R + 8, at the latest the new
+RE's R_k + 6, before they change. Every later RE of the group matches the
+key of the same tag, so the symbol entry that formed the values is its own.
 
 A reset clears the pipeline and marks the set not loaded. An RE whose slot
 falls on the first cycle after reset is handled normally.

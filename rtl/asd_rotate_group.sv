@@ -1,0 +1,209 @@
+// Per-group job values of the rotation unit, formed once when a group register set is loaded.
+module asd_rotate_group
+  import asd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Group register set and the loading RE's symbol, stable for two cycles from form_start
+    input logic                       form_start,
+    input r_tri_t                     set_r,
+    input logic     [    NOISE_W-1:0] set_noise,
+    input logic     [INV_NOISE_W-1:0] set_inv_noise,
+    input perm_t                      set_perm,
+    input logic                       set_regularize,
+    input logic     [            2:0] form_layers,
+    input mod_vec_t                   form_mods,
+    input logic     [            7:0] form_search_clip,
+
+    // Held values, valid from the fourth cycle after form_start until the next group's
+    output rs_tri_t                               group_r,
+    output logic    [ MAX_LAYERS-1:0][BIAS_W-1:0] group_bias,
+    output logic    [      PED_W-1:0]             group_widen,
+    output logic    [      PED_W-1:0]             group_clip,
+    output mod_e    [ MAX_LAYERS-1:0]             group_level_mods,
+    output logic    [INV_NOISE_W-1:0]             group_inv_noise,
+    output perm_t                                 group_perm
+);
+
+  localparam int HALF_ENTRIES = 8;  // scaled entries formed per cycle
+  localparam int R_PROD_W = R_W + 17;  // R times an unsigned 16-bit factor
+  localparam int R_SHIFT = 14;  // Q5.10 times UQ0.16 to Q5.12
+  localparam int BIAS_PROD_W = NOISE_W + 16;
+  localparam int BIAS_SHIFT = 12;
+  localparam int WIDEN_TERM_W = BIAS_W + 9;
+  localparam int WIDEN_SUM_W = WIDEN_TERM_W + 2;
+  localparam int CLIP_PROD_W = NOISE_W + 8;
+
+  // Entries 0 to 3 are the diagonal, 4 to 9 the real and 10 to 15 the imaginary upper parts.
+  function automatic int entry_column(input int entry);
+    int upper;
+    if (entry < MAX_LAYERS) begin
+      return entry;
+    end
+    upper = (entry - MAX_LAYERS) % NUM_UPPER;
+    return (upper < 1) ? 1 : (upper < 3) ? 2 : 3;
+  endfunction
+
+  function automatic logic signed [R_W-1:0] entry_value(input r_tri_t r, input int entry);
+    if (entry < MAX_LAYERS) begin
+      return r.diag[entry];
+    end
+    if (entry < MAX_LAYERS + NUM_UPPER) begin
+      return r.upper[entry-MAX_LAYERS].i;
+    end
+    return r.upper[entry-MAX_LAYERS-NUM_UPPER].q;
+  endfunction
+
+  function automatic logic signed [RS_W-1:0] round_scaled(input logic signed [R_PROD_W-1:0] value);
+    logic signed [R_PROD_W-1:0] shifted;
+    shifted = (value + (R_PROD_W'(1) <<< (R_SHIFT - 1))) >>> R_SHIFT;
+    if (shifted > R_PROD_W'((1 <<< (RS_W - 1)) - 1)) begin
+      return RS_W'((1 <<< (RS_W - 1)) - 1);
+    end else if (shifted < -R_PROD_W'(1 <<< (RS_W - 1))) begin
+      return RS_W'(-(1 <<< (RS_W - 1)));
+    end
+    return RS_W'(shifted);
+  endfunction
+
+  // FORMING SEQUENCE
+  logic form_second;
+  logic form_round;
+  logic form_widen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      form_second <= 1'b0;
+      form_round  <= 1'b0;
+      form_widen  <= 1'b0;
+    end else begin
+      form_second <= form_start;
+      form_round  <= form_second;
+      form_widen  <= form_round;
+    end
+  end
+
+  // LEVEL CONSTANTS
+  mod_e [MAX_LAYERS-1:0] level_mods;
+  logic [MAX_LAYERS-1:0][15:0] level_factor;
+  logic [MAX_LAYERS-1:0][15:0] level_factor_square;
+  logic [MAX_LAYERS-1:0][8:0] level_max_energy;
+
+  for (genvar level = 0; level < MAX_LAYERS; level++) begin : g_level_const
+    assign level_mods[level] = (level < int'(form_layers)) ? form_mods[set_perm[level]] : MOD_QPSK;
+
+    asd_const_table u_const_table (
+        .mod          (level_mods[level]),
+        .factor       (level_factor[level]),
+        .factor_square(level_factor_square[level]),
+        .max_energy   (level_max_energy[level])
+    );
+  end
+
+  // PRODUCTS
+  // Half of the scaled entries and bias levels on each of the two cycles the set is stable.
+  logic [1:0][HALF_ENTRIES-1:0][R_PROD_W-1:0] scale_prod_q;
+  logic [MAX_LAYERS-1:0][BIAS_PROD_W-1:0] bias_prod_q;
+  logic [MAX_LAYERS-1:0][8:0] max_energy_q;
+  logic [CLIP_PROD_W-1:0] clip_q;
+  mod_e [MAX_LAYERS-1:0] level_mods_q;
+  logic [INV_NOISE_W-1:0] inv_noise_q;
+  perm_t perm_q;
+  logic [2:0] layers_q;
+  logic regularize_q;
+  logic half;
+
+  assign half = form_second;
+
+  always_ff @(posedge clk) begin
+    if (form_start || form_second) begin
+      for (int offset = 0; offset < HALF_ENTRIES; offset++) begin
+        logic signed [R_W-1:0] value;
+        logic [15:0] factor;
+        value  = entry_value(set_r, (half ? HALF_ENTRIES : 0) + offset);
+        factor = level_factor[entry_column((half?HALF_ENTRIES : 0)+offset)];
+        scale_prod_q[half][offset] <= R_PROD_W'(value) * $signed({1'b0, factor});
+      end
+      for (int offset = 0; offset < MAX_LAYERS / 2; offset++) begin
+        bias_prod_q[(half?MAX_LAYERS/2 : 0)+offset] <= set_noise *
+            level_factor_square[(half?MAX_LAYERS/2 : 0)+offset];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (form_start) begin
+      clip_q <= set_noise * form_search_clip;
+      max_energy_q <= level_max_energy;
+      level_mods_q <= level_mods;
+      inv_noise_q <= set_inv_noise;
+      perm_q <= set_perm;
+      layers_q <= form_layers;
+      regularize_q <= set_regularize;
+    end
+  end
+
+  // ROUNDING INTO THE HELD SET
+  // The held values change only on the third cycle, after the last RE of the previous group
+  // has read them.
+  rs_tri_t r_q;
+  logic [MAX_LAYERS-1:0][BIAS_W-1:0] bias_q;
+  logic [PED_W-1:0] widen_q;
+  logic [PED_W-1:0] group_clip_q;
+  mod_e [MAX_LAYERS-1:0] group_level_mods_q;
+  logic [INV_NOISE_W-1:0] group_inv_noise_q;
+  perm_t group_perm_q;
+  logic [MAX_LAYERS-1:0][8:0] widen_energy_q;
+
+  always_ff @(posedge clk) begin
+    if (form_round) begin
+      for (int entry = 0; entry < 2 * HALF_ENTRIES; entry++) begin
+        logic signed [RS_W-1:0] scaled;
+        scaled = (entry_column(entry) < int'(layers_q)) ?
+            round_scaled(scale_prod_q[entry/HALF_ENTRIES][entry%HALF_ENTRIES]) : '0;
+        if (entry < MAX_LAYERS) begin
+          r_q.diag[entry] <= scaled;
+        end else if (entry < MAX_LAYERS + NUM_UPPER) begin
+          r_q.upper[entry-MAX_LAYERS].i <= scaled;
+        end else begin
+          r_q.upper[entry-MAX_LAYERS-NUM_UPPER].q <= scaled;
+        end
+      end
+      for (int level = 0; level < MAX_LAYERS; level++) begin
+        bias_q[level] <= (regularize_q && (level < int'(layers_q))) ?
+            BIAS_W'((bias_prod_q[level] + BIAS_PROD_W'(1 << (BIAS_SHIFT - 1))) >> BIAS_SHIFT) :
+            '0;
+      end
+      group_clip_q <= PED_W'(clip_q);
+      group_level_mods_q <= level_mods_q;
+      group_inv_noise_q <= inv_noise_q;
+      group_perm_q <= perm_q;
+      widen_energy_q <= max_energy_q;
+    end
+  end
+
+  // WIDEN
+  logic [WIDEN_SUM_W-1:0] widen_sum;
+
+  always_comb begin
+    widen_sum = '0;
+    for (int level = 0; level < MAX_LAYERS; level++) begin
+      widen_sum += WIDEN_SUM_W'(WIDEN_TERM_W'(bias_q[level]) * WIDEN_TERM_W'(widen_energy_q[level]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (form_widen) begin
+      widen_q <= (widen_sum > WIDEN_SUM_W'(PED_MAX)) ? PED_MAX : PED_W'(widen_sum);
+    end
+  end
+
+  assign group_r          = r_q;
+  assign group_bias       = bias_q;
+  assign group_widen      = widen_q;
+  assign group_clip       = group_clip_q;
+  assign group_level_mods = group_level_mods_q;
+  assign group_inv_noise  = group_inv_noise_q;
+  assign group_perm       = group_perm_q;
+
+endmodule
