@@ -63,6 +63,12 @@ def qr_case(rng, index):
         layers = int(rng.choice([0, 5, 7]))
         ports = int(rng.choice([0, 1, 9, 15]))
         h = stimulus.channel_matrix(rng, min(ports, 8), min(layers, 4))
+    elif kind == 7:
+        # Zero entries make rows skip a level, and one-LSB entries compensate to zero
+        weak = int(rng.integers(0, layers)) if layers else 0
+        h[:, weak] *= 0.2
+        rows = rng.permutation(ports)[:int(rng.integers(1, ports + 1))]
+        h[rows, weak] = rng.choice([0.0, 1 / 8192, -1j / 8192], len(rows))
     item = stimulus.qr_item(h, inv_noise, layers, ports, regularize, garbage,
                             bank=int(rng.integers(0, 2)), group=int(rng.integers(0, 819)),
                             error=int(rng.random() < 0.1))

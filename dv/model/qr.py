@@ -1,10 +1,13 @@
 from math import isqrt
 
 CORDIC_STEPS = 16
+Q_STEPS = 14
 KINV = 39797
+KINV2 = 24167
+KGAIN = 107922
 R_WIDTH = 24
-Q_WIDTH = 20
-ONE = 1 << 18
+Q_WIDTH = 18
+ONE_Q = 1 << 16
 
 
 def wrap(value, width):
@@ -44,12 +47,11 @@ def noise_values(inv_noise):
 
 # CORDIC
 
-def compensate(value, width):
-    return wrap((value * KINV + 32768) >> 16, width)
+def compensate(value, gain, width):
+    return wrap((value * gain + 32768) >> 16, width)
 
 
 def vector(x, y, width):
-    half, mask = 1 << (width - 1), (1 << width) - 1
     flip = x < 0
     if flip:
         x, y = wrap(-x, width), wrap(-y, width)
@@ -61,29 +63,20 @@ def vector(x, y, width):
             x, y = x + (y >> step), y - (x >> step)
         else:
             x, y = x - (y >> step), y + (x >> step)
-        if not -half <= x < half:
-            x = ((x + half) & mask) - half
-        if not -half <= y < half:
-            y = ((y + half) & mask) - half
+        x, y = wrap(x, width), wrap(y, width)
     return x, (flip, directions)
 
 
-def rotate(a, b, rotation, width):
-    half, mask = 1 << (width - 1), (1 << width) - 1
+def rotate(a, b, rotation, steps, width):
     flip, directions = rotation
     if flip:
         a, b = wrap(-a, width), wrap(-b, width)
-    step = 0
-    for negative in directions:
-        if not negative:
+    for step in range(steps):
+        if not directions[step]:
             a, b = a + (b >> step), b - (a >> step)
         else:
             a, b = a - (b >> step), b + (a >> step)
-        if not -half <= a < half:
-            a = ((a + half) & mask) - half
-        if not -half <= b < half:
-            b = ((b + half) & mask) - half
-        step += 1
+        a, b = wrap(a, width), wrap(b, width)
     return a, b
 
 
@@ -121,32 +114,41 @@ def sorted_qr(item):
     q = [[[0, 0] for _ in range(8)] for _ in range(4)]
     for row in range(8):
         x = [[h[row][perm[j]][0] << 5, h[row][perm[j]][1] << 5] for j in range(4)]
-        xq = [[ONE if (c == row and row < ports) else 0, 0] for c in range(8)]
+        xq = [[ONE_Q if (c == row and row < ports) else 0, 0] for c in range(8)]
         for i in range(4):
             if x[i] == [0, 0]:
+                # A row that passes level 0 must carry the gain of a rotated row
+                if i == 0:
+                    x = [[compensate(v, KGAIN, R_WIDTH) for v in pair] for pair in x]
+                    xq = [[compensate(v, KGAIN, Q_WIDTH) for v in pair] for pair in xq]
                 continue
 
-            magnitude, phase = vector(x[i][0], x[i][1], R_WIDTH)
-            m = compensate(magnitude, R_WIDTH)
-            for j in range(i + 1, 4):
-                a, b = rotate(x[j][0], x[j][1], phase, R_WIDTH)
-                x[j] = [compensate(a, R_WIDTH), compensate(b, R_WIDTH)]
-            for c in range(8):
-                a, b = rotate(xq[c][0], xq[c][1], phase, Q_WIDTH)
-                xq[c] = [compensate(a, Q_WIDTH), compensate(b, Q_WIDTH)]
+            # Entry compensation
+            gain = KINV if i == 0 else KINV2
+            for j in range(i, 4):
+                x[j] = [compensate(v, gain, R_WIDTH) for v in x[j]]
+            xq = [[compensate(v, gain, Q_WIDTH) for v in pair] for pair in xq]
 
+            # Phase
+            m, phase = vector(x[i][0], x[i][1], R_WIDTH)
+            for j in range(i + 1, 4):
+                x[j] = list(rotate(x[j][0], x[j][1], phase, CORDIC_STEPS, R_WIDTH))
+            for c in range(8):
+                xq[c] = list(rotate(xq[c][0], xq[c][1], phase, Q_STEPS, Q_WIDTH))
+
+            # Givens
             diagonal, givens = vector(rd[i], m, R_WIDTH)
-            rd[i] = compensate(diagonal, R_WIDTH)
+            rd[i] = compensate(diagonal, KINV, R_WIDTH)
             for j in range(i + 1, 4):
                 for part in (0, 1):
-                    a, b = rotate(ru[i][j][part], x[j][part], givens, R_WIDTH)
-                    ru[i][j][part] = compensate(a, R_WIDTH)
-                    x[j][part] = compensate(b, R_WIDTH)
+                    a, b = rotate(ru[i][j][part], x[j][part], givens, CORDIC_STEPS, R_WIDTH)
+                    ru[i][j][part] = compensate(a, KINV, R_WIDTH)
+                    x[j][part] = b
             for c in range(8):
                 for part in (0, 1):
-                    a, b = rotate(q[i][c][part], xq[c][part], givens, Q_WIDTH)
-                    q[i][c][part] = compensate(a, Q_WIDTH)
-                    xq[c][part] = compensate(b, Q_WIDTH)
+                    a, b = rotate(q[i][c][part], xq[c][part], givens, Q_STEPS, Q_WIDTH)
+                    q[i][c][part] = compensate(a, KINV, Q_WIDTH)
+                    xq[c][part] = b
 
     # Output formatting
     diag = [rounded(rd[i], 8, 0, 32767) if i < layers else 0 for i in range(4)]
@@ -159,7 +161,7 @@ def sorted_qr(item):
                     "q": rounded(ru[i][j][1], 8, -32768, 32767)}
             else:
                 upper[j * (j - 1) // 2 + i] = {"i": 0, "q": 0}
-    qh = [[{"i": rounded(q[i][c][0], 4, -32768, 32767), "q": rounded(q[i][c][1], 4, -32768, 32767)}
+    qh = [[{"i": rounded(q[i][c][0], 2, -32768, 32767), "q": rounded(q[i][c][1], 2, -32768, 32767)}
            if i < layers and c < ports else {"i": 0, "q": 0}
            for c in range(8)] for i in range(4)]
     return {

@@ -10,12 +10,10 @@ import search
 import stimulus
 
 # Tolerances against a floating-point QR, in output LSBs. Each output carries half an LSB of
-# rounding. A 16-step CORDIC leaves an angle error of atan(2^-15) and the gain constant a
-# relative error of 2^-16, on values below 16.5 (R) or 1.65 (Q), repeated over eight row
-# updates. With the random signs of those errors that stays below 1.5 LSB of Q5.10 and 3.5 LSB
-# of Q1.14 on the channels used here.
+# rounding. The R part runs 16 steps with 8 guard bits and stays below 1.5 LSB of Q5.10. The Q
+# part runs 14 steps with 2 guard bits, and its error budget is 8 LSB of Q1.14.
 R_TOLERANCE = 2.0
-Q_TOLERANCE = 4.0
+Q_TOLERANCE = 8.0
 
 
 def float_reference(item, out):
@@ -87,6 +85,24 @@ def test_qr(args, Checks):
         # Garbage beyond the counts never changes the result
         clean = stimulus.qr_item(h, inv_noise, layers, ports, regularize)
         checks.check(qr.sorted_qr(clean) == out, f"case {case} depends on masked entries")
+
+    # Rows that skip level 0 and pass on with the gain constant
+    for case in range(20):
+        layers, ports = 4, 8
+        h = stimulus.channel_matrix(rng, ports, layers)
+        weak = int(rng.integers(0, 4))
+        h[:, weak] *= 0.3
+        h[rng.permutation(ports)[:3], weak] = 0
+        item = stimulus.qr_item(h, 1000, layers, ports, 1)
+        out = qr.sorted_qr(item)
+        checks.check(out["perm"][0] == weak, f"skip case {case} weak column not at level 0")
+        r_float, q_float, _ = float_reference(item, out)
+        r_error = np.max(np.abs(fixed_r(out, layers) - r_float)) * 1024
+        qh = np.array([[(out["qh"][i][c]["i"] + 1j * out["qh"][i][c]["q"]) / 16384 for c in range(ports)]
+                       for i in range(layers)])
+        q_error = np.max(np.abs(qh - q_float.conj().T)) * 16384
+        checks.check(r_error <= R_TOLERANCE, f"skip case {case} R off by {r_error:.2f} LSB")
+        checks.check(q_error <= Q_TOLERANCE, f"skip case {case} Q^H off by {q_error:.2f} LSB")
 
     # Zero column without regularization
     for case in range(20):
