@@ -17,9 +17,9 @@ module asd_qr
   localparam int ROWS = MAX_PORTS;
   localparam int GRID = 8;  // start spacing, one row of each live group per grid period
   localparam int R_INT_W = 24;
-  localparam int Q_INT_W = 20;
+  localparam int Q_INT_W = 18;
   localparam int INPUT_SHIFT = 5;  // Q2.13 to 18 fraction bits
-  localparam logic [Q_INT_W-1:0] Q_ONE = Q_INT_W'(1 << 18);
+  localparam logic [Q_INT_W-1:0] Q_ONE = Q_INT_W'(1 << 16);
   localparam int META_DEPTH = 20;  // groups between start and output, 146 / 8 rounded up
   localparam int LEVEL0_DEPTH = 9;  // a push and a pop meet on one cycle, so one spare entry each
   localparam int LEVEL1_DEPTH = 6;

@@ -3,7 +3,7 @@ module asd_qr_array
   import asd_pkg::*;
 #(
     localparam int R_INT_W = 24,
-    localparam int Q_INT_W = 20
+    localparam int Q_INT_W = 18
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,

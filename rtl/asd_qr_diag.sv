@@ -1,9 +1,10 @@
 // Diagonal cell of the QR array, vectoring first in phase and then in magnitude.
 module asd_qr_diag #(
-    parameter  int W             = 24,
-    localparam int NUM_ITER      = 16,
-    localparam int PHASE_STAGES  = 10,  // flip, eight iteration pairs, gain
-    localparam int GIVENS_STAGES = 9    // eight iteration pairs, gain
+    parameter  int          W             = 24,
+    parameter  logic [17:0] ENTRY_GAIN    = 18'd24167,
+    localparam int          NUM_ITER      = 16,
+    localparam int          PHASE_STAGES  = 10,         // entry gain, flip, eight iteration pairs
+    localparam int          GIVENS_STAGES = 9           // eight iteration pairs, gain
 ) (
     input  logic                            clk,
     input  logic signed [            W-1:0] row_re,                // phase stage 0
@@ -19,7 +20,8 @@ module asd_qr_diag #(
 );
 
   localparam int PAIRS = NUM_ITER / 2;
-  localparam logic signed [17:0] GAIN_INVERSE = 18'sd39797;
+  localparam int PHASE_FIRST_PAIR = 2;
+  localparam logic [17:0] GAIN_INVERSE = 18'd39797;
 
   // One vectoring micro-rotation, returning {dir, x, y}. A skipped row leaves both values alone.
   function automatic logic [2*W:0] vector_step(
@@ -40,33 +42,42 @@ module asd_qr_diag #(
     return {dir, x + y_shift, y - x_shift};
   endfunction
 
-  function automatic logic signed [W-1:0] gain(input logic signed [W-1:0] value);
-    logic signed [W+17:0] product;
-    product = value * GAIN_INVERSE;
-    product = product + (W + 18)'(32768);
+  function automatic logic signed [W-1:0] gain(input logic signed [W-1:0] value,
+                                               input logic [17:0] factor);
+    logic signed [W+18:0] product;
+    product = (W + 19)'(value) * $signed({1'b0, factor});
+    product = product + (W + 19)'(32768);
     return product[W+15:16];
   endfunction
 
   // PHASE VECTORING
+  // The skip test looks at the row as it arrives, before the entry gain.
   logic signed [W-1:0] phase_x_q[PHASE_STAGES];
-  logic signed [W-1:0] phase_y_q[PAIRS+1];
+  logic signed [W-1:0] phase_y_q[PHASE_STAGES];
   logic phase_skip_q[PHASE_STAGES];
   logic phase_flip_q;
-  logic [1:0] phase_dir_q[1:PAIRS];
+  logic [1:0] phase_dir_q[PHASE_FIRST_PAIR:PHASE_STAGES-1];
 
   always_ff @(posedge clk) begin
     phase_skip_q[0] <= (row_re == '0) && (row_im == '0);
-    phase_flip_q    <= row_re[W-1];
-    phase_x_q[0]    <= row_re[W-1] ? -row_re : row_re;
-    phase_y_q[0]    <= row_re[W-1] ? -row_im : row_im;
+    phase_x_q[0]    <= gain(row_re, ENTRY_GAIN);
+    phase_y_q[0]    <= gain(row_im, ENTRY_GAIN);
   end
 
-  for (genvar s = 1; s <= PAIRS; s++) begin : g_phase
+  always_ff @(posedge clk) begin
+    phase_skip_q[1] <= phase_skip_q[0];
+    phase_flip_q    <= phase_x_q[0][W-1];
+    phase_x_q[1]    <= phase_x_q[0][W-1] ? -phase_x_q[0] : phase_x_q[0];
+    phase_y_q[1]    <= phase_x_q[0][W-1] ? -phase_y_q[0] : phase_y_q[0];
+  end
+
+  for (genvar s = PHASE_FIRST_PAIR; s < PHASE_STAGES; s++) begin : g_phase
+    localparam int P = s - PHASE_FIRST_PAIR;
     logic [2*W:0] first_step;
     logic [2*W:0] second_step;
 
-    assign first_step  = vector_step(phase_x_q[s-1], phase_y_q[s-1], 2 * s - 2, 1'b0);
-    assign second_step = vector_step(first_step[2*W-1:W], first_step[W-1:0], 2 * s - 1, 1'b0);
+    assign first_step  = vector_step(phase_x_q[s-1], phase_y_q[s-1], 2 * P, 1'b0);
+    assign second_step = vector_step(first_step[2*W-1:W], first_step[W-1:0], 2 * P + 1, 1'b0);
 
     always_ff @(posedge clk) begin
       phase_x_q[s]    <= second_step[2*W-1:W];
@@ -74,12 +85,6 @@ module asd_qr_diag #(
       phase_dir_q[s]  <= {second_step[2*W], first_step[2*W]};
       phase_skip_q[s] <= phase_skip_q[s-1];
     end
-  end
-
-  // The magnitude path needs no skip mux because a zero row stays zero through the iterations.
-  always_ff @(posedge clk) begin
-    phase_x_q[PHASE_STAGES-1]    <= gain(phase_x_q[PAIRS]);
-    phase_skip_q[PHASE_STAGES-1] <= phase_skip_q[PAIRS];
   end
 
   // GIVENS VECTORING LOOP
@@ -121,7 +126,7 @@ module asd_qr_diag #(
 
   always_ff @(posedge clk) begin
     givens_x_q[GIVENS_STAGES-1] <= givens_skip_q[PAIRS-1] ? givens_x_q[PAIRS-1] : gain(
-        givens_x_q[PAIRS-1]
+        givens_x_q[PAIRS-1], GAIN_INVERSE
     );
     givens_skip_q[GIVENS_STAGES-1] <= givens_skip_q[PAIRS-1];
   end
@@ -138,7 +143,7 @@ module asd_qr_diag #(
   end
 
   for (genvar s = 0; s < PAIRS; s++) begin : g_dirs
-    assign diag_rot_phase_dir[2*s+1:2*s]  = phase_dir_q[s+1];
+    assign diag_rot_phase_dir[2*s+1:2*s]  = phase_dir_q[s+PHASE_FIRST_PAIR];
     assign diag_rot_givens_dir[2*s+1:2*s] = givens_dir_q[s];
   end
 

@@ -4,7 +4,7 @@ module asd_qr_level
 #(
     parameter  int LEVEL   = 0,
     localparam int R_INT_W = 24,  // R part, 18 fraction bits
-    localparam int Q_INT_W = 20   // Q part, 18 fraction bits
+    localparam int Q_INT_W = 18   // Q part, 16 fraction bits
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
@@ -29,6 +29,7 @@ module asd_qr_level
 );
 
   localparam int NUM_ITER = 16;
+  localparam int Q_ITER = 14;
   localparam int PHASE_STAGES = 10;
   localparam int GIVENS_STAGES = 9;
   localparam int LEVEL_DELAY = 20;  // row input to next level, and diagonal row to rotation row
@@ -36,6 +37,9 @@ module asd_qr_level
   localparam int ROT_GIVENS_AT = PHASE_STAGES + 1;
   localparam int DIAG_DONE_AT = PHASE_STAGES + GIVENS_STAGES;
   localparam int ROT_DONE_AT = DIAG_DONE_AT + 1;
+  localparam int Q_TURNED_AT = PHASE_STAGES + 1;  // level input to the Q Givens entry
+  localparam logic [17:0] ENTRY_GAIN = (LEVEL == 0) ? 18'd39797 : 18'd24167;
+  localparam logic [Q_INT_W-1:0] Q_ONE = Q_INT_W'(1 << 16);
 
   // Round to nearest at the given shift and saturate to 16 bits, or to 0..32767 for the diagonal.
   function automatic logic signed [15:0] round_sat(input logic signed [R_INT_W-1:0] value,
@@ -97,7 +101,8 @@ module asd_qr_level
   logic signed [R_INT_W-1:0] diag_state;
 
   asd_qr_diag #(
-      .W(R_INT_W)
+      .W         (R_INT_W),
+      .ENTRY_GAIN(ENTRY_GAIN)
   ) u_diag (
       .clk                 (clk),
       .row_re              (row_x_re[LEVEL]),
@@ -132,7 +137,10 @@ module asd_qr_level
   for (genvar j = 0; j < MAX_LAYERS; j++) begin : g_upper
     if (j > LEVEL) begin : g_cell
       asd_qr_rot #(
-          .W(R_INT_W)
+          .W         (R_INT_W),
+          .NUM_ITER  (NUM_ITER),
+          .ENTRY_GAIN(ENTRY_GAIN),
+          .SKIP_GAIN (LEVEL == 0)
       ) u_rot (
           .clk                 (clk),
           .row_re              (rot_x_re_q[j]),
@@ -157,16 +165,74 @@ module asd_qr_level
   end
 
   // Q ROTATION CELLS
+  // At level 0 a row holds one nonzero Q entry, the same constant on every row, so one shared
+  // phase rotator turns it and a select delayed alongside routes it to its column.
   logic [MAX_PORTS-1:0][Q_INT_W-1:0] q_state_re;
   logic [MAX_PORTS-1:0][Q_INT_W-1:0] q_state_im;
+  logic [MAX_PORTS-1:0][Q_INT_W-1:0] q_row_re;
+  logic [MAX_PORTS-1:0][Q_INT_W-1:0] q_row_im;
+
+  if (LEVEL == 0) begin : g_unit_row
+    logic [MAX_PORTS-1:0] unit_select_q[1:Q_TURNED_AT];
+    logic signed [Q_INT_W-1:0] unit_turned_re;
+    logic signed [Q_INT_W-1:0] unit_turned_im;
+    logic signed [Q_INT_W-1:0] unused_state_re;
+    logic signed [Q_INT_W-1:0] unused_state_im;
+
+    asd_qr_rot #(
+        .W         (Q_INT_W),
+        .NUM_ITER  (Q_ITER),
+        .ENTRY_GAIN(ENTRY_GAIN),
+        .SKIP_GAIN (1'b1),
+        .GIVENS    (1'b0)
+    ) u_unit_phase (
+        .clk                 (clk),
+        .row_re              (Q_ONE),
+        .row_im              ('0),
+        .first_g0            (1'b0),
+        .diag_rot_flip       (diag_rot_flip),
+        .diag_rot_phase_skip (diag_rot_phase_skip),
+        .diag_rot_phase_dir  (diag_rot_phase_dir),
+        .diag_rot_givens_skip(diag_rot_givens_skip),
+        .diag_rot_givens_dir (diag_rot_givens_dir),
+        .rot_state_re        (unused_state_re),
+        .rot_state_im        (unused_state_im),
+        .rot_next_re         (unit_turned_re),
+        .rot_next_im         (unit_turned_im)
+    );
+
+    always_ff @(posedge clk) begin
+      for (int c = 0; c < MAX_PORTS; c++) begin
+        unit_select_q[1][c] <= (row_q_re[c] != '0);
+      end
+      for (int d = 2; d <= Q_TURNED_AT; d++) begin
+        unit_select_q[d] <= unit_select_q[d-1];
+      end
+    end
+
+    // Only the position of the unit entry is read here.
+    logic unused_rows;
+    assign unused_rows = ^{rot_q_re_q, rot_q_im_q, row_q_im};
+
+    for (genvar c = 0; c < MAX_PORTS; c++) begin : g_route
+      assign q_row_re[c] = unit_select_q[Q_TURNED_AT][c] ? unit_turned_re : '0;
+      assign q_row_im[c] = unit_select_q[Q_TURNED_AT][c] ? unit_turned_im : '0;
+    end
+  end else begin : g_rows
+    assign q_row_re = rot_q_re_q;
+    assign q_row_im = rot_q_im_q;
+  end
 
   for (genvar c = 0; c < MAX_PORTS; c++) begin : g_q
     asd_qr_rot #(
-        .W(Q_INT_W)
+        .W         (Q_INT_W),
+        .NUM_ITER  (Q_ITER),
+        .ENTRY_GAIN(ENTRY_GAIN),
+        .PHASE     (LEVEL != 0)
     ) u_rot (
         .clk                 (clk),
-        .row_re              (rot_q_re_q[c]),
-        .row_im              (rot_q_im_q[c]),
+        .row_re              (q_row_re[c]),
+        .row_im              (q_row_im[c]),
         .first_g0            (first_q[ROT_GIVENS_AT]),
         .diag_rot_flip       (diag_rot_flip),
         .diag_rot_phase_skip (diag_rot_phase_skip),
@@ -206,8 +272,8 @@ module asd_qr_level
         result_upper_q[j].q <= round_sat(upper_state_im[j], 8, 1'b0);
       end
       for (int c = 0; c < MAX_PORTS; c++) begin
-        result_qh_q[c].i <= round_sat(R_INT_W'($signed(q_state_re[c])), 4, 1'b0);
-        result_qh_q[c].q <= round_sat(R_INT_W'($signed(q_state_im[c])), 4, 1'b0);
+        result_qh_q[c].i <= round_sat(R_INT_W'($signed(q_state_re[c])), 2, 1'b0);
+        result_qh_q[c].q <= round_sat(R_INT_W'($signed(q_state_im[c])), 2, 1'b0);
       end
     end
   end

@@ -425,7 +425,7 @@ flight.
    * - worst R^H R error, relative to the largest Gram entry
      - 1.5e-3 (limit 4e-3)
    * - worst R^H Q1^H H error, same scale
-     - 7.6e-4 (limit 4e-3)
+     - 7.9e-4 (limit 4e-3)
    * - output cycle g + 146
      - every group
 
