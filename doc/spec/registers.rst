@@ -101,7 +101,7 @@ Register map
    * - 0x05C
      - CFG_LLR
      - RW, staged
-     - 0x0000_7F10
+     - 0x0000_7F40
    * - 0x060
      - CFG_ARM
      - RW
@@ -276,7 +276,7 @@ bit 0 with 0 disarms.
    * - CFG_LLR
      - 7:0
      - llr_scale, UQ4.4
-     - 0x10 (1.0)
+     - 0x40 (4.0)
    * - CFG_LLR
      - 14:8
      - llr_clip
@@ -289,6 +289,12 @@ bit 0 with 0 disarms.
 The default allowance of 84 nodes is 24 PEs times P = 3.625 (87 node visits
 per RE) less three nodes of context overhead per RE. The defaults pass every
 strobe check, in DF and in K-best with K = 4.
+
+The default LLR scale of 4.0 gives LLRs with two fractional bits (a step of
+0.25 in natural-log units), the soft-input format of a typical LDPC decoder.
+With the default search clip of 8.0 the largest LLR from the search is then
+32 LSB, so the search clip spans 32 steps and the LLR clip of 127 does not
+act at the defaults.
 
 Channel descriptor queue
 ~~~~~~~~~~~~~~~~~~~~~~~~

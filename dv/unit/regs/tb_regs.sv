@@ -40,7 +40,7 @@ module tb_regs;
       32'h0000_8040,
       32'h0010_0054,
       32'h8320_0100,
-      32'h0000_7F10
+      32'h0000_7F40
   };
   localparam logic [31:0] DESC_MASK[4] = '{
       32'h0000_0FFF,
