@@ -5,7 +5,7 @@ Failing tests, missed targets and features not yet built are listed here,
 one bullet each. The test runner reads the test entries and reports their
 failures as known.
 
-- ``accuracy``: 0.931 of the default-budget LLR bits are within 2 LSB of clipped max-log, below the required 0.95 (the low-SNR cause is given below)
+- ``accuracy``: 0.807 of the default-budget LLR bits are within 2 LSB of clipped max-log, pooled over 15 to 35 dB, below the required 0.95 (the cause is given below)
 - The port checker counts the 256-cycle quiet time before the first channel read from the first edge with ``rst_n`` high, so it accepts a read up to two cycles early, and it checks ``rready`` from one cycle after the other ports leave reset.
 - The port checker and the LLR sink judge nothing on the first clock edge of a run, because flops whose reset is low from time zero see no falling ``rst_n`` edge in simulation and keep random values until that edge. A port that is active on that edge alone is not caught.
 - The APB master holds an access through a reset until ``pready``, so no test abandons an access at reset and starts it again.
@@ -24,7 +24,8 @@ failures as known.
 - The reference model assumes that the write buffer of an RE buffer bank never fills, so it does not predict the ``tready`` drop of a stream of beats that skip subcarriers into one bank.
 - The reference model's counters assume that every channel load it binds is fetched to its end, so an AXI error on a load that is discarded in mid-fetch would be miscounted. No test has one.
 - ``asd_re_ingest`` synthesizes to about 78,000 cells besides its four RAM macros, most of them in the (tag, k) flops of the 1,024 buffer entries, their two lookups and the flush compare. A tag RAM would be much smaller but needs another way to free a flushed symbol's entries.
-- The LLR accuracy figure from ``dv/model/accuracy.py`` is 0.931 of bits within 2 LSB of clipped max-log, below the requirement's 0.95. It is 0.73 at 20 dB, 0.99 at 25 dB and 1.0 at 30 and 35 dB (4 layers, 8 ports, 256-QAM, default registers), because at low SNR the default budget leaves bits without a counter-hypothesis. The hard-decision gaps are 0.05 dB (4x4 16-QAM) and 0.0 dB (4-layer 256-QAM).
+- The LLR accuracy figure from ``dv/model/accuracy.py`` is 0.807 of bits within 2 LSB of clipped max-log, pooled over 15 to 35 dB at 4 layers, 8 ports and 256-QAM with the default registers, below the requirement's 0.95. It is 0.417 at 15 dB, 0.643 at 20 dB, 0.975 at 25 dB, 0.999 at 30 dB and 1.0 at 35 dB. At 15 and 20 dB an exact single-tree search within the default clip needs thousands of node visits per RE (4,500 on average at 20 dB), against the 84 that the array sustains at P = 3.625, so most bits of the upper levels leave at the search clip while their max-log LLR lies below it. The default budget policy cannot move nodes between REs that are all this hard. K-best with K = 4 as the default gives 0.835 (and a 16-QAM hard-decision gap of 0.41 dB). The hard-decision gaps are 0.05 dB (4x4 16-QAM) and 0.0 dB (4-layer 256-QAM).
+- The stored sigma^2 (UQ4.12) is about one LSB at 35 dB, so the clip distance of the search is 6.2 instead of 8.0 natural-log units there (25 instead of 32 LSB at the default LLR scale). The accuracy reference clips where the search clips, so this error is not counted in the LLR figure.
 - The channel fetch unit carries 0.5 beat per cycle only while each burst is outstanding for at most 256 cycles. With 256 cycles from the address handshake to the first beat, the largest latency of the testbench memory, eight 16-beat bursts carry 0.47 beat per cycle (printed by ``unit-chan-fetch``). That is below the QR's rate of one group per 8 cycles but above the 0.28 beat per cycle that a per-symbol reload of 819 groups needs.
 - The channel fetch unit keeps a whole 16-beat noise burst in flops (4,096 bits) and a 128-beat buffer in a two-port RAM, so that noise bursts have full length and eight bursts can be in flight with ``rready`` held high.
 - The channel store keeps Q^H as four 819-word RAMs per bank, one per sorted level, so that a group is read in one cycle. That takes 16 tiles of the 256-word macro per bank where one 3,276-word RAM would take 13.
@@ -40,7 +41,6 @@ failures as known.
 - The bank claim of the channel fetch unit depends in the same cycle on ``store_fetch_bank_busy``, which the channel store forms without a register from the symbol table, and the claim clears 819 valid bits in the store. That path crosses two units and has only been timed unit by unit.
 - The timed egress synthesizes to about 76,000 cells. Most of it is the reorder-buffer entry state (valid, erasure and sequence bits of 512 entries in flops, with three write ports) and the six-stage delay line of 306-bit words before the FIFO.
 - The proofs of the dispatcher and the egress are bounded, at 16 and 20 cycles from reset with one PE, a four-entry ready-queue RAM, eight reorder-buffer entries and a four-word FIFO. They are not part of ``dv/tests.list`` because each run takes several minutes.
-- With the default LLR scale (1.0) and search clip (8.0), every LLR of a 16-QAM symbol at 20 dB and above sits at the clip of 8, and the LLR step is one natural-log unit. The LLR arithmetic is checked bit for bit by ``unit-llr``, but a planted half-size LLR rounding constant passes ``top_one_pe``, whose LLRs are all at the clip.
 - The full design projects to about nine million cells (24 PEs of about 299,000 and a QR engine of about 1.2 million), so it has not been synthesized as a whole, and place and route at full size is out of reach of the flow here. ``make synth`` and ``make pnr`` do not exist yet.
 - The coverage target (90 percent of lines and branches with the test plan's cover points) is not built.
 - The mutant campaign (30 one-line faults drawn across the units, with its table and runner) is not built. Only the planted faults listed in the verification plan have been run.

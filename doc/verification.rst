@@ -364,6 +364,17 @@ it covers, by number.
        counted
      -
      - passes
+   * - ``top_llr_rounding``
+     - 2 layers of 16-QAM over 4 ports at 10 dB with a search clip of
+       15.94, so that 79 percent of the LLRs lie below the clip and their
+       last bit depends on the LLR rounding
+     -
+     - passes
+   * - ``top_kbest_k1``
+     - K-best with K = 1 at ``NUM_PE`` = 24, with 256-QAM, QPSK, 64-QAM
+       and 16-QAM on layers 0 to 3
+     -
+     - passes
 
 Finding 11 (the PE loop timing) is covered by synthesis and timing of one
 PE, not by simulation. Finding 4 also has the dispatcher's unit test.
@@ -372,7 +383,7 @@ The MMSE bias case has one layer over two ports, h = (1, 0), 16-QAM,
 sigma^2 = 0.1 and every sample on the point (3 + 3j)/sqrt(10) without
 noise. The amplitude bit of each axis then has a max-log LLR of
 (0.4 - 0)/0.1 = 4.0 before the LLR scale, against 3.2 if the regularized
-metric's bias were left in. With an LLR scale of 4.0 the bytes of both
+metric's bias were left in. With the default LLR scale of 4.0 the bytes of both
 amplitude bits must have magnitude 16, not 13. The runner checks this in
 the model's expected file before the design runs.
 
@@ -383,9 +394,30 @@ Accuracy
 requirements' accuracy figures with their targets. The throughput figure is
 ``top_throughput``. The figures are computed on the bit-exact model, which
 matches the RTL word for word in the top-level tests, with whole symbols
-run through the default budget policy and timeline. The LLR figure pools 20,
-25, 30 and 35 dB at 4 layers, 8 ports and 256-QAM, because the requirement
-names no SNR. Run it with ``make accuracy``.
+run through the default budget policy and timeline. Run it with ``make
+accuracy``.
+
+LLR accuracy conditions
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The requirement gives the tolerance (2 LSB) and the share of bits (95
+percent) but no operating point. We measure it at the operating point of
+the throughput target:
+
+- 4 layers, 8 ports and 256-QAM on every layer, with the register defaults
+  and a regularized QR, so each RE gets the budget that the default
+  allowance, pool and timeline give it;
+- i.i.d. Rayleigh channels, one per group of 12 REs, and one whole symbol of
+  3,276 REs at each SNR from 15 to 35 dB in 5 dB steps;
+- every eighth RE compared, all 32 LLRs of it.
+
+The reference is the exact max-log of the same quantized channel and
+samples, from an unconstrained floating-point single-tree search. Each
+difference is clipped at the RE's clip distance (its stored sigma^2 times
+the search clip), divided by the sigma^2 of its stored 1/sigma^2 and
+multiplied by the LLR scale. A bit counts when its LLR byte is within 2 LSB
+of that value. The figure is reported for each SNR and pooled over every
+bit of the five points, and the requirement applies to the pooled figure.
 
 .. list-table:: Accuracy figures
    :header-rows: 1
@@ -401,9 +433,26 @@ names no SNR. Run it with ``make accuracy``.
        floating-point sphere decoder
      - 1.0 dB or less
      - 0.00 dB
-   * - default-budget LLRs within 2 LSB of clipped floating-point max-log
+   * - default-budget LLRs within 2 LSB of clipped floating-point max-log,
+       pooled over 15 to 35 dB
      - 95 percent of bits
-     - 93.1 percent (missed, 73 percent at 20 dB)
+     - 80.7 percent (missed)
+
+.. list-table:: LLR figure per SNR (``make accuracy``)
+   :header-rows: 1
+
+   * - SNR
+     - Bits within 2 LSB
+   * - 15 dB
+     - 41.7 percent
+   * - 20 dB
+     - 64.3 percent
+   * - 25 dB
+     - 97.5 percent
+   * - 30 dB
+     - 99.9 percent
+   * - 35 dB
+     - 100.0 percent
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -446,6 +495,11 @@ campaign, which is not built yet.
      - as above
      - ``top_one_pe``
      - passes, every LLR of that test sits at the search clip
+   * - ``asd_llr``
+     - as above
+     - as above
+     - ``top_llr_rounding``
+     - fails (the first word has LLRs one LSB smaller)
 
 Test definitions
 ----------------

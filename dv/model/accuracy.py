@@ -10,12 +10,13 @@ import numpy as np
 
 import asd_model
 import float_ref
+import qr
 import stimulus
 import top_plan
 
 DEFAULT = top_plan.DEFAULT_CFG
 GROUP_RES = 12  # REs that share one channel group at the default group size
-LLR_STRIDE = 8  # the floating-point single-tree search is slow, so LLRs are checked on a subset
+LLR_STRIDE = 8  # the floating-point reference is slow at 15 dB, so LLRs are checked on a subset
 TARGET_VER = 1e-2
 NOT_MEASURED = "not yet measured"
 
@@ -98,21 +99,27 @@ def llr_task(task):
     snr, seed = task
     layers, ports, mods = 4, 8, [3, 3, 3, 3]
     res = symbol_run(layers, ports, mods, snr, seed)
-    clip = DEFAULT["search_clip"] / 16.0
     scale = DEFAULT["llr_scale"] / 16.0
     within = total = 0
     for re in res[::LLR_STRIDE]:
         sigma2 = 16.0 / max(re["inv_noise"], 1)
-        x_float, diff = float_ref.single_tree_search(re["h"], re["y"], mods, clip=clip * sigma2)
+        distance = clip_distance(re["inv_noise"])
+        x_float, diff = float_ref.clipped_maxlog(re["h"], re["y"], mods, distance)
         bits = np.concatenate([float_ref.constellation(m)[1][x] for m, x in zip(mods, x_float)])
-        reference = np.where(bits == 1, 1.0, -1.0) * np.minimum(diff / sigma2 * scale,
-                                                                 min(clip * scale, DEFAULT["llr_clip"]))
+        limit = min(distance / sigma2 * scale, DEFAULT["llr_clip"])
+        reference = np.where(bits == 1, 1.0, -1.0) * np.minimum(diff / sigma2 * scale, limit)
         data = re["word"][1] if re["word"] is not None else 0
         fixed = np.array([(data >> (8 * byte)) & 0xFF for byte in range(len(reference))])
         fixed = np.where(fixed >= 128, fixed - 256, fixed)
         within += int(np.sum(np.abs(fixed - reference) <= 2.0))
         total += len(reference)
     return snr, within, total
+
+
+def clip_distance(inv_noise):
+    """Stored sigma^2 times the search clip, where the search clips, in the floating-point metric."""
+    _, noise = qr.noise_values(inv_noise)
+    return noise / 4096.0 * DEFAULT["search_clip"] / 16.0
 
 
 # CURVES
@@ -200,6 +207,8 @@ def report(results):
             shown = str(value)
         failed += not passed
         print(f"{key:<22} {('<= ' if at_most else '>= ') + str(limit):>8} {shown:>18}  {'PASS' if passed else 'FAIL'}")
+    print("llr_within_2lsb per SNR: " + ", ".join(f"{snr} dB {value:.3f}"
+                                                 for snr, value in results["llr_by_snr"].items()))
     for name, curve in results["curves"].items():
         print(f"{name}: " + ", ".join(f"{snr} dB model {m:.4f} reference {r:.4f}"
                                       for snr, m, r in zip(curve["snr_db"], curve["model_ver"],
@@ -217,7 +226,7 @@ def main():
     parser.add_argument("--symbols-llr", type=int, default=1)
     parser.add_argument("--snr-16qam", type=float, nargs="+", default=[16.0, 18.0, 20.0, 22.0, 24.0])
     parser.add_argument("--snr-256qam", type=float, nargs="+", default=[24.0, 26.0, 28.0, 30.0, 32.0])
-    parser.add_argument("--snr-llr", type=float, nargs="+", default=[20.0, 25.0, 30.0, 35.0])
+    parser.add_argument("--snr-llr", type=float, nargs="+", default=[15.0, 20.0, 25.0, 30.0, 35.0])
     args = parser.parse_args()
     started = time.time()
     results = run(args)

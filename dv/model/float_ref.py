@@ -214,6 +214,39 @@ def single_tree_search(h, y, mods, clip=np.inf):
     return np.array(state["x"]), diff
 
 
+def clipped_maxlog(h, y, mods, clip):
+    """Exact max-log clipped at clip, as single_tree_search, from every candidate within the clip."""
+    layers = h.shape[1]
+    q, r = np.linalg.qr(h)
+    yt = q.conj().T @ y
+    x_ml, ml, _ = sphere_decode(h, y, mods)
+    sets = [constellation(m)[0] for m in mods]
+    limit = ml + clip
+
+    # Partial paths within the limit, from the root down
+    paths = np.zeros((1, layers), dtype=np.int64)
+    peds = np.zeros(1)
+    for level in range(layers - 1, -1, -1):
+        b = np.full(len(paths), yt[level])
+        for column in range(level + 1, layers):
+            b = b - r[level, column] * sets[column][paths[:, column]]
+        metrics = peds[:, None] + np.abs(b[:, None] - r[level, level] * sets[level][None, :]) ** 2
+        rows, symbols = np.nonzero(metrics <= limit)
+        paths = paths[rows]
+        paths[:, level] = symbols
+        peds = metrics[rows, symbols]
+
+    # Best candidate with each bit flipped
+    bits = np.concatenate([constellation(m)[1][paths[:, j]] for j, m in enumerate(mods)], axis=1)
+    ml_bits = np.concatenate([constellation(m)[1][x_ml[j]] for j, m in enumerate(mods)])
+    diff = np.full(bits.shape[1], clip)
+    for column in range(bits.shape[1]):
+        flipped = bits[:, column] != ml_bits[column]
+        if np.any(flipped):
+            diff[column] = min(clip, np.min(peds[flipped]) - ml)
+    return x_ml, diff
+
+
 def maxlog_brute(h, y, mods):
     """Exact max-log by enumerating every candidate; for small cases only."""
     metrics = exhaustive_metrics(h, y, mods)

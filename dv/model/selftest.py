@@ -178,6 +178,9 @@ def test_maxlog(args):
         clip = float(rng.uniform(0.1, 2.0))
         _, diff_clip = float_ref.single_tree_search(h, y, mods, clip)
         checks.check(np.allclose(np.minimum(diff_brute, clip), diff_clip, atol=1e-9), f"case {case} clipped max-log")
+        x_enum, diff_enum = float_ref.clipped_maxlog(h, y, mods, clip)
+        checks.check(np.array_equal(x_enum, x_brute) and np.allclose(diff_enum, diff_clip, atol=1e-9),
+                     f"case {case} enumerated clipped max-log")
 
         x_batch, flat = float_ref.exhaustive_ml_batch(h[None], y[None], mods)
         checks.check(np.array_equal(x_batch[0], x_brute), f"case {case} batched ML")
