@@ -412,10 +412,11 @@ the throughput target:
 - every eighth RE compared, all 32 LLRs of it.
 
 The reference is the exact max-log of the same quantized channel and
-samples, from an unconstrained floating-point single-tree search. Each
-difference is clipped at the RE's clip distance (its stored sigma^2 times
-the search clip), divided by the sigma^2 of its stored 1/sigma^2 and
-multiplied by the LLR scale. A bit counts when its LLR byte is within 2 LSB
+samples in floating point, from every candidate whose metric lies within
+the RE's clip distance (its stored sigma^2 times the search clip) of the ML
+metric. A bit without such a candidate gets the clip distance. Each
+difference is divided by the sigma^2 of the stored 1/sigma^2 and multiplied
+by the LLR scale. A bit counts when its LLR byte is within 2 LSB
 of that value. The figure is reported for each SNR and pooled over every
 bit of the five points, and the requirement applies to the pooled figure.
 
