@@ -111,9 +111,11 @@ RECORDS = {
         "rst": (DEC, "[01]"),
         "wr": (DEC, HEX, HEX, "[01]"),
         "rd": (DEC, HEX, HEX, HEX, "[01]"),
+        "abandon": (DEC, DEC),
         "strobe": (DEC, DEC, DEC),
         "nr": (DEC, DEC, DEC, DEC),
         "re": (DEC, HEX, HEX),
+        "take": (DEC, HEX),
         "ready": (DEC, "[01]"),
         "end": (DEC,),
     },
@@ -121,9 +123,11 @@ RECORDS = {
         "m": (HEX, HEX),
         "err": (HEX, HEX, "[23]"),
         "lat": (DEC, DEC),
+        "gap": (DEC,),
     },
     "expected.txt": {
         "llr": (DEC, HEX, "[01]", HEX, HEX),
+        "lost": (DEC, HEX, "[01]", HEX, HEX),
     },
 }
 

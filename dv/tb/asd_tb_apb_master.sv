@@ -5,6 +5,7 @@ module asd_tb_apb_master
     parameter int ADDR_W = 12
 ) (
     input  logic                     clk,
+    input  logic                     rst_n,
     input  tb_cycle_t                cycle,
     output logic        [ADDR_W-1:0] paddr,
     output logic                     psel,
@@ -33,6 +34,9 @@ module asd_tb_apb_master
   transfer_t queue[$];
   int unsigned issued;
   int unsigned completed;
+  int unsigned abandoned;
+  int unsigned abandon_expected = 0;  // accesses the stimulus intends to be abandoned
+  tb_cycle_t abandon_from = '1;  // from this cycle on, an access meeting a reset is dropped
   logic [31:0] last_rdata;
   int unsigned error_count;
   int unsigned check_count;
@@ -65,6 +69,10 @@ module asd_tb_apb_master
             ) != 5)
           bad_record(path, line);
         transfer.mask = '0;
+      end else if (kind == "abandon") begin
+        if ($sscanf(line, "%s %d %d", kind, abandon_from, abandon_expected) != 3)
+          bad_record(path, line);
+        continue;
       end else if (kind == "rd") begin
         transfer.write = 1'b0;
         if ($sscanf(
@@ -88,6 +96,14 @@ module asd_tb_apb_master
 
   function automatic int unsigned pending_count();
     return queue.size() - completed;
+  endfunction
+
+  function automatic int unsigned abandoned_count();
+    return abandoned;
+  endfunction
+
+  function automatic int unsigned abandoned_intended();
+    return abandon_expected;
   endfunction
 
   // TASKS
@@ -126,14 +142,21 @@ module asd_tb_apb_master
   endfunction
 
   // COMPLETION
+  // By default an access is held through a reset until pready. From the cycle of an abandon
+  // record on, an access in its access phase with rst_n low is dropped instead, as software
+  // would do, and counts as completed without a check. The stimulus starts it again.
   initial begin
     completed   = 0;
+    abandoned   = 0;
     error_count = 0;
     check_count = 0;
     last_rdata  = '0;
     forever begin
       @(posedge clk);
-      if (psel && penable && pready) begin
+      if (psel && penable && !rst_n && cycle >= abandon_from) begin
+        abandoned++;
+        completed <= completed + 1;
+      end else if (psel && penable && pready) begin
         transfer_t transfer;
         string operation;
         transfer   = queue[completed];

@@ -46,6 +46,7 @@ module asd_tb_axi_mem
   error_range_t error_ranges[$];
   int unsigned latency_min;
   int unsigned latency_max;
+  int gap_record = -1;  // gap percentage from the memory image, -1 when it gives none
   logic [31:0] random_state;
 
   // Bursts accepted and not yet fully returned, in acceptance order
@@ -66,6 +67,7 @@ module asd_tb_axi_mem
     error_range_t range;
     latency_min = 1;
     latency_max = 256;
+    gap_record  = -1;
     while (next_record(
         fd, line, kind
     )) begin
@@ -80,6 +82,9 @@ module asd_tb_axi_mem
       end else if (kind == "lat") begin
         if ($sscanf(line, "%s %d %d", kind, latency_min, latency_max) != 3) bad_record(path, line);
         if (latency_min < 1 || latency_max < latency_min) bad_record(path, line);
+      end else if (kind == "gap") begin
+        if ($sscanf(line, "%s %d", kind, gap_record) != 2) bad_record(path, line);
+        if (gap_record < 0 || gap_record > 100) bad_record(path, line);
       end else begin
         bad_record(path, line);
       end
@@ -149,15 +154,17 @@ module asd_tb_axi_mem
     end
   end
 
-  // +mem_gap=<percent> overrides the share of cycles on which a ready beat is held back.
+  // The share of cycles on which a ready beat is held back comes from +mem_gap=<percent>, else
+  // from a gap record of the memory image, else from the parameter.
   initial begin
     bit active;
+    bit gap_plusarg;
     int unsigned beat;
     int unsigned gap_percent;
     logic [31:0] gap_state;
     gap_percent = GAP_PERCENT;
-    void'($value$plusargs("mem_gap=%d", gap_percent));
-    gap_state = ~SEED;
+    gap_plusarg = $value$plusargs("mem_gap=%d", gap_percent);
+    gap_state   = ~SEED;
     void'($value$plusargs("mem_seed=%d", gap_state));
     gap_state = ~gap_state;
     active = 1'b0;
@@ -214,6 +221,7 @@ module asd_tb_axi_mem
         end
       end
 
+      if (!gap_plusarg && gap_record >= 0) gap_percent = gap_record;
       gap_state = xorshift32(gap_state);
       if (active && !rvalid && gap_state % 100 >= gap_percent) begin
         logic [31:0] addr;

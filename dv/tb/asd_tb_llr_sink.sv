@@ -25,6 +25,7 @@ module asd_tb_llr_sink
     logic         last;
     logic [31:0]  keep;
     logic [255:0] data;
+    bit           lost;   // valid until a reset takes it away, never taken
   } word_t;
 
   typedef struct {
@@ -46,7 +47,8 @@ module asd_tb_llr_sink
     while (next_record(
         fd, line, kind
     )) begin
-      if (kind != "llr") bad_record(path, line);
+      if (!(kind inside {"llr", "lost"})) bad_record(path, line);
+      word.lost = kind == "lost";
       if ($sscanf(
               line,
               "%s %d %h %d %h %h",
@@ -168,6 +170,7 @@ module asd_tb_llr_sink
         if (tvalid) begin
           started = 1'b1;
           check_count++;
+          if (expected[index].lost) check_word("lost word");
           if (cycle != due_cycle() && !late_reported)
             report($sformatf(
                    "word %0d (tuser %h) valid at cycle %0d, expected %0d",
@@ -181,29 +184,21 @@ module asd_tb_llr_sink
           report($sformatf(
                  "word %0d (tuser %h) not valid at cycle %0d", index, expected[index].user, cycle));
         end
+      end else if (!tvalid && expected[index].lost) begin
+        index++;
+        started = 1'b0;
+        late_reported = 1'b0;
       end else if (!tvalid) begin
         report($sformatf("tvalid dropped before word %0d was taken at cycle %0d", index, cycle));
         started = 1'b0;
       end
 
       if (tvalid && tready) begin
-        if (index < expected.size()) begin
+        if (index < expected.size() && expected[index].lost) begin
+          report($sformatf("word %0d, lost at a reset, taken at cycle %0d", index, cycle));
+        end else if (index < expected.size()) begin
           check_count++;
-          if (tuser !== expected[index].user || tlast !== expected[index].last ||
-              tkeep !== expected[index].keep || tdata !== expected[index].data)
-            report($sformatf(
-                   "word %0d at cycle %0d: got tuser %h tlast %0d tkeep %h tdata %h, expected tuser %h tlast %0d tkeep %h tdata %h",
-                   index,
-                   cycle,
-                   tuser,
-                   tlast,
-                   tkeep,
-                   tdata,
-                   expected[index].user,
-                   expected[index].last,
-                   expected[index].keep,
-                   expected[index].data
-                   ));
+          check_word("word");
         end
         index++;
         previous_taken = cycle;
@@ -213,6 +208,25 @@ module asd_tb_llr_sink
       end
     end
   end
+
+  function automatic void check_word(string name);
+    if (tuser !== expected[index].user || tlast !== expected[index].last ||
+        tkeep !== expected[index].keep || tdata !== expected[index].data)
+      report($sformatf(
+             "%s %0d at cycle %0d: got tuser %h tlast %0d tkeep %h tdata %h, expected tuser %h tlast %0d tkeep %h tdata %h",
+             name,
+             index,
+             cycle,
+             tuser,
+             tlast,
+             tkeep,
+             tdata,
+             expected[index].user,
+             expected[index].last,
+             expected[index].keep,
+             expected[index].data
+             ));
+  endfunction
 
   // Called once at the end of the run to count words that never came.
   function automatic void finish();

@@ -98,8 +98,10 @@ module asd_tb_top_chk
   else failed("a_re_payload_stable");
 
   // APB
+  // A master may drop an access that a reset has cut short, so these two hold out of reset only.
   a_apb_access_follows_setup :
-  assert property (@(posedge clk) s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable)
+  assert property (@(posedge clk) disable iff (!ports_live)
+      s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable)
   else failed("a_apb_access_follows_setup");
 
   a_apb_enable_needs_select :
@@ -107,7 +109,8 @@ module asd_tb_top_chk
   else failed("a_apb_enable_needs_select");
 
   a_apb_held_until_ready :
-  assert property (@(posedge clk) s_apb_psel && s_apb_penable && !s_apb_pready |=>
+  assert property (@(posedge clk) disable iff (!ports_live)
+      s_apb_psel && s_apb_penable && !s_apb_pready |=>
       s_apb_psel && s_apb_penable && $stable(
       s_apb_paddr
   ) && $stable(
@@ -305,8 +308,11 @@ module asd_tb_top_chk
   // OUTPUT INVARIANT
   // Every RE of the expected stream leaves once, in the stream's order, and first becomes valid
   // on its expected cycle, or on the cycle after the previous word was taken when that is later.
+  // A word the stream marks as lost is valid until a reset takes it away, and is never taken.
   tb_cycle_t expected_cycle[$];
   logic [15:0] expected_re[$];
+  bit expected_lost[$];
+  tb_cycle_t last_taken_q;
 
   int unsigned word_index_q;
   logic word_started_q;
@@ -335,13 +341,16 @@ module asd_tb_top_chk
     while (next_record(
         fd, line, kind
     )) begin
-      if (kind != "llr" || $sscanf(line, "%s %d %h", kind, at, user) != 3) bad_record(path, line);
+      if (!(kind inside {"llr", "lost"}) || $sscanf(line, "%s %d %h", kind, at, user) != 3)
+        bad_record(path, line);
       expected_cycle.push_back(at);
       expected_re.push_back(user);
+      expected_lost.push_back(kind == "lost");
     end
     $fclose(fd);
 
     check_cycle_q = 0;
+    last_taken_q = 0;
     word_index_q = 0;
     word_started_q = 1'b0;
     word_pending_q = expected_cycle.size() != 0;
@@ -360,8 +369,17 @@ module asd_tb_top_chk
           word_index_q   <= word_index_q + 1;
           word_started_q <= 1'b0;
           word_pending_q <= word_index_q + 1 < expected_cycle.size();
+          last_taken_q   <= check_cycle_q;
           if (word_index_q + 1 < expected_cycle.size()) begin
             word_due_q <= due_after(word_index_q + 1, check_cycle_q);
+            word_re_q  <= expected_re[word_index_q+1];
+          end
+        end else if (!m_axis_llr_tvalid && word_started_q && expected_lost[word_index_q]) begin
+          word_index_q   <= word_index_q + 1;
+          word_started_q <= 1'b0;
+          word_pending_q <= word_index_q + 1 < expected_cycle.size();
+          if (word_index_q + 1 < expected_cycle.size()) begin
+            word_due_q <= due_after(word_index_q + 1, last_taken_q);
             word_re_q  <= expected_re[word_index_q+1];
           end
         end else if (m_axis_llr_tvalid) begin
@@ -370,6 +388,11 @@ module asd_tb_top_chk
       end
     end
   end
+
+  a_lost_word_not_taken :
+  assert property (@(posedge clk) m_axis_llr_tvalid && m_axis_llr_tready && word_pending_q |->
+      !expected_lost[word_index_q])
+  else failed("a_lost_word_not_taken");
 
   a_no_extra_word :
   assert property (@(posedge clk) m_axis_llr_tvalid |-> word_pending_q)

@@ -131,6 +131,7 @@ module tb_asd_top
 
   asd_tb_apb_master u_apb (
       .clk(clk),
+      .rst_n(rst_n),
       .cycle(cycle),
       .paddr(s_apb_paddr),
       .psel(s_apb_psel),
@@ -229,7 +230,7 @@ module tb_asd_top
           if ($sscanf(line, "%s %d", kind, end_cycle) != 2) bad_record(path, line);
           have_end = 1'b1;
         end
-        "wr", "rd", "strobe", "nr", "re", "ready": ;
+        "wr", "rd", "abandon", "strobe", "nr", "re", "take", "ready": ;
         default: bad_record(path, line);
       endcase
     end
@@ -288,6 +289,13 @@ module tb_asd_top
     if (missing != 0) $fatal(1, "top checker: %0d expected words never left the block", missing);
     if (u_apb.pending_count() != 0)
       $fatal(1, "%0d register accesses not completed", u_apb.pending_count());
+    if (u_apb.abandoned_count() != u_apb.abandoned_intended())
+      $fatal(
+          1,
+          "%0d register accesses abandoned at a reset, the stimulus intends %0d",
+          u_apb.abandoned_count(),
+          u_apb.abandoned_intended()
+      );
     if (beats_taken != u_source.beat_count())
       $fatal(
           1,

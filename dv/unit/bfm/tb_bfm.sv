@@ -157,6 +157,7 @@ module tb_bfm;
       .STOP_ON_ERROR(1'b0)
   ) u_apb (
       .clk(clk),
+      .rst_n(1'b1),
       .cycle(cycle),
       .paddr(paddr),
       .psel(psel),
