@@ -110,7 +110,7 @@ case, with its status in the test plan.
      - After reset the fetch unit holds rready high, drops beats with
        nothing outstanding, and issues no read until the bus has been quiet
        for the maximum memory latency.
-     - ``top_reset_traffic``, ``unit-chan-fetch``
+     - ``top_reset_traffic``, ``top_reset_fetch``, ``unit-chan-fetch``
    * - 11
      - The PE loop as listed takes about 12 ns, 14 ns with the radius
        select, against 11.2 ns usable in four stages at 333 MHz.
@@ -125,7 +125,7 @@ case, with its status in the test plan.
      - major
      - A small write buffer per bank. Reads win and can be served from the
        buffer, and the buffer's drain time is inside E_TAIL.
-     - ``top_late_burst``, ``unit-egress``
+     - ``top_late_burst``, ``top_rob_parity_burst``, ``unit-egress``
    * - 13
      - In per-slot mode an ignored or aborted symbol 0 discarded the slot's
        load. Symbol 1 was not a reload strobe and reused the previous slot's

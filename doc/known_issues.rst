@@ -8,9 +8,9 @@ failures as known.
 - ``accuracy``: 0.931 of the default-budget LLR bits are within 2 LSB of clipped max-log, below the required 0.95 (the low-SNR cause is given below)
 - The port checker counts the 256-cycle quiet time before the first channel read from the first edge with ``rst_n`` high, so it accepts a read up to two cycles early, and it checks ``rready`` from one cycle after the other ports leave reset.
 - The port checker and the LLR sink judge nothing on the first clock edge of a run, because flops whose reset is low from time zero see no falling ``rst_n`` edge in simulation and keep random values until that edge. A port that is active on that edge alone is not caught.
-- The APB master holds an access through a reset until ``pready``, so no test abandons an access at reset and starts it again.
 - The sink's cycle rule under backpressure assumes no word is dropped, so random backpressure runs are kept below the rate that fills the egress FIFO, and overflow is tested only with scheduled ``ready`` levels.
 - ``s_axis_re_tready`` can also fall when the write buffer of an RE buffer bank is full, which needs a run of beats that skip subcarriers so that one bank takes a beat on most cycles. The architecture allows back-pressure only for an entry that still holds an RE.
+- ``top_re_skip_bank``: ``s_axis_re_tready`` falls on cycle T + 138 while the offered beat's RE buffer entry is free, because the four-entry write buffer of the one-port bank fills when the bank is read every fourth cycle. The ingest section allows back-pressure only for an entry that holds an RE, which the two-port banks give.
 - The RE ingest unit test checks the RTL against a cycle model in its own testbench, written by the designer of the unit from the specification. No independent model of the ingest rules exists yet, and the random error mix runs on one seed.
 - ``make elab`` finds undriven signals from the slang analysis and the Yosys check, which see whole signals only. Partly undriven vectors are caught by the Verilator lint alone.
 - ``make syn-unit`` reports the setup slack at the end of the flow's floorplan stage, after its timing repair, and not that of the raw synthesized netlist.
@@ -20,9 +20,7 @@ failures as known.
 - The timing unit test answers every bind request, after 1 to 31 cycles. The no-answer case (treated as a descriptor miss at T + 40) is covered only by the checker assertion, not by a test.
 - The wrap of ``tim_now`` at 2^32 cycles is not simulated. The timing arithmetic is modulo 2^32 by construction, and no test runs long enough to cross it.
 - The timing and register unit tests compare the RTL against cycle models written from the specification by the same designer, with different algorithms (a direct scan over k for the overlap cut, a direct product for every slot cycle). The top-level reference model is the independent check.
-- The reference model bounds the cycle on which each channel group reaches the store (fastest and slowest fetch) instead of following the fetch unit cycle by cycle. Its case writer stops on a definition whose descriptor binding or group presence at a rotation read falls between the two bounds, so no top-level test places a group's arrival close to its first rotation read.
-- The reference model assumes that the write buffer of an RE buffer bank never fills, so it does not predict the ``tready`` drop of a stream of beats that skip subcarriers into one bank.
-- The reference model's counters assume that every channel load it binds is fetched to its end, so an AXI error on a load that is discarded in mid-fetch would be miscounted. No test has one.
+- The reference model follows the channel fetch exactly only for the first load of a test with a fixed-latency memory, and there it assumes windows for two delays the channel section leaves open (claim to first read, 0 or 1 cycle, and last beat of a group to its offer to the QR, 1 to 5 cycles). With the random-latency memory it bounds when each group reaches the store, and its case writer stops when a descriptor binding or a rotation read falls between the bounds.
 - ``asd_re_ingest`` synthesizes to about 78,000 cells besides its four RAM macros, most of them in the (tag, k) flops of the 1,024 buffer entries, their two lookups and the flush compare. A tag RAM would be much smaller but needs another way to free a flushed symbol's entries.
 - The LLR accuracy figure from ``dv/model/accuracy.py`` is 0.931 of bits within 2 LSB of clipped max-log, below the requirement's 0.95. It is 0.73 at 20 dB, 0.99 at 25 dB and 1.0 at 30 and 35 dB (4 layers, 8 ports, 256-QAM, default registers), because at low SNR the default budget leaves bits without a counter-hypothesis. The hard-decision gaps are 0.05 dB (4x4 16-QAM) and 0.0 dB (4-layer 256-QAM).
 - The channel fetch unit carries 0.5 beat per cycle only while each burst is outstanding for at most 256 cycles. With 256 cycles from the address handshake to the first beat, the largest latency of the testbench memory, eight 16-beat bursts carry 0.47 beat per cycle (printed by ``unit-chan-fetch``). That is below the QR's rate of one group per 8 cycles but above the 0.28 beat per cycle that a per-symbol reload of 819 groups needs.

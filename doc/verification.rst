@@ -27,17 +27,20 @@ own self-test.
    * - ``asd_tb_re_source``
      - ``s_axis_re``
      - drives each RE beat from its stimulus cycle on and holds it until
-       ``tready``
+       ``tready``, and checks ``tready`` on every cycle a beat is offered
+       against the take cycles of the stimulus
    * - ``asd_tb_axi_mem``
      - ``m_axi_ch``
      - read-only AXI4 memory loaded from the memory image, random latency of
-       1 to 256 cycles, up to eight bursts outstanding, bursts of different
-       IDs returned out of order, random gaps between beats, error responses
-       per address range, own reset
+       1 to 256 cycles or a fixed latency, up to eight bursts outstanding,
+       bursts of different IDs returned out of order, random gaps between
+       beats unless the image turns them off, error responses per address
+       range, own reset
    * - ``asd_tb_apb_master``
      - ``s_apb``
      - write, read and read-check tasks, and the register accesses of the
-       stimulus file on their cycles
+       stimulus file on their cycles. An access is held through a reset
+       until ``pready``, or dropped when the stimulus says so
    * - ``asd_tb_strobe``
      - ``sym_strobe``, ``sym_slot``, ``sym_index``
      - single strobes and strobe trains at NR symbol spacing
@@ -161,8 +164,9 @@ Test plan
 ---------
 
 The self-tests of the bus-functional models, the port checker and the case
-file helpers pass. Every top-level test below passes against ``asd_top``
-with every word on the model's cycle (``make test``).
+file helpers pass. Every top-level test below whose status says so passes
+against ``asd_top`` with every word on the model's cycle (``make test``).
+The others are listed in the known issues.
 
 Bus-functional model self-test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -308,6 +312,49 @@ it covers, by number.
        the first cycle after reset, then a full symbol
      - 10
      - passes
+   * - ``top_reset_fetch``
+     - reset while a channel load is being fetched, then an RE beat, a
+       register write, a descriptor push, a strobe and the sink ready on
+       the first cycle with ``rst_n`` high
+     - 10
+     - passes
+   * - ``top_reset_search``
+     - as ``top_reset_fetch``, with the reset while every PE searches
+     - 10
+     - passes
+   * - ``top_reset_egress_full``
+     - as ``top_reset_fetch``, with the reset while the sink holds the full
+       egress FIFO
+     - 10
+     - passes
+   * - ``top_reset_apb``
+     - a reset in the access phase of a register write, which is dropped
+       and written again after the reset, interrupt registers read at the
+       end
+     - 10
+     - passes
+   * - ``top_channel_arrival``
+     - fixed-latency memory, groups of four REs reach the store from 11
+       cycles after their first rotation read to 13 cycles before it,
+       including on that read and one cycle after it
+     -
+     - passes
+   * - ``top_axi_error_discarded``
+     - error responses early and late in a load whose symbol is aborted
+       during its fetch, only the early error burst counted
+     -
+     - passes
+   * - ``top_re_skip_bank``
+     - P = 2.0 and only even subcarriers, one beat per cycle into one RE
+       buffer bank, ``tready`` checked on every offered cycle
+     -
+     - fails, listed in the known issues
+   * - ``top_rob_parity_burst``
+     - P = 2.0, easy REs fill the budget pool and then alternate with hard
+       ones, so results of odd seq reach the egress on nearly every cycle
+       for at least 30 words
+     -
+     -
    * - ``top_late_burst``
      - late samples make an erasure at every rotation slot for 600 REs
      - 12
@@ -467,6 +514,10 @@ three case files, and the testbench reads only those.
        sink stalls and Verilator's random initial state
    * - ``mem_seed``
      - seed of the memory latencies and gaps (default 1)
+   * - ``memory``
+     - ``latency``, a fixed memory latency without gaps between beats, or
+       ``"auto"`` for the smallest latency from 32 on at which the model
+       can place the QR start of the first group exactly
    * - ``llr_stall``
      - percentage of cycles with ``tready`` low at random (default 0)
    * - ``symbols``
@@ -476,7 +527,12 @@ three case files, and the testbench reads only those.
        that it is sampled on R_k of that symbol, ``reset`` (``symbol``,
        ``k``, ``cycles``) pulls ``rst_n`` low on R_k for that many cycles,
        ``push_descriptor_after_reset`` (``symbol``) pushes that symbol's
-       descriptor with its setup phase on the first cycle after reset
+       descriptor with its setup phase on the first cycle after reset,
+       ``access_after_reset`` offers a transfer on every port on that cycle
+       (below). A ``reset`` may name what it must fall ``during``
+       (``fetch``, ``search``, ``egress_full``), and ``"apb": "abandon"``
+       starts a register write whose access phase meets the reset and
+       writes it again after the reset
    * - ``sink_ready``
      - ``tready`` levels from O_k of a symbol's RE on (``symbol``, ``k``,
        ``level``)
@@ -486,6 +542,12 @@ three case files, and the testbench reads only those.
    * - ``llr_check``
      - LLR bytes (``bytes``) whose magnitude must equal ``magnitude`` in
        every word that is not an erasure
+   * - ``arrival_offsets``
+     - offsets in cycles of a group's store write after its first rotation
+       read that must occur in the case
+   * - ``parity_burst``
+     - least length of the longest run of LLR words of one seq parity that
+       reach the egress at most two cycles apart
 
 .. list-table:: Symbol keys
    :header-rows: 1
@@ -498,7 +560,10 @@ three case files, and the testbench reads only those.
      - ``"nr"`` for the NR position after the previous strobe (the first
        strobe is placed by the model after setup), ``{"after": n}`` for n
        cycles after the previous strobe, ``{"after_reset": n}`` for n cycles
-       after the last reset is released
+       after the last reset is released, ``{"group_arrival": {"group": g,
+       "offset": d}}`` for the first strobe with a fixed-latency memory, so
+       that group g is written into the store d cycles after its first
+       rotation read
    * - ``config``
      - staged fields written before the strobe, named as in the register
        section (``mods`` is a list of four codes, ``pacing`` a hexadecimal
@@ -519,8 +584,11 @@ three case files, and the testbench reads only those.
      - ``timing`` (``paced`` ahead of each ingest deadline, or ``fast`` at one
        beat per cycle as ``tready`` allows), ``start`` (first beat relative
        to the strobe), ``count``, ``omit``, ``on_deadline``,
-       ``one_cycle_late``, ``late_run`` (first k and count), ``garbage_ports``,
-       ``points`` and ``noise`` for directed samples
+       ``one_cycle_late``, ``late_run`` (first k and count), ``stride`` (only
+       every n-th k is sent), ``garbage_ports``, ``points`` and ``noise`` for
+       directed samples, and ``noisy_parity``, ``noisy_from`` and
+       ``noisy_snr_db`` to add noise only to REs of one parity from a given
+       k on, at another SNR
 
 The case must end with a full read (mask ``ffffffff``) of every counter
 named in ``counters``. Before simulation the runner fails the test if the
@@ -528,7 +596,20 @@ model's value of such a counter differs from the intended one, if a
 directed reset, abort or ``sink_ready`` level has no record in the
 stimulus, or if a sample named in ``on_deadline``, ``one_cycle_late``,
 ``omit`` or ``late_run`` is not offered as the key says, measured against
-R_k - X_ING.
+R_k - X_ING. It also fails the test when the model's summary shows that a
+reset does not fall where its ``during`` says (a load being fetched, at
+least 24 searches running, or 64 words in the egress FIFO), when an
+offset of ``arrival_offsets`` does not occur, or when the run of
+``parity_burst`` is shorter.
+
+With ``access_after_reset`` the case offers, on the first cycle with
+``rst_n`` high again, a stale RE beat of the interrupted symbol, the first
+register write of the next symbol's descriptor, a strobe and a ``ready``
+level of 1 after a low level during the reset. The block is still in reset
+on that cycle, so the model expects the beat to be taken three cycles later
+and dropped as past-limit, the strobe to have no effect, and the register
+write to complete once the block leaves reset. The runner checks that every
+one of these records is on that cycle.
 
 File formats
 ------------
@@ -568,6 +649,11 @@ cycles.
      - cycle, address, expect, mask, slverr
      - APB read, timed like ``wr``. ``prdata & mask`` must equal
        ``expect & mask`` and ``pslverr`` must equal slverr.
+   * - ``abandon``
+     - cycle, count
+     - from the cycle on, an access whose access phase meets a low
+       ``rst_n`` is dropped without a check, and the run must drop exactly
+       count accesses
    * - ``strobe``
      - cycle, slot, symbol
      - ``sym_strobe`` high for one cycle with ``sym_slot`` and
@@ -581,6 +667,11 @@ cycles.
      - RE beat. ``tvalid`` rises on the cycle, or on the cycle after the
        previous beat was taken if that is later, and stays high until
        ``tready``.
+   * - ``take``
+     - cycle, tuser
+     - the cycle on which the next beat, with this ``tuser``, must be taken.
+       ``tready`` must be low on every earlier cycle the beat is offered.
+       A case has one for every beat or none.
    * - ``ready``
      - cycle, level
      - ``m_axis_llr_tready`` level from the cycle on, when random
@@ -590,7 +681,8 @@ cycles.
      - last cycle of the run. A word still expected then is an error.
 
 An APB access that is under way when ``rst_n`` falls is held, and it
-completes after the reset as the register section describes.
+completes after the reset as the register section describes, unless an
+``abandon`` record drops it.
 
 Memory image
 ~~~~~~~~~~~~
@@ -612,6 +704,9 @@ Memory image
      - minimum, maximum
      - read latency range in cycles from the address handshake to the first
        beat becoming eligible (default 1 and 256)
+   * - ``gap``
+     - percent
+     - share of cycles on which a ready beat is held back (default 10)
 
 A beat that the image does not list reads as a fixed pattern derived from
 its address, so a read outside the loaded data is never silently zero.

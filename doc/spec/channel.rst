@@ -228,6 +228,13 @@ on cycle t. On cycle t + 1 the store returns the whole ``chan_group_t`` word
 it was on cycle t, and the bank's regularization flag, layer count and port
 count. A read of a group at or above 819 returns a clear valid bit.
 
+A group counts as on chip for a read on cycle t when its valid bit was set
+on cycle t - 1 or earlier. For a group that the QR starts on cycle s,
+``qr_store_valid`` is on s + 146 and the write on s + 147, or on s + 148
+when the rotation unit reads the same bank on s + 147. A group written on
+the cycle of its first read or later is missed by that read, so that RE
+leaves as a late-channel erasure and the next RE of the group reads again.
+
 Bank release
 ^^^^^^^^^^^^
 

@@ -25,6 +25,8 @@ ROB_DEPTH = 512
 FIFO_DEPTH = 64
 LLR_LATENCY = 4
 QR_LATENCY = 150
+IRQ_RAW, IRQ_ENABLE, IRQ_STATUS = 0x010, 0x014, 0x018
+IRQ_ENABLE_ALL = 0x1FFF
 
 # Channel load timing bounds in cycles. The memory answers a burst within 256 cycles and may
 # leave gaps between beats. The slow bound allows 16 cycles per group after a first burst of
@@ -32,6 +34,18 @@ QR_LATENCY = 150
 FETCH_FIRST_GROUP = 900
 FETCH_PER_GROUP_SLOW = 16
 FETCH_PER_GROUP_FAST = 8
+FETCH_AHEAD_GROUPS = 48  # 128 beats of buffer, the ten-group QR input and a margin
+
+# Exact channel arrival with a fixed-latency memory. The specification fixes the QR start grid but
+# not the delay from the fetch unit's claim to its first read or from a group's last beat to its
+# offer to the QR. These windows are assumed, and a case is written only when every delay in them
+# gives the same QR start.
+ISSUE_DELAY = (0, 1)
+OFFER_DELAY = (1, 5)
+QR_GRID = 8
+QR_START_LEAD = 4
+QR_STORE_WRITE = 147  # qr_store_valid on start + 146, written on the cycle after
+LATENCY_SEARCH = (32, 96)
 
 PACKAGE = asd_pack.package()
 
@@ -114,8 +128,18 @@ class TopModel:
         self.counters = {name: 0 for name in plan.COUNTERS}
         self.group_cache = {}
         self.resets = [(0, 0), (plan.RESET_RELEASE, 1)]
+        self.extra_strobes = []
+        self.extra_levels = []
+        self.abandoned = []
+        self.fetch_end = 0
+        self.memory_latency = definition.get("memory", {}).get("latency")
+        self.word_arrivals = []
+        self.store_reads = {0: set(), 1: set()}
+        self.arrival_offsets = {}
+        self.reset_state = {}
+        self.all_symbols = []
         for event in definition.get("events", []):
-            if event["action"] not in ("abort", "reset", "push_descriptor_after_reset"):
+            if event["action"] not in ("abort", "reset", "push_descriptor_after_reset", "access_after_reset"):
                 raise Unsupported(f"event {event['action']}")
         if len([event for event in definition.get("events", []) if event["action"] == "reset"]) > 1:
             raise Unsupported("more than one reset")
@@ -166,6 +190,11 @@ class TopModel:
             raise Unsupported("a reset in a symbol that follows the reset")
         self.epochs = [list(range(split))] + ([list(range(split, len(symbols)))] if split < len(symbols) else [])
         late_push = {event["symbol"] for event in events if event["action"] == "push_descriptor_after_reset"}
+        access_after_reset = any(event["action"] == "access_after_reset" for event in events)
+        if access_after_reset:
+            if split == len(symbols):
+                raise Unsupported("access after a reset without a symbol after it")
+            late_push.add(split)
 
         # Staged sets, commits and loads; a reset returns the staged set to its defaults
         self.planned_cfg = []
@@ -231,6 +260,9 @@ class TopModel:
                     cycle = slot_base + plan.nr_offset(spec["symbol"])
                 elif isinstance(rule, dict) and "after" in rule:
                     cycle = (cycles[-1] if position > 0 else first) + int(rule["after"])
+                elif isinstance(rule, dict) and "group_arrival" in rule and position == 0 and number == 0:
+                    cycle = self.place_for_arrival(index, rule["group_arrival"], epoch_start)
+                    slot_base = cycle - plan.nr_offset(spec["symbol"])
                 else:
                     raise Unsupported(f"strobe rule {rule}")
                 cycles.append(cycle)
@@ -252,7 +284,13 @@ class TopModel:
             release = epoch_start - 2
             epoch_loads = [self.load_of[index] for index in members if self.load_of[index] is not None]
             early = [load for load in epoch_loads if load.push_rule == "after_reset"]
-            ahead = [load for load in epoch_loads if load.push_rule == "ahead"][:2]
+            ahead = [load for load in epoch_loads if load.push_rule == "ahead"][:2 - len(
+                [load for load in epoch_loads if load.push_rule == "placed"])]
+            if number > 0 and reset.get("apb") == "abandon":
+                # The access meets the falling reset and is lost, then software starts it again
+                abandoned = (IRQ_ENABLE, IRQ_ENABLE_ALL)
+                self.abandoned.append((self.epoch_bounds[0][1] - 1, *abandoned))
+                self.place_writes(release, [abandoned])
             for load in early:
                 placed = self.place_writes(release, load.descriptor_writes())
                 self.pushes.append((placed[-1][0], load, number))
@@ -269,7 +307,7 @@ class TopModel:
                 index = members[position]
                 self.place_writes(cycles[index - 1] + 60, list(config_accesses[index]), cycles[index] - 2)
             for load in epoch_loads:
-                if load in ahead or load in early:
+                if load in ahead or load in early or load.push_rule == "placed":
                     continue
                 index = load.spec_index
                 if load.push_rule == "ahead":
@@ -287,10 +325,71 @@ class TopModel:
         # RE beats
         for index, spec in enumerate(symbols):
             self.plan_beats(index, spec)
+        if access_after_reset:
+            self.plan_access_after_reset(reset, split)
         for number, (epoch_start, epoch_end) in enumerate(self.epoch_bounds):
             if epoch_end is not None:
                 self.beats = [beat for beat in self.beats
                               if beat["spec_index"] not in self.epochs[number] or beat["cycle"] < epoch_end - 2]
+
+    def place_for_arrival(self, index, rule, epoch_start):
+        """Strobe cycle that puts the first rotation read of a group at an offset from its store write.
+
+        The load is pushed after the quiet time, so that it is claimed on the cycle after the
+        access phase of its push, and its arrivals follow the QR start grid.
+        """
+        if self.memory_latency is None:
+            raise Unsupported("a group arrival rule without a fixed-latency memory")
+        load = self.load_of[index]
+        if load is None or load.push_rule != "ahead":
+            raise Unsupported("a group arrival rule needs the symbol's own descriptor pushed ahead")
+        placed = self.place_writes(epoch_start + control.QUIET_CYCLES + 16, load.descriptor_writes())
+        load.push_rule = "placed"
+        self.pushes.append((placed[-1][0], load, 0))
+        load.claim = placed[-1][0] + 2
+        if self.memory_latency == "auto":
+            for latency in range(*LATENCY_SEARCH):
+                if self.qr_first_start(load, latency, epoch_start) is not None:
+                    self.memory_latency = latency
+                    break
+            else:
+                raise Unsupported("no memory latency gives a single QR start for the first group")
+        start = self.qr_first_start(load, int(self.memory_latency), epoch_start)
+        if start is None:
+            raise Unsupported(f"the first QR start of load {load.index} depends on delays the "
+                              "specification leaves open")
+        load.exact_writes = [start + QR_GRID * group + QR_STORE_WRITE for group in range(load.groups)]
+        cfg = self.committed_cfg[index]
+        group = int(rule["group"])
+        first_k = next(k for k in range(cfg["re_count"]) if rotate.group_index(k, cfg["group_size"]) == group)
+        read = load.exact_writes[group] - int(rule["offset"])
+        return read - 2 - plan.INPUT_LEAD_DEFAULT - timing.pace(first_k, cfg["pacing"])
+
+    def qr_first_start(self, load, latency, epoch_start):
+        """QR start of group 0, or None when the open delays allow more than one."""
+        bursts = burst_walk(load)
+        noise_beats = bursts[0][1]
+        starts = set()
+        for issue in ISSUE_DELAY:
+            for offer in range(OFFER_DELAY[0], OFFER_DELAY[1] + 1):
+                handshake = load.claim + issue + 1
+                last_beat = handshake + latency + noise_beats + 3
+                taken = last_beat + offer
+                earliest = taken + QR_START_LEAD
+                starts.add(earliest + (epoch_start - earliest) % QR_GRID)
+        return starts.pop() if len(starts) == 1 else None
+
+    def plan_access_after_reset(self, reset, first):
+        """A beat, a strobe and the sink's ready on the first cycle with rst_n high again."""
+        release = self.epoch_bounds[1][0] - 2
+        reset_cycle = self.epoch_bounds[0][1]
+        stale = self.definition["symbols"][reset["symbol"]]
+        sample = [{"i": 0x0123 * (port + 1), "q": -0x0321 * (port + 1)} for port in range(8)]
+        self.beats.append({"cycle": release, "symbol": stale["symbol"], "k": int(reset["k"]),
+                           "sample": sample, "indices": None, "spec_index": first})
+        spec = self.definition["symbols"][first]
+        self.extra_strobes.append((release, spec["slot"], spec["symbol"]))
+        self.extra_levels += [(reset_cycle, 0), (release, 1)]
 
     def plan_beats(self, index, spec):
         cfg = self.committed_cfg[index]
@@ -311,10 +410,11 @@ class TopModel:
             late |= set(range(run[0], run[0] + run[1]))
         fast = samples.get("timing", "paced") == "fast"
         start = strobe + int(samples.get("start", CHECK_CYCLES + 1))
+        stride = int(samples.get("stride", 1))
         previous_cycle = None
         for k in range(count):
             indices, sample = plan.symbol_samples(self.rng, load, cfg, samples, k)
-            if k in omit:
+            if k in omit or k % stride:
                 continue
             rotation = strobe + plan.INPUT_LEAD_DEFAULT + timing.pace(k, cfg["pacing"])
             if fast:
@@ -342,6 +442,7 @@ class TopModel:
         end = epoch_end if epoch_end is not None else max(self.strobe_cycles) + 40000
         writes = [write for write in self.writes if epoch_start - 2 <= write[0] < end]
         strobes = [(cycle, index) for index, cycle in enumerate(self.strobe_cycles) if index in members]
+        strobes += [(cycle, None) for cycle, _, _ in self.extra_strobes if epoch_start - 2 <= cycle < end]
         pushes = [(cycle, load) for cycle, load, epoch in self.pushes if epoch == number]
         return control.Control(self, fetch_time, epoch_start, writes, strobes, pushes, [], quiet).run(end)
 
@@ -364,12 +465,18 @@ class TopModel:
         self.epoch_beats = [beat for beat in self.beats if beat["spec_index"] in self.epochs[number]]
         self.control = slow
         self.fast_control = fast
+        self.fetch_end = max([self.fetch_end] + [held.pop + fetch_slow(held.load.groups) for held in slow.loads_held])
         self.symbols = slow.symbols
+        self.all_symbols += slow.symbols
         self.counters = {name: 0 for name in plan.COUNTERS}
         for name, value in slow.counters.items():
             self.counters[name] += value
-        self.counters["AXI_ERRORS"] += self.axi_errors(slow)
+        self.counters["AXI_ERRORS"] += self.axi_errors()
 
+        if self.epoch_end is not None:
+            self.reset_state["fetching"] = any(
+                held.pop <= self.epoch_end and self.epoch_end + 300 <= held.pop + fetch_fast(held.load.groups)
+                for held in fast.loads_held)
         total = sum(symbol.cfg["re_count"] for symbol in self.symbols if not symbol.ignored)
         if total > 65536:
             raise Unsupported("more REs than the 16-bit sequence number can tell apart")
@@ -378,20 +485,36 @@ class TopModel:
         rob = self.dispatch(jobs, erasures)
         self.egress(rob)
 
-    def axi_errors(self, control_run):
-        """Error bursts of every load that was fetched and not discarded."""
-        discarded = {index for _, index in control_run.discarded}
+    def axi_errors(self):
+        """Error bursts counted by the fetch unit.
+
+        A discarded load counts only the bursts whose last beat arrived before the discard. A burst
+        is placed between the fetch bounds: its beats arrive by the slow bound of its last group, and
+        no earlier than the fast bound of its first group less what the beat buffer and the QR input
+        can hold ahead.
+        """
         total = 0
-        for load in self.loads:
-            if not getattr(load, "pops", None) or load.index in discarded:
-                continue
+        for slow, fast in zip(self.control.loads_held, self.fast_control.loads_held):
+            load = slow.load
             ranges = load.error_ranges()
             if not ranges:
                 continue
-            for first, beats in burst_walk(load):
+            if fast.load is not load or fast.discarded != slow.discarded:
+                raise Unsupported(f"the discard of load {load.index} depends on memory latency")
+            for first, beats, first_group, last_group in burst_walk(load):
                 last = first + 32 * beats - 1
-                if any(low <= last and first <= high for low, high in ranges):
+                if not any(low <= last and first <= high for low, high in ranges):
+                    continue
+                if slow.discarded is None:
                     total += 1
+                    continue
+                latest = slow.pop + FETCH_FIRST_GROUP + FETCH_PER_GROUP_SLOW * (last_group + 1)
+                earliest = fast.pop + FETCH_PER_GROUP_FAST * max(0, first_group - FETCH_AHEAD_GROUPS)
+                if latest < slow.discarded:
+                    total += 1
+                elif earliest < slow.discarded:
+                    raise Unsupported(f"an error burst of load {load.index} may or may not end before "
+                                      f"its discard on cycle {slow.discarded}")
         return total
 
     def symbol_for_beat(self, symbol_index, cycle):
@@ -410,9 +533,12 @@ class TopModel:
         accepted = None
         free_at = {}
         for beat in sorted(self.epoch_beats, key=lambda item: item["cycle"]):
+            # tready is low in reset, on the first cycle out of it, and while the holding
+            # register keeps a beat whose entry still holds an RE
             offer = beat["cycle"] if accepted is None else max(beat["cycle"], accepted + 1)
-            cycle = max(offer, free_at.get("ready", offer))
+            cycle = max(offer, free_at.get("ready", offer), self.epoch_start + 1)
             accepted = cycle
+            beat["taken"] = cycle
             symbol = self.symbol_for_beat(beat["symbol"], cycle)
             k = beat["k"]
             if symbol is None:
@@ -437,6 +563,7 @@ class TopModel:
             # Write when the entry is free
             entry = k % RE_BUFFER
             write = max(cycle + 1, holder.get(entry, 0))
+            free_at["ready"] = write
             if k >= symbol.live_limit(write):
                 self.counters["PAST_LIMIT"] += 1
                 continue
@@ -445,7 +572,6 @@ class TopModel:
                 continue
             self.written[(symbol.index, k)] = (write, beat)
             holder[entry] = self.entry_freed(symbol, k, write)
-            free_at["ready"] = write
         return self.written
 
     def entry_freed(self, symbol, k, write):
@@ -473,6 +599,8 @@ class TopModel:
         load = symbol.load
         if load.group_error(group):
             return False
+        if getattr(load, "exact_writes", None) is not None:
+            return self.exact_group_valid(symbol, group, cycle)
         pops = {control_run: [pop for pop, bank in getattr(load, "pops", []) if bank == symbol.bank]
                 for control_run in ("slow",)}
         slow_pop = symbol.bound.pop if symbol.bound is not None else None
@@ -488,19 +616,40 @@ class TopModel:
             return False
         raise Unsupported(f"group {group} of symbol {symbol.index} may or may not be on chip at cycle {cycle}")
 
+    def exact_group_valid(self, symbol, group, cycle):
+        """The store write waits a cycle for a read of its bank, and a read sees writes before it."""
+        load = symbol.load
+        pops = [held.pop for held in self.control.loads_held if held.load is load]
+        if pops != [load.claim] or symbol.bound is None or symbol.bound.pop != load.claim:
+            raise Unsupported(f"load {load.index} is not claimed on cycle {load.claim} alone")
+        write = load.exact_writes[group]
+        if write in self.store_reads[symbol.bank]:
+            write += 1
+        self.arrival_offsets.setdefault(group, load.exact_writes[group] - cycle)
+        return write <= cycle - 1
+
     def rotate_all(self):
         jobs = []
         erasures = []
         self.truth = {}
+        register_set = {"key": None, "loaded": False}
         for symbol in self.symbols:
             if symbol.ignored:
                 continue
             cfg = symbol.cfg
-            size = plan.GROUP_SIZES[cfg["group_size"]]
+            exact = getattr(symbol.load, "exact_writes", None) is not None and not symbol.channel_miss
             for k in range(cfg["re_count"]):
                 slot = symbol.rotation_slot(k)
                 if k >= symbol.live_limit(slot):
                     continue
+                group = rotate.group_index(k, cfg["group_size"])
+                if exact:
+                    # Group register set of the rotation unit, read again until a read finds the group
+                    key = (symbol.tag, symbol.bank, group)
+                    if key != register_set["key"] or not register_set["loaded"] or k == 0:
+                        self.store_reads[symbol.bank].add(slot + 2)
+                        register_set.update(key=key, loaded=self.group_valid(symbol, group, slot + 2))
+                    channel_valid = register_set["loaded"]
                 if k >= symbol.live_limit(slot + 8):
                     continue
                 present = slot + 9
@@ -509,8 +658,7 @@ class TopModel:
                 if written is None or written[0] > slot:
                     erasures.append((present, dict(record, reason=0), symbol))
                     continue
-                group = rotate.group_index(k, cfg["group_size"])
-                if not self.group_valid(symbol, group, slot + 2):
+                if not (channel_valid if exact else self.group_valid(symbol, group, slot + 2)):
                     erasures.append((present, dict(record, reason=1), symbol))
                     self.counters["LATE_CHANNEL"] += 1
                     continue
@@ -566,6 +714,7 @@ class TopModel:
                 symbol = self.entry_at(result["tag"], t)
                 word = llr.llr_word(result, symbol.cfg)
                 rob[result["seq"]] = (t + LLR_LATENCY, result["seq"], word)
+                self.word_arrivals.append((t + LLR_LATENCY, result["seq"] & 1))
                 self.counters["NODES"] += result["nodes"]
                 dispatcher.take_result(t - offset, result["seq"], result["nodes"])
                 self.results[(symbol.index, result["k"])] = result
@@ -584,6 +733,8 @@ class TopModel:
                 dispatcher.present(t - offset, job)
 
             abort = t in aborts
+            if t == self.epoch_end:
+                self.reset_state["searches"] = len(running)
 
             def cfg_of(tag):
                 symbol = self.entry_at(tag, t - 1)
@@ -660,6 +811,7 @@ class TopModel:
         # Egress FIFO against the sink's ready levels
         levels = self.sink_levels()
         held = []
+        admitted = []
         taken_last = None
         words = 0
         for slot, tuser, last, keep, data, erasure in offers:
@@ -673,19 +825,53 @@ class TopModel:
             present = slot if taken_last is None else max(slot, taken_last + 1)
             taken = next_ready(levels, present)
             held.append(taken)
-            taken_last = taken
+            admitted.append((offer_cycle, taken))
             if self.epoch_end is not None and taken >= self.epoch_end:
+                # The word at the head of the FIFO is valid at the port until the reset
+                if present < self.epoch_end and (taken_last is None or taken_last < self.epoch_end):
+                    self.expected.append((slot, tuser, last, keep, data, present, "lost"))
+                taken_last = taken
                 continue
-            self.expected.append((slot, tuser, last, keep, data, taken))
+            taken_last = taken
+            self.expected.append((slot, tuser, last, keep, data, taken, "llr"))
             words += 1
         self.counters["RES_OUT"] += words
+        if self.epoch_end is not None:
+            self.reset_state["fifo"] = sum(1 for offer, taken in admitted if offer < self.epoch_end <= taken)
+
+    def output_slot(self, index, k):
+        for symbol in self.all_symbols:
+            if symbol.index == index:
+                return symbol.output_slot(k)
+        cfg = self.committed_cfg[index]
+        return self.strobe_cycles[index] + cfg["latency"] + timing.pace(k, cfg["pacing"])
 
     def sink_levels(self):
-        levels = []
+        levels = list(self.extra_levels)
         for item in self.definition.get("sink_ready", []):
-            symbol = next(s for s in self.symbols if s.index == item["symbol"])
-            levels.append((symbol.output_slot(int(item["k"])), int(item["level"])))
+            levels.append((self.output_slot(item["symbol"], int(item["k"])), int(item["level"])))
         return sorted(levels)
+
+    def parity_burst(self):
+        """Longest run of LLR words of one seq parity reaching the egress at most two cycles apart."""
+        longest = run = 0
+        previous = None
+        for cycle, parity in sorted(self.word_arrivals):
+            if previous is not None and parity == previous[1] and cycle - previous[0] <= 2:
+                run += 1
+            else:
+                run = 1
+            longest = max(longest, run)
+            previous = (cycle, parity)
+        return longest
+
+    def irq_raw(self):
+        """IRQ_RAW at the end of the run, from the events of the last epoch."""
+        counters = self.counters
+        events = [counters["CFG_ERRORS"], counters["REFUSED"], counters["DESC_MISS"], counters["DESC_DISCARDS"],
+                  0, self.control.lead_writes, len(self.control.aborts), 0, counters["AXI_ERRORS"],
+                  counters["EGRESS_DROPS"], counters["FLUSHES"], counters["ERASURES"], counters["DEADLINE_MISS"]]
+        return sum(1 << bit for bit, count in enumerate(events) if count)
 
     # FILES
 
@@ -693,31 +879,43 @@ class TopModel:
         out = Path(out)
         out.mkdir(parents=True, exist_ok=True)
         last_output = max((item[5] for item in self.expected), default=max(self.strobe_cycles) + 2000)
-        reads_start = last_output + 40
+        reads_start = max(last_output, self.fetch_end) + 40
         stimulus = [f"# written by dv/model/asd_model.py for {self.definition.get('description', '')}".rstrip()]
         records = []
         for cycle, level in self.resets:
             records.append((cycle, 0, f"rst {cycle} {level}"))
-        for cycle, address, data in sorted(self.writes):
+        for cycle, address, data in sorted(self.writes + self.abandoned):
             records.append((cycle, 1, f"wr {cycle} {address:x} {data:x} 0"))
+        if self.abandoned:
+            records.append((self.abandoned[0][0], 1, f"abandon {self.abandoned[0][0]} {len(self.abandoned)}"))
         for index, cycle in enumerate(self.strobe_cycles):
             spec = self.definition["symbols"][index]
             records.append((cycle, 2, f"strobe {cycle} {spec['slot']} {spec['symbol']}"))
+        for cycle, slot, symbol in self.extra_strobes:
+            records.append((cycle, 2, f"strobe {cycle} {slot} {symbol}"))
         for beat in sorted(self.beats, key=lambda item: item["cycle"]):
             tuser = beat["symbol"] << 12 | beat["k"]
             records.append((beat["cycle"], 3, f"re {beat['cycle']} {tuser:x} {plan.pack_sample(beat['sample']):x}"))
+            records.append((beat["taken"], 3, f"take {beat['taken']} {tuser:x}"))
         for cycle, level in self.sink_levels():
             records.append((cycle, 4, f"ready {cycle} {level}"))
         cycle = reads_start
         for name, address in plan.COUNTERS.items():
             records.append((cycle, 5, f"rd {cycle} {address:x} {self.counters[name]:x} ffffffff 0"))
             cycle += 2
+        if self.abandoned:
+            raw = self.irq_raw()
+            for address, value in ((IRQ_ENABLE, IRQ_ENABLE_ALL), (IRQ_RAW, raw), (IRQ_STATUS, raw & IRQ_ENABLE_ALL)):
+                records.append((cycle, 5, f"rd {cycle} {address:x} {value:x} ffffffff 0"))
+                cycle += 2
         end = cycle + 20
         records.append((end, 6, f"end {end}"))
         records.sort(key=lambda item: (item[1], item[0]))
         (out / "stimulus.txt").write_text("\n".join(stimulus + [text for _, _, text in records]) + "\n")
 
         memory = ["# written by dv/model/asd_model.py"]
+        if self.memory_latency is not None:
+            memory += [f"lat {self.memory_latency} {self.memory_latency}", "gap 0"]
         for load in self.loads:
             for address, data in sorted(load.memory_beats().items()):
                 memory.append(f"m {address:x} {data:x}")
@@ -726,11 +924,14 @@ class TopModel:
         (out / "memory.txt").write_text("\n".join(memory) + "\n")
 
         expected = ["# written by dv/model/asd_model.py"]
-        for slot, tuser, last, keep, data, _ in self.expected:
-            expected.append(f"llr {slot} {tuser:x} {last} {keep:x} {data:x}")
+        for slot, tuser, last, keep, data, _, kind in self.expected:
+            expected.append(f"{kind} {slot} {tuser:x} {last} {keep:x} {data:x}")
         (out / "expected.txt").write_text("\n".join(expected) + "\n")
 
-        summary = {"counters": self.counters, "words": len(self.expected), "notes": self.notes}
+        summary = {"counters": self.counters, "words": sum(item[6] == "llr" for item in self.expected), "notes": self.notes,
+                   "reset_state": self.reset_state,
+                   "parity_burst": self.parity_burst(),
+                   "arrival_offsets": {str(group): offset for group, offset in sorted(self.arrival_offsets.items())}}
         (out / "model_summary.json").write_text(json.dumps(summary, indent=2) + "\n")
 
 
@@ -749,7 +950,7 @@ def next_ready(levels, cycle):
 
 
 def burst_walk(load):
-    """The fetch unit's bursts for a load: (first byte address, beats)."""
+    """The fetch unit's bursts for a load: (first byte address, beats, first group, last group)."""
     groups = load.groups
     h, n = 0, 0
     bursts = []
@@ -758,13 +959,14 @@ def burst_walk(load):
             address = load.noise_base + 32 * (n // 16)
             to_boundary = (4096 - address % 4096) // 32
             beats = min(16, to_boundary, math.ceil((groups - n) / 16))
-            bursts.append((address, beats))
-            n = min(groups, 16 * (n // 16 + beats))
+            end = min(groups, 16 * (n // 16 + beats))
+            bursts.append((address, beats, n, end - 1))
+            n = end
         else:
             address = load.h_base + 128 * h
             to_boundary = (4096 - address % 4096) // 128
             count = min(4, groups - h, to_boundary, n - h)
-            bursts.append((address, 4 * count))
+            bursts.append((address, 4 * count, h, h + count - 1))
             h += count
     return bursts
 

@@ -17,6 +17,7 @@ class HeldLoad:
         self.pop = pop
         self.done = None
         self.hit = False
+        self.discarded = None
 
 
 def newer(a, b):
@@ -48,6 +49,7 @@ class Control:
         self.schedule(epoch_start + quiet, "poll", None)
 
         self.enabled = False
+        self.lead_writes = 0
         self.input_lead = 128
         self.staged = dict(plan.DEFAULT_CFG)
         self.active = dict(plan.DEFAULT_CFG)
@@ -66,6 +68,7 @@ class Control:
         self.counters = {"SYMBOLS": 0, "CFG_ERRORS": 0, "REFUSED": 0, "FLUSHES": 0, "DESC_MISS": 0,
                          "DESC_DISCARDS": 0}
         self.loads_bound = []
+        self.loads_held = []
         self.discarded = []
         self.aborts = []
         self.flushes = []
@@ -88,6 +91,8 @@ class Control:
         elif address == plan.INPUT_LEAD:
             if not self.enabled:
                 self.input_lead = data & 0xFFFF
+            else:
+                self.lead_writes += 1
         elif plan.CFG_LAYOUT <= address <= plan.CFG_LLR:
             self.staged = decode(self.staged, address, data)
             self.armed = False
@@ -104,6 +109,12 @@ class Control:
         return reserved is None or cycle > reserved + CHECK_CYCLES
 
     def on_strobe(self, cycle, spec_index):
+        if spec_index is None:
+            # A strobe of no symbol in the definition, placed where it must have no effect
+            if self.enabled:
+                raise Unsupported(f"strobe without a symbol on cycle {cycle} while enabled")
+            self.model.notes.append(f"strobe on cycle {cycle} while disabled")
+            return
         spec = self.model.definition["symbols"][spec_index]
         if not self.enabled:
             self.model.notes.append(f"strobe of symbol {spec_index} while disabled")
@@ -166,6 +177,7 @@ class Control:
         if not held.hit:
             self.counters["DESC_DISCARDS"] += 1
             self.discarded.append((cycle, held.load.index))
+            held.discarded = cycle
         held.released = cycle
         if self.fetching is held and not held.hit:
             self.fetching = None
@@ -235,6 +247,9 @@ class Control:
         if self.held.get(held.bank) is held:
             del self.held[held.bank]
             held.released = cycle
+            held.discarded = cycle
+            if self.fetching is held:
+                self.fetching = None
             self.schedule(cycle + 1, "poll", None)
 
     def on_abort(self, cycle):
@@ -306,6 +321,7 @@ class Control:
             held.done = cycle + self.fetch_time(load.groups)
             held.released = None
             self.held[chosen] = held
+            self.loads_held.append(held)
             self.fetching = held
             load.pops = getattr(load, "pops", []) + [(cycle, chosen)]
 

@@ -223,8 +223,13 @@ def symbol_samples(rng, load, cfg, sample_spec, k):
         indices = float_ref.random_indices(rng, mods)
         symbols = np.array([float_ref.constellation(m)[0][i] for m, i in zip(mods, indices)])
         y = h @ symbols
-    if sample_spec.get("noise", True) and not points:
+    noisy = sample_spec.get("noise", True) and not points
+    if "noisy_parity" in sample_spec:
+        noisy = noisy and k % 2 == int(sample_spec["noisy_parity"]) and k >= int(sample_spec.get("noisy_from", 0))
+    if noisy:
         power = load.noise_power[group]
+        if "noisy_snr_db" in sample_spec:
+            power = stimulus.noise_power(float(sample_spec["noisy_snr_db"]), layers)
         y = y + np.sqrt(power / 2) * (rng.standard_normal(len(y)) + 1j * rng.standard_normal(len(y)))
     garbage = None
     if sample_spec.get("garbage_ports"):

@@ -28,6 +28,9 @@ F_DEFAULT = 128
 P_DEFAULT = 0x0003A000
 CTRL_OFFSET = 0x004
 CTRL_ABORT = 0x2
+DESC_PUSH_OFFSET = 0x0D0
+FIFO_DEPTH = 64
+SEARCHES_IN_FLIGHT = 24
 PASSED = re.compile(r"^TEST PASSED \((\d+) checks\)$")
 ERROR_LINE = re.compile(r"%Error|%Fatal|%Warning|Assertion failed")
 
@@ -80,6 +83,27 @@ def check_intent(test, definition, case):
             fail(test, "the case holds no reset after the first release")
         if event["action"] == "abort" and not aborts:
             fail(test, "the case holds no write of CTRL.ABORT")
+    release = None
+    directed = [int(fields[1]) for fields in resets if fields[2] == "0" and int(fields[1]) > 0]
+    if directed:
+        release = min((int(fields[1]) for fields in resets if fields[2] == "1" and int(fields[1]) > directed[0]),
+                      default=None)
+    summary_path = case / "model_summary.json"
+    summary = json.loads(summary_path.read_text()) if summary_path.exists() else {}
+    state = summary.get("reset_state", {})
+    offsets = set(summary.get("arrival_offsets", {}).values())
+    burst = summary.get("parity_burst", 0)
+    if burst < definition.get("parity_burst", 0):
+        fail(test, f"the longest run of LLR words of one parity is {burst}, "
+             f"the test intends {definition['parity_burst']}")
+    for offset in definition.get("arrival_offsets", []):
+        if offset not in offsets:
+            fail(test, f"no channel group reaches the store {offset} cycles after its first rotation read")
+    for event in definition.get("events", []):
+        if event["action"] == "reset":
+            check_reset_state(test, event.get("during", []), state)
+        if event["action"] == "access_after_reset":
+            check_access_after_reset(test, case, release)
     if definition.get("sink_ready") and not list(records(case / "stimulus.txt", "ready")):
         fail(test, "the case holds no ready records")
 
@@ -87,6 +111,9 @@ def check_intent(test, definition, case):
     # against the timeline of the interface specification.
     strobes = []
     for fields in records(case / "stimulus.txt", "strobe"):
+        if any(event["action"] == "access_after_reset" for event in definition.get("events", [])) \
+                and int(fields[1]) == release:
+            continue
         strobes.append(int(fields[1]))
     for fields in records(case / "stimulus.txt", "nr"):
         strobes += [cycle for cycle, _, _ in
@@ -136,6 +163,40 @@ def check_intent(test, definition, case):
             words += 1
         if words == 0:
             fail(test, "no LLR word to check against the hand-computed magnitude")
+
+
+# What the model saw in the block when the directed reset fell
+def check_reset_state(test, during, state):
+    if "fetch" in during and not state.get("fetching"):
+        fail(test, "the reset does not fall while a channel load is being fetched")
+    if "search" in during and state.get("searches", 0) < SEARCHES_IN_FLIGHT:
+        fail(test, f"{state.get('searches', 0)} searches run when the reset falls, "
+             f"the test intends at least {SEARCHES_IN_FLIGHT}")
+    if "egress_full" in during and state.get("fifo", 0) != FIFO_DEPTH:
+        fail(test, f"the egress FIFO holds {state.get('fifo', 0)} words when the reset falls, "
+             f"the test intends {FIFO_DEPTH}")
+
+
+# Every port sees a transfer on the first cycle with rst_n high again
+def check_access_after_reset(test, case, release):
+    if release is None:
+        fail(test, "the case holds no release of a directed reset")
+    stimulus = case / "stimulus.txt"
+    found = {
+        "RE beat": any(int(fields[1]) == release for fields in records(stimulus, "re")),
+        "strobe": any(int(fields[1]) == release for fields in records(stimulus, "strobe")),
+        "APB access": any(int(fields[1]) == release
+                          for kind in ("wr", "rd") for fields in records(stimulus, kind)),
+        "ready level of 1": any(int(fields[1]) == release and fields[2] == "1"
+                                for fields in records(stimulus, "ready")),
+    }
+    for name, present in found.items():
+        if not present:
+            fail(test, f"the case has no {name} on cycle {release}, the first cycle after the reset")
+    pushes = sorted(int(fields[1]) for fields in records(stimulus, "wr")
+                    if int(fields[1]) >= release and int(fields[2], 16) & 0xFFC == DESC_PUSH_OFFSET)
+    if not pushes or pushes[0] > release + 20:
+        fail(test, "the descriptor written from the first cycle after the reset is not pushed")
 
 
 def build(test, num_pe, top_files, jobs):
