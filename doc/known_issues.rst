@@ -14,7 +14,8 @@ failures as known.
 - The RE ingest unit test checks the RTL against a cycle model in its own testbench, written by the designer of the unit from the specification. No independent model of the ingest rules exists yet, and the random error mix runs on one seed.
 - ``make elab`` finds undriven signals from the slang analysis and the Yosys check, which see whole signals only. Partly undriven vectors are caught by the Verilator lint alone.
 - ``make syn-unit`` reports the setup slack at the end of the flow's floorplan stage, after its timing repair, and not that of the raw synthesized netlist.
-- The egress write buffer of a reorder-buffer bank holds eight words. Words for one bank arriving on nearly every cycle for about 32 cycles would overflow it, and the lost word's read would then miss. A bound checker asserts that this never happens, and no unit test reaches it.
+- ``top_rob_parity_burst``: results of odd seq reach the egress on nearly every cycle for about 32 cycles from T + 2316, and the eight-word write buffer of the one-port reorder-buffer bank overflows near T + 2327, where the bound checker stops the run. The two-port banks of the results section take every word on its arrival cycle.
+- The egress write buffer of a reorder-buffer bank holds eight words. Words for one bank arriving on nearly every cycle for about 32 cycles overflow it, and the lost word's read would then miss. A bound checker asserts that this never happens, and ``top_rob_parity_burst`` reaches it.
 - The ready queue keeps whole jobs (661 bits) in its RAM, 512 entries, instead of compact entries with a group cache, so it is large.
 - A strobe refused by the timing unit (check still running, or all four symbol table entries valid) creates no table entry, so its beats cannot be attributed to a tag. Four valid entries take a strobe storm or several ignored strobes within one symbol time, because an ignored entry is held for 16,384 cycles and an aborted one until its scheduled release.
 - The timing unit test answers every bind request, after 1 to 31 cycles. The no-answer case (treated as a descriptor miss at T + 40) is covered only by the checker assertion, not by a test.
