@@ -120,7 +120,8 @@ edge and the two before it.
    * - ``a_re_valid_held``, ``a_re_payload_stable``
      - an RE beat stays valid and unchanged until taken
    * - ``a_apb_*``
-     - setup is followed by access, the transfer is held until ``pready``,
+     - setup is followed by access, the transfer is held until ``pready``
+       (both out of reset only, because a reset may cut an access short),
        ``pready`` is high only on an access cycle and on the first one
        (no wait state), ``pslverr`` only with ``pready``
    * - ``a_ar_valid_held``, ``a_ar_payload_stable``
@@ -143,9 +144,9 @@ edge and the two before it.
      - an LLR word stays valid and unchanged until taken
    * - ``a_llr_keep_contiguous``, ``a_llr_unused_bytes_zero``
      - ``tkeep`` marks the low bytes, and bytes it does not mark are 0
-   * - ``a_no_extra_word``, ``a_word_in_order``
+   * - ``a_no_extra_word``, ``a_word_in_order``, ``a_lost_word_not_taken``
      - every word is one of the expected stream, in its order, by symbol
-       index and k
+       index and k, and a word the stream marks as lost is never taken
    * - ``a_word_not_early``, ``a_word_not_late``
      - every word first becomes valid on its cycle, under the backpressure
        rule above
@@ -203,12 +204,14 @@ Port checker self-test
 checker's inputs directly from a script. A first phase of legal traffic (a
 stalled RE beat, single, back-to-back and error APB accesses, eight bursts
 after the quiet time, LLR words on their cycles with a stall) must raise no
-failure. Then 30 violations are planted, one for each assertion, and each
-must fire within ten cycles of its start. A violation that cannot be made
+failure. Then 30 violations are planted, one for each assertion but
+``a_lost_word_not_taken``, and each must fire within ten cycles of its
+start. A violation that cannot be made
 without breaking a second rule (an APB access with a wait state, a stalled
 read beat) may also fire that rule and no other. A second checker instance
 expects two more words than are sent and must report exactly one as
-missing. In this test the checker records its failures instead of stopping
+missing, and a third marks a word that is sent and taken as lost at a reset
+and must report ``a_lost_word_not_taken`` for it. In this test the checker records its failures instead of stopping
 (parameter ``COUNT_ONLY``). The expected files are in
 ``dv/tests/cases/topchk/``.
 
@@ -724,6 +727,10 @@ Expected output
      - cycle, tuser, tlast, tkeep, tdata
      - one output word in output order and the cycle on which it must first
        be valid with ``tready`` high throughout
+   * - ``lost``
+     - cycle, tuser, tlast, tkeep, tdata
+     - a word that becomes valid on the cycle, as ``llr``, and is taken away
+       by a reset before the sink takes it
 
 How to run
 ----------

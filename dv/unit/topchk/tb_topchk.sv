@@ -187,6 +187,48 @@ module tb_topchk;
       .m_axis_llr_tlast(llr_tlast)
   );
 
+  // This third checker marks word 1 as lost at a reset, so taking it at cycle 1004 must fire.
+  asd_tb_top_chk #(
+      .COUNT_ONLY(1'b1),
+      .EXPECTED_PLUSARG("expected_lost")
+  ) u_lost_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_apb_paddr(paddr),
+      .s_apb_psel(psel),
+      .s_apb_penable(penable),
+      .s_apb_pwrite(pwrite),
+      .s_apb_pwdata(pwdata),
+      .s_apb_pstrb(pstrb),
+      .s_apb_pready(pready),
+      .s_apb_pslverr(pslverr),
+      .s_axis_re_tvalid(re_tvalid),
+      .s_axis_re_tready(re_tready),
+      .s_axis_re_tdata(re_tdata),
+      .s_axis_re_tuser(re_tuser),
+      .m_axi_ch_arvalid(arvalid),
+      .m_axi_ch_arready(arready),
+      .m_axi_ch_araddr(araddr),
+      .m_axi_ch_arlen(arlen),
+      .m_axi_ch_arsize(arsize),
+      .m_axi_ch_arburst(arburst),
+      .m_axi_ch_arid(arid),
+      .m_axi_ch_arcache(arcache),
+      .m_axi_ch_arprot(arprot),
+      .m_axi_ch_rvalid(rvalid),
+      .m_axi_ch_rready(rready),
+      .m_axi_ch_rdata(rdata),
+      .m_axi_ch_rresp(rresp),
+      .m_axi_ch_rlast(rlast),
+      .m_axi_ch_rid(rid),
+      .m_axis_llr_tvalid(llr_tvalid),
+      .m_axis_llr_tready(llr_tready),
+      .m_axis_llr_tdata(llr_tdata),
+      .m_axis_llr_tkeep(llr_tkeep),
+      .m_axis_llr_tuser(llr_tuser),
+      .m_axis_llr_tlast(llr_tlast)
+  );
+
   // DRIVING
   // Values set by at(c) are seen at edge c and held until changed.
   task automatic at(tb_cycle_t target);
@@ -616,6 +658,11 @@ module tb_topchk;
           u_missing_chk.failure_cycles[failure] >= 3505)
       late_reports++;
     if (late_reports == 0) $fatal(1, "second checker did not report the missing word as late");
+    checks++;
+    if (u_lost_chk.failure_names.size() == 0 ||
+        u_lost_chk.failure_names[0] != "a_lost_word_not_taken" ||
+        u_lost_chk.failure_cycles[0] != 1004)
+      $fatal(1, "third checker did not report the lost word taken at cycle 1004 first");
     $display("TEST PASSED (%0d checks)", checks);
     $finish;
   end
