@@ -8,7 +8,6 @@ failures as known.
 - ``accuracy``: 0.807 of the default-budget LLR bits are within 2 LSB of clipped max-log, pooled over 15 to 35 dB, below the required 0.95 (the cause is given below)
 - The port checker counts the 256-cycle quiet time before the first channel read from the first edge with ``rst_n`` high, so it accepts a read up to two cycles early, and it checks ``rready`` from one cycle after the other ports leave reset.
 - The port checker and the LLR sink judge nothing on the first clock edge of a run, because flops whose reset is low from time zero see no falling ``rst_n`` edge in simulation and keep random values until that edge. A port that is active on that edge alone is not caught.
-- The APB master holds an access through a reset until ``pready``, so no test abandons an access at reset and starts it again.
 - The sink's cycle rule under backpressure assumes no word is dropped, so random backpressure runs are kept below the rate that fills the egress FIFO, and overflow is tested only with scheduled ``ready`` levels.
 - The RE ingest unit test checks the RTL against a cycle model in its own testbench, written by the designer of the unit from the specification. No independent model of the ingest rules exists yet, and the random error mix runs on one seed.
 - ``make elab`` finds undriven signals from the slang analysis and the Yosys check, which see whole signals only. Partly undriven vectors are caught by the Verilator lint alone.
@@ -18,8 +17,7 @@ failures as known.
 - The timing unit test answers every bind request, after 1 to 31 cycles. The no-answer case (treated as a descriptor miss at T + 40) is covered only by the checker assertion, not by a test.
 - The wrap of ``tim_now`` at 2^32 cycles is not simulated. The timing arithmetic is modulo 2^32 by construction, and no test runs long enough to cross it.
 - The timing and register unit tests compare the RTL against cycle models written from the specification by the same designer, with different algorithms (a direct scan over k for the overlap cut, a direct product for every slot cycle). The top-level reference model is the independent check.
-- The reference model bounds the cycle on which each channel group reaches the store (fastest and slowest fetch) instead of following the fetch unit cycle by cycle. Its case writer stops on a definition whose descriptor binding or group presence at a rotation read falls between the two bounds, so no top-level test places a group's arrival close to its first rotation read.
-- The reference model's counters assume that every channel load it binds is fetched to its end, so an AXI error on a load that is discarded in mid-fetch would be miscounted. No test has one.
+- The reference model follows the channel fetch exactly only for the first load of a test with a fixed-latency memory, and there it assumes windows for two delays the channel section leaves open (claim to first read, 0 or 1 cycle, and last beat of a group to its offer to the QR, 1 to 5 cycles). With the random-latency memory it bounds when each group reaches the store, and its case writer stops when a descriptor binding or a rotation read falls between the bounds.
 - ``asd_re_ingest`` synthesizes to about 78,000 cells besides its four RAM macros, most of them in the (tag, k) flops of the 1,024 buffer entries, their two lookups and the flush compare. A tag RAM would be much smaller but needs another way to free a flushed symbol's entries.
 - The LLR accuracy figure from ``dv/model/accuracy.py`` is 0.807 of bits within 2 LSB of clipped max-log, pooled over 15 to 35 dB at 4 layers, 8 ports and 256-QAM with the default registers, below the requirement's 0.95. It is 0.417 at 15 dB, 0.643 at 20 dB, 0.975 at 25 dB, 0.999 at 30 dB and 1.0 at 35 dB. At 15 and 20 dB an exact single-tree search within the default clip needs thousands of node visits per RE (4,500 on average at 20 dB), against the 84 that the array sustains at P = 3.625, so most bits of the upper levels leave at the search clip while their max-log LLR lies below it. The default budget policy cannot move nodes between REs that are all this hard. K-best with K = 4 as the default gives 0.835 (and a 16-QAM hard-decision gap of 0.41 dB). The hard-decision gaps are 0.05 dB (4x4 16-QAM) and 0.0 dB (4-layer 256-QAM).
 - The stored sigma^2 (UQ4.12) is about one LSB at 35 dB, so the clip distance of the search is 6.2 instead of 8.0 natural-log units there (25 instead of 32 LSB at the default LLR scale). The accuracy reference clips where the search clips, so this error is not counted in the LLR figure.
