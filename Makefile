@@ -16,7 +16,7 @@ LINT_UNITS := rtl/lint_units.list
 SHIPPED_NUM_PE := 24 1
 SV_SOURCES = $(shell find rtl dv -name '*.sv' | sort)
 
-.PHONY: help lint elab test accuracy formal format format-check syn-unit
+.PHONY: help lint elab test coverage mutants accuracy formal format format-check syn-unit
 
 help:
 	@echo "targets: lint elab test unit-<name> accuracy formal format format-check syn-unit UNIT=<module> FILES=<list>"
@@ -107,15 +107,24 @@ elab:
 test:
 	$(PYTHON) dv/run_tests.py -j $(JOBS)
 
+# COVERAGE
+# The whole suite runs once with instrumented builds and also decides pass or fail.
+coverage:
+	@rm -rf $(BUILD)/coverage; status=0; \
+	COVERAGE=1 $(PYTHON) dv/run_tests.py -j $(JOBS) || status=$$?; \
+	$(PYTHON) dv/coverage.py || status=1; \
+	exit $$status
+
 # UNIT TESTS
 unit-%:
 	@dir=$(BUILD)/unit/$*; mkdir -p $$dir; \
 	test -f dv/unit/$*/files.f || { echo "unit-$*: dv/unit/$*/files.f missing"; exit 1; }; \
 	$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique \
-	  -f dv/unit/$*/files.f --top-module tb_$* -Mdir $$dir -j $(BUILD_JOBS) \
+	  $${VERILATOR_COVERAGE:-} -f dv/unit/$*/files.f --top-module tb_$* -Mdir $$dir -j $(BUILD_JOBS) \
 	  > $$dir/build.log 2>&1 || { grep -E '^%' $$dir/build.log | head -40; echo "unit-$*: build FAIL"; exit 1; }; \
 	plusargs=""; \
 	if [ -f dv/unit/$*/plusargs ]; then plusargs=$$(grep -v '^#' dv/unit/$*/plusargs | tr '\n' ' '); fi; \
+	if [ -n "$${COVERAGE_DIR:-}" ]; then plusargs+=" +verilator+coverage+file+$$COVERAGE_DIR/unit-$*.dat"; fi; \
 	status=0; \
 	$$dir/Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 $$plusargs > $$dir/sim.log 2>&1 || status=$$?; \
 	tail -20 $$dir/sim.log; \

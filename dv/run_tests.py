@@ -13,6 +13,10 @@ ROOT = Path(__file__).resolve().parent.parent
 TESTS_LIST = ROOT / "dv" / "tests.list"
 KNOWN_ISSUES = ROOT / "doc" / "known_issues.rst"
 LOG_DIR = ROOT / "build" / "tests"
+COVERAGE_DATA = ROOT / "build" / "coverage" / "data"
+# Coverage builds flag every asynchronous reset in a covered block as SYNCASYNCNET. The lint
+# runs without instrumentation and keeps the warning.
+COVERAGE_FLAGS = "--coverage-line --coverage-user -Wno-SYNCASYNCNET"
 KNOWN_LINE = re.compile(r"^\s*-\s+``([^`]+)``\s*:\s*(.+)$")
 
 
@@ -44,8 +48,13 @@ def read_known(path):
     return known
 
 
-def run_one(name, command, timeout):
+def run_one(name, command, timeout, coverage):
     log_path = LOG_DIR / f"{name}.log"
+    environment = dict(os.environ)
+    if coverage:
+        environment["VERILATOR_COVERAGE"] = COVERAGE_FLAGS
+        environment["COVERAGE_DIR"] = str(COVERAGE_DATA / name)
+        (COVERAGE_DATA / name).mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
     with open(log_path, "w") as log:
         log.write(f"$ {command}\n")
@@ -53,7 +62,7 @@ def run_one(name, command, timeout):
         try:
             process = subprocess.run(command, shell=True, cwd=ROOT, stdout=log,
                                      stderr=subprocess.STDOUT, timeout=timeout,
-                                     stdin=subprocess.DEVNULL)
+                                     stdin=subprocess.DEVNULL, env=environment)
             status = "ok" if process.returncode == 0 else f"exit {process.returncode}"
         except subprocess.TimeoutExpired:
             status = f"time-out after {timeout} s"
@@ -85,9 +94,10 @@ def main():
 
     known = read_known(KNOWN_ISSUES)
     LOG_DIR.mkdir(parents=True, exist_ok=True)
+    coverage = os.environ.get("COVERAGE") == "1"
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, name, command, args.timeout) for name, command in tests]
+        futures = [pool.submit(run_one, name, command, args.timeout, coverage) for name, command in tests]
         for future in concurrent.futures.as_completed(futures):
             name, status, seconds, log_path = future.result()
             if status == "ok":

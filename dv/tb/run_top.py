@@ -3,6 +3,7 @@
 import argparse
 import fcntl
 import json
+import os
 import re
 import subprocess
 import sys
@@ -140,13 +141,14 @@ def check_intent(test, definition, case):
 
 def build(test, num_pe, top_files, jobs):
     # Tests of one build share its binary, so the build is locked against parallel runs.
-    directory = BUILD / f"{top_files.stem}_pe{num_pe}"
+    coverage = os.environ.get("VERILATOR_COVERAGE", "").split()
+    directory = BUILD / f"{top_files.stem}_pe{num_pe}{'_coverage' if coverage else ''}"
     directory.mkdir(parents=True, exist_ok=True)
     with open(directory / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         command = ["verilator", "--binary", "--timing", "--assert", "-Wall",
                    "--x-assign", "unique", "--x-initial", "unique",
-                   "--top-module", "tb_asd_top", f"-GNUM_PE={num_pe}",
+                   *coverage, "--top-module", "tb_asd_top", f"-GNUM_PE={num_pe}",
                    "-f", str(top_files), "-f", str(TB_FILES.relative_to(ROOT)),
                    "-Mdir", str(directory / "obj"), "-j", str(jobs)]
         status = run_logged(command, directory / "build.log", 3600)
@@ -210,6 +212,8 @@ def main():
                f"+llr_stall={int(definition.get('llr_stall', 0))}",
                f"+llr_seed={int(definition.get('seed', 1))}",
                f"+mem_seed={int(definition.get('mem_seed', 1))}"]
+    if os.environ.get("COVERAGE_DIR"):
+        command.append(f"+verilator+coverage+file+{os.environ['COVERAGE_DIR']}/{test}.dat")
     status = run_logged(command, work / "sim.log", args.timeout)
     log = (work / "sim.log").read_text(errors="replace").splitlines()
     print("\n".join(log[-20:]))
