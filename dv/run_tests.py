@@ -52,7 +52,7 @@ def run_one(name, command, timeout, coverage):
     log_path = LOG_DIR / f"{name}.log"
     environment = dict(os.environ)
     if coverage:
-        environment["VERILATOR_COVERAGE"] = COVERAGE_FLAGS
+        environment["EXTRA_VERILATOR_FLAGS"] = COVERAGE_FLAGS
         environment["COVERAGE_DIR"] = str(COVERAGE_DATA / name)
         (COVERAGE_DATA / name).mkdir(parents=True, exist_ok=True)
     start = time.monotonic()

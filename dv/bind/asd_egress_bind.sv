@@ -1,6 +1,10 @@
-bind asd_egress asd_egress_chk u_asd_egress_chk (
+bind asd_egress asd_egress_chk #(
+    .ROB_ENTRIES(ROB_ENTRIES),
+    .FIFO_DEPTH (FIFO_DEPTH)
+) u_asd_egress_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .tim_abort(tim_abort),
     .tim_egr_slot_valid(tim_egr_slot_valid),
     .tim_egr_slot(tim_egr_slot),
     .llr_egr_word_valid(llr_egr_word_valid),
@@ -19,5 +23,6 @@ bind asd_egress asd_egress_chk u_asd_egress_chk (
     .m_axis_llr_tkeep(m_axis_llr_tkeep),
     .m_axis_llr_tuser(m_axis_llr_tuser),
     .m_axis_llr_tlast(m_axis_llr_tlast),
-    .egr_tim_fatal(egr_tim_fatal)
+    .egr_tim_fatal(egr_tim_fatal),
+    .egr_regs_drop(egr_regs_drop)
 );

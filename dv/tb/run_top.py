@@ -141,14 +141,15 @@ def check_intent(test, definition, case):
 
 def build(test, num_pe, top_files, jobs):
     # Tests of one build share its binary, so the build is locked against parallel runs.
-    coverage = os.environ.get("VERILATOR_COVERAGE", "").split()
-    directory = BUILD / f"{top_files.stem}_pe{num_pe}{'_coverage' if coverage else ''}"
+    extra_flags = os.environ.get("EXTRA_VERILATOR_FLAGS", "").split()
+    suffix = "_coverage" if any(flag.startswith("--coverage") for flag in extra_flags) else ""
+    directory = BUILD / f"{top_files.stem}_pe{num_pe}{suffix}"
     directory.mkdir(parents=True, exist_ok=True)
     with open(directory / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         command = ["verilator", "--binary", "--timing", "--assert", "-Wall",
                    "--x-assign", "unique", "--x-initial", "unique",
-                   *coverage, "--top-module", "tb_asd_top", f"-GNUM_PE={num_pe}",
+                   *extra_flags, "--top-module", "tb_asd_top", f"-GNUM_PE={num_pe}",
                    "-f", str(top_files), "-f", str(TB_FILES.relative_to(ROOT)),
                    "-Mdir", str(directory / "obj"), "-j", str(jobs)]
         status = run_logged(command, directory / "build.log", 3600)

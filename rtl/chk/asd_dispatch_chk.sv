@@ -13,6 +13,7 @@ module asd_dispatch_chk
     input cycle_t tim_now,
     input logic tim_abort,
     input logic rot_disp_job_valid,
+    input re_seq_t rot_disp_job_seq,
     input logic [NUM_CTX-1:0] pe_disp_ctx_free,
     input logic disp_pe_start_valid,
     input logic [CTX_W-1:0] disp_pe_ctx,
@@ -21,6 +22,7 @@ module asd_dispatch_chk
     input logic disp_egr_erase_valid,
     input logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count,
     input logic head_valid_q,
+    input re_seq_t head_seq,
     input cycle_t head_deadline,
     input logic [2:0] head_layers,
     input logic head_kbest_mode,
@@ -28,6 +30,8 @@ module asd_dispatch_chk
     input logic [BUDGET_W-1:0] head_limit_q,
     input logic head_dispatch,
     input logic head_erase,
+    input logic head_drop,
+    input logic head_leave,
     input logic [BUDGET_W-1:0] budget,
     input logic [BUDGET_W-1:0] head_allowance_q,
     input logic [BUDGET_W-1:0] credit_amount,
@@ -63,6 +67,52 @@ module asd_dispatch_chk
     else plain_next = POOL_W'(plain_sum);
   end
 
+  // ARRIVAL ORDER
+  // Jobs not yet gone from the head, oldest first, with the cycle each one arrived
+  re_seq_t arrival_seq[$];
+  cycle_t arrival_time[$];
+  logic front_valid;
+  re_seq_t front_seq;
+  cycle_t front_time;
+
+  always_comb begin
+    front_valid = arrival_seq.size() != 0;
+    front_seq   = front_valid ? arrival_seq[0] : '0;
+    front_time  = front_valid ? arrival_time[0] : '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrival_seq.delete();
+      arrival_time.delete();
+    end else if (tim_abort) begin
+      arrival_seq.delete();
+      arrival_time.delete();
+    end else begin
+      if (head_leave && front_valid) begin
+        arrival_seq.pop_front();
+        arrival_time.pop_front();
+      end
+      if (rot_disp_job_valid) begin
+        arrival_seq.push_back(rot_disp_job_seq);
+        arrival_time.push_back(tim_now);
+      end
+    end
+  end
+
+  // CONTEXTS OF THE NEXT TURN
+  logic [1:0] turn_phase;
+  logic turn_free;
+
+  assign turn_phase = tim_now[1:0] + 2'd1;
+
+  always_comb begin
+    turn_free = 1'b0;
+    for (int pe = 0; pe < NUM_PE; pe++) begin
+      turn_free |= pe_disp_ctx_free[pe*CTX_PER_PE+int'(turn_phase)];
+    end
+  end
+
   // Assertions are disabled in reset, which Verilator reads as a synchronous use of the
   // asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
@@ -95,6 +145,21 @@ module asd_dispatch_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     disp_pe_start_valid |-> disp_pe_start_budget != '0);
 
+  a_leave_in_arrival_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_leave && !tim_abort |-> front_valid && head_seq == front_seq);
+
+  a_oldest_at_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    front_valid && front_time != tim_now |-> head_valid_q && head_seq == front_seq);
+
+  a_free_context_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    front_valid && front_time != tim_now && !head_drop && turn_free &&
+        head_slack >= $signed(
+      32'(head_need) << 2
+  ) |-> head_dispatch);
+
   a_nothing_after_abort :
   assert property (@(posedge clk) disable iff (!rst_n)
     tim_abort |=> !disp_pe_start_valid && !disp_egr_erase_valid);
@@ -107,6 +172,12 @@ module asd_dispatch_chk
   assert property (@(posedge clk) disable iff (!rst_n) head_erase |-> head_slack < $signed(
       32'(head_need) << 2
   ));
+
+  a_late_head_erased :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_valid_q && !head_drop && head_slack < $signed(
+      32'(head_need) << 2
+  ) |-> head_erase);
 
   a_budget_covers_need :
   assert property (@(posedge clk) disable iff (!rst_n)

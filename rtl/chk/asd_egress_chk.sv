@@ -1,9 +1,13 @@
 // Bound checker for asd_egress: read priority, write buffers, slot spacing and the output stream.
 module asd_egress_chk
   import asd_pkg::*;
-(
+#(
+    parameter int ROB_ENTRIES = ROB_DEPTH,
+    parameter int FIFO_DEPTH  = EGRESS_FIFO_DEPTH
+) (
     input logic clk,
     input logic rst_n,
+    input logic tim_abort,
     input logic tim_egr_slot_valid,
     // Only the sequence numbers of the slot and the writes are checked here.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -25,10 +29,11 @@ module asd_egress_chk
     input logic [AXI_DATA_W/8-1:0] m_axis_llr_tkeep,
     input logic [1+SYMIDX_W+K_W-1:0] m_axis_llr_tuser,
     input logic m_axis_llr_tlast,
-    input logic egr_tim_fatal
+    input logic egr_tim_fatal,
+    input logic egr_regs_drop
 );
 
-  localparam int ROB_INDEX_W = $clog2(ROB_DEPTH);
+  localparam int ROB_INDEX_W = $clog2(ROB_ENTRIES);
 
   logic [ROB_INDEX_W-1:0] word_index;
   logic [ROB_INDEX_W-1:0] rot_index;
@@ -37,6 +42,129 @@ module asd_egress_chk
   assign word_index = llr_egr_word.seq[ROB_INDEX_W-1:0];
   assign rot_index  = rot_egr_erase.seq[ROB_INDEX_W-1:0];
   assign disp_index = disp_egr_erase.seq[ROB_INDEX_W-1:0];
+
+  // ENTRIES WRITTEN SINCE THEIR LAST READ
+  logic [ROB_ENTRIES-1:0] written_q;
+  logic [ROB_ENTRIES-1:0] data_written_q;
+  re_seq_t written_seq_q[ROB_ENTRIES];
+  logic [AXI_DATA_W-1:0] written_data_q[ROB_ENTRIES];
+  logic [ROB_INDEX_W-1:0] read_index;
+  logic slot_hit;
+  logic slot_data;
+
+  assign read_index = tim_egr_slot.seq[ROB_INDEX_W-1:0];
+  assign slot_hit   = written_q[read_index] && written_seq_q[read_index] == tim_egr_slot.seq;
+  assign slot_data  = slot_hit && data_written_q[read_index];
+
+  // An LLR word takes precedence over an erasure of the same entry on one cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else if (tim_abort) begin
+      written_q <= '0;
+    end else begin
+      if (rot_egr_erase_valid) begin
+        written_q[rot_index] <= 1'b1;
+        data_written_q[rot_index] <= 1'b0;
+        written_seq_q[rot_index] <= rot_egr_erase.seq;
+      end
+      if (disp_egr_erase_valid) begin
+        written_q[disp_index] <= 1'b1;
+        data_written_q[disp_index] <= 1'b0;
+        written_seq_q[disp_index] <= disp_egr_erase.seq;
+      end
+      if (llr_egr_word_valid) begin
+        written_q[word_index] <= 1'b1;
+        data_written_q[word_index] <= !llr_egr_word.erasure;
+        written_seq_q[word_index] <= llr_egr_word.seq;
+        written_data_q[word_index] <= llr_egr_word.data;
+      end
+      if (tim_egr_slot_valid) begin
+        written_q[read_index] <= 1'b0;
+      end
+    end
+  end
+
+  // READS ON THEIR WAY TO THE FIFO
+  localparam int OFFER_STAGE = EGRESS_LEAD - 2;
+
+  logic [OFFER_STAGE:0] read_pipe_q;
+  logic hit_q;
+  logic [OFFER_STAGE:0] data_pipe_q;
+  re_index_t read_k_pipe_q[OFFER_STAGE+1];
+  logic [AXI_DATA_W-1:0] read_data_pipe_q[OFFER_STAGE+1];
+  logic offer;
+  logic offer_erasure;
+  re_index_t offer_k;
+  logic [AXI_DATA_W-1:0] offer_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pipe_q <= '0;
+    end else begin
+      read_pipe_q <= {read_pipe_q[OFFER_STAGE-1:0], tim_egr_slot_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hit_q <= slot_hit;
+    data_pipe_q <= {data_pipe_q[OFFER_STAGE-1:0], slot_data};
+    read_k_pipe_q[0] <= tim_egr_slot.k;
+    read_data_pipe_q[0] <= written_data_q[read_index];
+    for (int stage = 1; stage <= OFFER_STAGE; stage++) begin
+      read_k_pipe_q[stage] <= read_k_pipe_q[stage-1];
+      read_data_pipe_q[stage] <= read_data_pipe_q[stage-1];
+    end
+  end
+
+  assign offer = read_pipe_q[OFFER_STAGE];
+  assign offer_erasure = !data_pipe_q[OFFER_STAGE];
+  assign offer_k = read_k_pipe_q[OFFER_STAGE];
+  assign offer_data = offer_erasure ? '0 : read_data_pipe_q[OFFER_STAGE];
+
+  // FIFO CONTENTS
+  re_index_t fifo_k[$];
+  logic fifo_erasure[$];
+  logic [AXI_DATA_W-1:0] fifo_data[$];
+  logic fifo_full;
+  logic front_valid;
+  re_index_t front_k;
+  logic front_erasure;
+  logic [AXI_DATA_W-1:0] front_data;
+  logic take;
+  logic expect_word_q;
+  re_index_t expect_k_q;
+
+  always_comb begin
+    fifo_full = fifo_k.size() >= FIFO_DEPTH;
+    front_valid = fifo_k.size() != 0;
+    front_k = front_valid ? fifo_k[0] : '0;
+    front_erasure = front_valid ? fifo_erasure[0] : 1'b0;
+    front_data = front_valid ? fifo_data[0] : '0;
+  end
+  assign take = m_axis_llr_tvalid && m_axis_llr_tready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_k.delete();
+      fifo_erasure.delete();
+      fifo_data.delete();
+      expect_word_q <= 1'b0;
+    end else begin
+      if (take && front_valid) begin
+        fifo_k.pop_front();
+        fifo_erasure.pop_front();
+        fifo_data.pop_front();
+      end
+      if (offer && !fifo_full) begin
+        fifo_k.push_back(offer_k);
+        fifo_erasure.push_back(offer_erasure);
+        fifo_data.push_back(offer_data);
+      end
+      expect_word_q <= offer && !front_valid;
+      expect_k_q <= offer_k;
+    end
+  end
 
   // Assertions are disabled in reset, which Verilator reads as a synchronous use of the
   // asynchronous reset.
@@ -93,6 +221,29 @@ module asd_egress_chk
   a_erasure_word_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_llr_tvalid && m_axis_llr_tuser[SYMIDX_W+K_W] |-> m_axis_llr_tdata == '0);
+
+  // NOTHING LOST OR DUPLICATED
+  a_miss_iff_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n) egr_tim_fatal == (read_pipe_q[0] && !hit_q));
+
+  a_drop_only_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) egr_regs_drop == (offer && fifo_full));
+
+  a_word_was_read :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_llr_tvalid |-> front_valid);
+
+  a_word_in_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_llr_tvalid |-> m_axis_llr_tuser[K_W-1:0] == front_k &&
+        m_axis_llr_tuser[SYMIDX_W+K_W] == front_erasure);
+
+  a_word_data_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_llr_tvalid |-> m_axis_llr_tdata == front_data);
+
+  a_word_on_its_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    expect_word_q |-> m_axis_llr_tvalid && m_axis_llr_tuser[K_W-1:0] == expect_k_q);
 
   /* verilator lint_on SYNCASYNCNET */
 
