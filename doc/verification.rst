@@ -151,11 +151,31 @@ At the end of the run the testbench also requires that every expected word
 has left, every RE beat was taken, every register access completed and
 every strobe was driven.
 
-The checker also holds the test plan's cover points at the ports: a stalled
-RE beat, an APB error, eight bursts outstanding, an error response, a reset
-with bursts outstanding, a stalled LLR word, an erasure word and a word with
-unused bytes. They are read from the coverage data of a run with
-``--coverage-user``.
+The checker also holds the test plan's cover points at the ports. ``make
+coverage`` counts their hits in the top-level tests from the coverage data
+and fails if one is never hit.
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+   * - ``c_re_stalled``
+     - an RE beat held while ``s_axis_re_tready`` is low
+   * - ``c_apb_error``
+     - an APB access completed with ``pslverr``
+   * - ``c_ar_eight_outstanding``
+     - eight bursts outstanding on the bus
+   * - ``c_r_error_response``
+     - a read beat taken with an error response
+   * - ``c_reset_with_bursts_outstanding``
+     - ``rst_n`` low while bursts are outstanding
+   * - ``c_llr_stalled``
+     - an LLR word held while ``m_axis_llr_tready`` is low
+   * - ``c_llr_erasure``
+     - an erasure word taken
+   * - ``c_llr_partial_keep``
+     - a word with unused bytes
 
 Test plan
 ---------
