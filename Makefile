@@ -19,7 +19,7 @@ SV_SOURCES = $(shell find rtl dv -name '*.sv' | sort)
 .PHONY: help lint elab test coverage mutants accuracy formal format format-check syn-unit
 
 help:
-	@echo "targets: lint elab test unit-<name> accuracy formal format format-check syn-unit UNIT=<module> FILES=<list>"
+	@echo "targets: lint elab test coverage formal mutants unit-<name> accuracy format format-check syn-unit UNIT=<module> FILES=<list>"
 
 # LINT
 # Each line of the units list is '<top> <file list> [PARAMETER=value ...]'.
@@ -115,6 +115,12 @@ coverage:
 	$(PYTHON) dv/coverage.py || status=1; \
 	exit $$status
 
+# MUTANTS
+# Each row of the table is applied to its own copy of rtl/ and run against its test.
+MUTANT_TABLE ?= dv/mutants/table.tsv
+mutants:
+	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) -j $(JOBS)
+
 # UNIT TESTS
 unit-%:
 	@dir=$(BUILD)/unit/$*; mkdir -p $$dir; \
@@ -140,15 +146,28 @@ unit-%:
 accuracy:
 	$(PYTHON) dv/tb/run_accuracy.py
 
-# BOUNDED PROOFS
+# PROOFS
+# Each harness has a bounded proof of every property, a cover run that shows the harness
+# reaches its corner states, and an unbounded proof of the properties that abc pdr closes.
+FORMAL_PROOFS := dispatch egress
+FORMAL_TASKS := prove reach unbounded
+FORMAL_RUNS := $(foreach proof,$(FORMAL_PROOFS),$(foreach task,$(FORMAL_TASKS),formal-$(proof)-$(task)))
+
 formal:
-	@for proof in dispatch egress; do \
-	  work=$(abspath $(BUILD))/formal/$$proof; rm -rf $$work; mkdir -p $$(dirname $$work); \
-	  (cd formal/$$proof && sby -d $$work $$proof.sby prove) > $$work.log 2>&1 \
-	    || { tail -20 $$work.log; echo "formal $$proof: FAIL"; exit 1; }; \
-	  grep -q 'DONE (PASS' $$work.log || { echo "formal $$proof: no PASS line FAIL"; exit 1; }; \
-	  echo "formal $$proof: PASS"; \
-	done
+	@command -v sby > /dev/null || { echo "formal: sby is not on the PATH FAIL"; exit 1; }
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(FORMAL_RUNS) || { echo "formal: FAIL"; exit 1; }
+	@echo "formal: $(words $(FORMAL_RUNS)) runs PASS"
+
+formal-%:
+	@proof=$(word 1,$(subst -, ,$*)); task=$(word 2,$(subst -, ,$*)); \
+	work=$(abspath $(BUILD))/formal/$*; rm -rf $$work; mkdir -p $(BUILD)/formal; start=$$(date +%s); \
+	(cd formal/$$proof && sby -f -d $$work $$proof.sby $$task) > $$work.log 2>&1 || true; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if grep -q 'DONE (PASS, rc=0)' $$work.log; then \
+	  echo "formal $$proof $$task: PASS ($$seconds s)"; \
+	else \
+	  tail -20 $$work.log; echo "formal $$proof $$task: FAIL ($$seconds s), log $$work.log"; exit 1; \
+	fi
 
 # FORMATTING
 format:

@@ -206,19 +206,23 @@ module asd_dispatch_formal
   always_ff @(posedge clk) begin
     if (rst_n) begin
       // Completion before the deadline
-      assert (!disp_pe_start_valid || start_margin >= 0);
-      assert (!disp_pe_start_valid || 7'(disp_pe_start.budget) >= need);
+      p_started_in_time : assert (!disp_pe_start_valid || start_margin >= 0);
+      p_budget_covers_need : assert (!disp_pe_start_valid || 7'(disp_pe_start.budget) >= need);
+      p_budget_within_cap :
       assert (!disp_pe_start_valid || disp_pe_start.budget <= cfg_q.cap_nodes);
-      assert (!disp_egr_erase_valid || erase_slack < $signed(32'(need) << 2));
+      p_erase_only_late : assert (!disp_egr_erase_valid || erase_slack < $signed(32'(need) << 2));
       // No loss and no duplication: jobs leave once, in arrival order
-      assert (!leave || (pending != '0 && leave_seq == out_next_q));
-      assert (!(disp_pe_start_valid && disp_egr_erase_valid));
-      assert (!abort_q || !leave);
+      p_leave_in_order : assert (!leave || (pending != '0 && leave_seq == out_next_q));
+      p_one_outcome : assert (!(disp_pe_start_valid && disp_egr_erase_valid));
+      p_quiet_after_abort : assert (!abort_q || !leave);
       // Progress: the oldest job leaves on its first turn that allows it
+      p_late_oldest_erased :
       assert (!(oldest_due && oldest_limit < 9'(need)) ||
               (disp_egr_erase_valid && disp_egr_erase.seq[3:0] == out_next_q));
+      p_due_oldest_dispatched :
       assert (!(oldest_due && oldest_limit >= 9'(need) && free_before_q[phase]) ||
               (disp_pe_start_valid && leave_seq == out_next_q));
+      p_context_of_turn :
       assert (!disp_pe_start_valid || (disp_pe_ctx == phase && free_before_q[phase]));
     end
   end

@@ -1,20 +1,26 @@
 [tasks]
 prove
 reach
+unbounded
 
 [options]
 prove: mode bmc
 prove: depth 16
 reach: mode cover
 reach: depth 20
+unbounded: mode prove
+unbounded: timeout 300
 multiclock off
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+reach: smtbmc bitwuzla
+unbounded: abc pdr
 
 [script]
 read_slang --top asd_dispatch_formal asd_pkg.sv asd_ram_1r1w.sv asd_dispatch_queue.sv asd_dispatch.sv asd_dispatch_formal.sv
 prep -top asd_dispatch_formal
+unbounded: chformal -assert -remove c:* c:p_one_outcome %d c:p_quiet_after_abort %d c:p_context_of_turn %d
 
 [files]
 ../../rtl/asd_pkg.sv

@@ -231,16 +231,20 @@ module asd_egress_formal
   always_ff @(posedge clk) begin
     if (rst_n && reset_count_q == 2'd3) begin
       // A miss is reported exactly when the entry was not written since its last read
-      assert (egr_tim_fatal == (read_pipe_q[0] && !hit_pipe_q[0]));
+      p_miss_iff_not_written : assert (egr_tim_fatal == (read_pipe_q[0] && !hit_pipe_q[0]));
       // Drops only at a full FIFO, so no accepted word is lost
-      assert (egr_regs_drop == (offer && held_q == 3'(FIFO_DEPTH)));
+      p_drop_only_when_full : assert (egr_regs_drop == (offer && held_q == 3'(FIFO_DEPTH)));
       // No word without an accepted read, and words leave once, in order
-      assert (!m_axis_llr_tvalid || held_q != '0);
+      p_word_was_read : assert (!m_axis_llr_tvalid || held_q != '0);
+      p_word_in_read_order :
       assert (!m_axis_llr_tvalid || m_axis_llr_tuser[K_W-1:0] == model_k_q[0]);
+      p_erasure_flag_kept :
       assert (!m_axis_llr_tvalid || m_axis_llr_tuser[SYMIDX_W+K_W] == !model_data_q[0]);
+      p_word_data_kept :
       assert (!m_axis_llr_tvalid || !model_data_q[0] ||
               m_axis_llr_tdata == {KEEP_W{model_byte_q[0]}});
       // With an empty FIFO the word is valid on exactly O_k
+      p_word_on_its_slot :
       assert (!expect_now_q || (m_axis_llr_tvalid && m_axis_llr_tuser[K_W-1:0] == expect_k_q));
     end
   end

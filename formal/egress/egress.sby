@@ -1,20 +1,26 @@
 [tasks]
 prove
 reach
+unbounded
 
 [options]
 prove: mode bmc
 prove: depth 20
 reach: mode cover
 reach: depth 30
+unbounded: mode prove
+unbounded: timeout 300
 multiclock off
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+reach: smtbmc bitwuzla
+unbounded: abc pdr
 
 [script]
 read_slang --top asd_egress_formal asd_pkg.sv asd_ram_1p.sv asd_ram_1r1w.sv asd_egress_fifo.sv asd_egress.sv asd_egress_formal.sv
 prep -top asd_egress_formal
+unbounded: chformal -assert -remove c:* c:p_drop_only_when_full %d c:p_word_was_read %d c:p_word_on_its_slot %d
 
 [files]
 ../../rtl/asd_pkg.sv
