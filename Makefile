@@ -108,10 +108,13 @@ test:
 	$(PYTHON) dv/run_tests.py -j $(JOBS)
 
 # COVERAGE
-# The whole suite runs once with instrumented builds and also decides pass or fail.
+# The whole suite runs once with instrumented builds and also decides pass or fail. The
+# per-test limit also covers the wait for the shared top-level build, which is slower with
+# coverage.
+COVERAGE_TEST_TIMEOUT ?= 3600
 coverage:
 	@rm -rf $(BUILD)/coverage; status=0; \
-	COVERAGE=1 $(PYTHON) dv/run_tests.py -j $(JOBS) || status=$$?; \
+	COVERAGE=1 $(PYTHON) dv/run_tests.py -j $(JOBS) -t $(COVERAGE_TEST_TIMEOUT) || status=$$?; \
 	$(PYTHON) dv/coverage.py || status=1; \
 	exit $$status
 

@@ -48,16 +48,26 @@ OPERATORS = [
 ]
 
 
-def assignment_start(text):
-    # Operators are looked for right of the assignment so that a nonblocking <= stays.
+def search_window(text):
+    # Operators are looked for in the condition of an if, or right of the assignment, so
+    # that a nonblocking <= stays.
+    condition = re.match(r"\s*(else\s+)?if\s*\(", text)
+    if condition:
+        depth = 1
+        for index in range(condition.end(), len(text)):
+            depth += {"(": 1, ")": -1}.get(text[index], 0)
+            if depth == 0:
+                return condition.end(), index
+        return condition.end(), len(text)
     match = re.search(r"(<=|(?<![=!<>])=(?!=))", text)
-    return match.end() if match else 0
+    return (match.end() if match else 0), len(text)
 
 
 def mutate(text, operator):
     name, pattern, replacement = operator
-    start = 0 if name in ("inverted condition", "dropped enable") else assignment_start(text)
-    match = re.compile(pattern).search(text, start)
+    start, end = (0, len(text)) if name in ("inverted condition", "dropped enable") else \
+        search_window(text)
+    match = re.compile(pattern).search(text, start, end)
     if not match:
         return None
     if name == "constant off by one":
