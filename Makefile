@@ -16,10 +16,10 @@ LINT_UNITS := rtl/lint_units.list
 SHIPPED_NUM_PE := 24 1
 SV_SOURCES = $(shell find rtl dv -name '*.sv' | sort)
 
-.PHONY: help lint elab test accuracy formal format format-check syn-unit
+.PHONY: help lint elab test coverage mutants accuracy formal format format-check syn-unit
 
 help:
-	@echo "targets: lint elab test unit-<name> accuracy formal format format-check syn-unit UNIT=<module> FILES=<list>"
+	@echo "targets: lint elab test coverage formal mutants unit-<name> accuracy format format-check syn-unit UNIT=<module> FILES=<list>"
 
 # LINT
 # Each line of the units list is '<top> <file list> [PARAMETER=value ...]'.
@@ -107,15 +107,33 @@ elab:
 test:
 	$(PYTHON) dv/run_tests.py -j $(JOBS)
 
+# COVERAGE
+# The whole suite runs once with instrumented builds and also decides pass or fail. The
+# per-test limit also covers the wait for the shared top-level build, which is slower with
+# coverage.
+COVERAGE_TEST_TIMEOUT ?= 3600
+coverage:
+	@rm -rf $(BUILD)/coverage; status=0; \
+	COVERAGE=1 $(PYTHON) dv/run_tests.py -j $(JOBS) -t $(COVERAGE_TEST_TIMEOUT) || status=$$?; \
+	$(PYTHON) dv/coverage.py || status=1; \
+	exit $$status
+
+# MUTANTS
+# Each row of the table is applied to its own copy of rtl/ and run against its test.
+MUTANT_TABLE ?= dv/mutants/table.tsv
+mutants:
+	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) -j $(JOBS)
+
 # UNIT TESTS
 unit-%:
 	@dir=$(BUILD)/unit/$*; mkdir -p $$dir; \
 	test -f dv/unit/$*/files.f || { echo "unit-$*: dv/unit/$*/files.f missing"; exit 1; }; \
 	$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique \
-	  -f dv/unit/$*/files.f --top-module tb_$* -Mdir $$dir -j $(BUILD_JOBS) \
+	  $${EXTRA_VERILATOR_FLAGS:-} -f dv/unit/$*/files.f --top-module tb_$* -Mdir $$dir -j $(BUILD_JOBS) \
 	  > $$dir/build.log 2>&1 || { grep -E '^%' $$dir/build.log | head -40; echo "unit-$*: build FAIL"; exit 1; }; \
 	plusargs=""; \
 	if [ -f dv/unit/$*/plusargs ]; then plusargs=$$(grep -v '^#' dv/unit/$*/plusargs | tr '\n' ' '); fi; \
+	if [ -n "$${COVERAGE_DIR:-}" ]; then plusargs+=" +verilator+coverage+file+$$COVERAGE_DIR/unit-$*.dat"; fi; \
 	status=0; \
 	$$dir/Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 $$plusargs > $$dir/sim.log 2>&1 || status=$$?; \
 	tail -20 $$dir/sim.log; \
@@ -131,15 +149,28 @@ unit-%:
 accuracy:
 	$(PYTHON) dv/tb/run_accuracy.py
 
-# BOUNDED PROOFS
+# PROOFS
+# Each harness has a bounded proof of every property, a cover run that shows the harness
+# reaches its corner states, and an unbounded proof of the properties that abc pdr closes.
+FORMAL_PROOFS := dispatch egress
+FORMAL_TASKS := prove reach unbounded
+FORMAL_RUNS := $(foreach proof,$(FORMAL_PROOFS),$(foreach task,$(FORMAL_TASKS),formal-$(proof)-$(task)))
+
 formal:
-	@for proof in dispatch egress; do \
-	  work=$(abspath $(BUILD))/formal/$$proof; rm -rf $$work; mkdir -p $$(dirname $$work); \
-	  (cd formal/$$proof && sby -d $$work $$proof.sby prove) > $$work.log 2>&1 \
-	    || { tail -20 $$work.log; echo "formal $$proof: FAIL"; exit 1; }; \
-	  grep -q 'DONE (PASS' $$work.log || { echo "formal $$proof: no PASS line FAIL"; exit 1; }; \
-	  echo "formal $$proof: PASS"; \
-	done
+	@command -v sby > /dev/null || { echo "formal: sby is not on the PATH FAIL"; exit 1; }
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(FORMAL_RUNS) || { echo "formal: FAIL"; exit 1; }
+	@echo "formal: $(words $(FORMAL_RUNS)) runs PASS"
+
+formal-%:
+	@proof=$(word 1,$(subst -, ,$*)); task=$(word 2,$(subst -, ,$*)); \
+	work=$(abspath $(BUILD))/formal/$*; rm -rf $$work; mkdir -p $(BUILD)/formal; start=$$(date +%s); \
+	(cd formal/$$proof && sby -f -d $$work $$proof.sby $$task) > $$work.log 2>&1 || true; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if grep -q 'DONE (PASS, rc=0)' $$work.log; then \
+	  echo "formal $$proof $$task: PASS ($$seconds s)"; \
+	else \
+	  tail -20 $$work.log; echo "formal $$proof $$task: FAIL ($$seconds s), log $$work.log"; exit 1; \
+	fi
 
 # FORMATTING
 format:
