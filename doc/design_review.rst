@@ -7,9 +7,8 @@ meeting on one state, full queues, errors and resets in mid-operation) and
 recomputed its budgets. A second review of the revised plan added rows 13 to
 18. Rows 19 to 23 come from the review of the registered result collector,
 the two-port RAM banks of the ingest and the egress, and the QR arithmetic
-with a shorter Q part. The fixes of rows 1 to 18 are in the specification,
-and none of them eases a requirement. Rows 19, 22 and 23 are corrections that
-the specification text still needs, and row 21 is a duty of the RTL.
+with a shorter Q part. Every fix below is in the specification or, for row
+21, in the RTL, and none of them eases a requirement.
 The last column names the test or run in ``dv/`` that covers the
 case, with its status in the test plan.
 
@@ -213,9 +212,10 @@ case, with its status in the test plan.
        written on that cycle.
      - minor
      - None in the specification, which decides a hit from the entry state
-       and requires a zero sample on a miss. The RTL must select zero on a
-       miss instead of passing the RAM output through.
-     - none yet, proposed for ``unit-re-ingest``
+       and requires a zero sample on a miss. The ingest RTL registers the hit
+       and selects a zero sample on a miss, so the RAM output of that read is
+       never used.
+     - none yet, listed in the known issues
    * - 22
      - The QR text says the gain of 14 iterations differs from K by less
        than 2^-28. The difference is 3.8e-9, just above 2^-28 (3.7e-9). Only

@@ -166,8 +166,8 @@ constants, where K = prod over k = 0..15 of sqrt(1 + 2^(-2k)):
      - 107922
      - round(2^16 * K)
 
-The gain of the first 14 iterations differs from K by less than 2^-28, so
-the Q part uses the same constants.
+The gain of the first 14 iterations differs from K by a relative
+difference of less than 2^-28, so the Q part uses the same constants.
 
 .. code-block:: text
 
@@ -389,7 +389,8 @@ The R part keeps 16 iterations and 8 guard bits over its 10-bit output
 fraction, and its outputs stay within about 1 LSB of a floating-point QR of
 the same sorted, regularized matrix. The Q part is sized to the error
 budget of Q^H, which we set at 8 LSB of the 14-bit output fraction (2^-11,
-or -66 dB against a unit-norm row). That is more than 30 dB below the noise
+or -66 dB against a unit-norm row), for every column whose norm is above
+sigma. That is more than 30 dB below the noise
 at 35 dB SNR, the top of the specified range, so it costs less than 0.01 dB
 of effective SNR. Two effects use the budget:
 
@@ -399,6 +400,13 @@ of effective SNR. Two effects use the budget:
 - The two omitted iterations turn by less than atan(2^-14) + atan(2^-15),
   or 9.2e-5 rad. That moves a unit-norm value by at most 1.5 output LSB per
   CORDIC, and these errors change sign from row to row.
+
+A column weaker than the noise is outside this budget. After the entry
+compensation its diagonal input is a few dozen internal LSB, so the phase
+CORDIC stops turning after about six steps while its later direction bits
+still turn the Q part in full. One layer on three ports with every entry
+at 2 LSB and ``inv_noise`` = 65,535 gives an error of about 46 LSB. Such a
+layer carries little information, and its LLRs are small whatever Q^H is.
 
 Results
 ~~~~~~~

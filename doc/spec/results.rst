@@ -578,10 +578,11 @@ need well over 24 words of 288 bits in each bank. The two-port banks take
 every word on the cycle it arrives, so no word can be lost.
 
 The banks add no drain time. A word written on cycle c is read from the RAM
-by a read on c + 1 or later, as the entry state is. E_TAIL therefore covers
-the same 109 cycles as before (collection 96, LLR unit 4, one cycle and
-EGRESS_LEAD 8), with 19 cycles of margin. A bound checker asserts that
-every LLR word with data is written into its bank on its arrival cycle.
+by a read on c + 1 or later, as the entry state is, so the egress needs
+nothing in E_TAIL beyond the one cycle and the read lead that the E_TAIL
+budget of the dispatcher section already holds. A bound checker asserts
+that every LLR word with data is written into its bank on its arrival
+cycle.
 
 Test vectors
 ~~~~~~~~~~~~
