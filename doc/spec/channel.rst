@@ -176,8 +176,9 @@ groups it serves, as in error. The groups go to the QR with ``error`` set,
 and the store keeps their valid bits clear, so their REs leave as
 late-channel erasures. The unit pulses ``fetch_regs_axi_error`` once per
 burst that had at least one error beat, on the cycle after its last beat.
-Bursts of discarded loads are never counted, including a burst whose last
-beat arrives on the discard cycle.
+A burst of a discarded load is not counted when its last beat arrives on
+or after the discard cycle, and a burst that ended before the discard has
+already been counted.
 
 Reset
 ^^^^^

@@ -564,10 +564,11 @@ from the rates:
 
 - the LLR unit writes at most one word per cycle, and erasure records
   write no data;
-- when easy and hard REs alternate, the easy REs of one parity finish
-  first, and the collector can hand over their results on every cycle for
-  as long as it has some waiting, which is up to NUM_PE * 4 = 96 results
-  and more when further searches end meanwhile;
+- the searches of one parity can end together, for example hard REs of
+  one parity after a run of easy REs has filled the budget pool, so their
+  shares shrink alike, and the collector can then hand over their results
+  on every cycle for as long as it has some waiting, which is up to
+  NUM_PE * 4 = 96 results and more when further searches end meanwhile;
 - the slot reads alternate banks except at a symbol boundary, so one bank
   is read about once every 2P cycles (once in 4 at P = 2.0).
 
