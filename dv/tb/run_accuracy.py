@@ -45,8 +45,9 @@ def main():
     RESULTS.unlink(missing_ok=True)
     status = subprocess.run([sys.executable, str(ACCURACY_SCRIPT), "--out", str(RESULTS)],
                             cwd=ROOT).returncode
-    if status != 0 or not RESULTS.exists():
-        print(f"accuracy: model accuracy script exit {status} FAIL")
+    # The script exits 1 when a figure is missed, so only a missing results file is a crash.
+    if not RESULTS.exists():
+        print(f"accuracy: model accuracy script exit {status}, no results FAIL")
         return 1
     results = json.loads(RESULTS.read_text())
 
@@ -63,6 +64,11 @@ def main():
         rows.append((description, ("<= " if at_most else ">= ") + str(limit), f"{value:.3f}",
                      "PASS" if passed else "FAIL"))
     print_table(rows)
+    by_snr = results.get("llr_by_snr", {})
+    print("LLRs within 2 LSB per SNR: " + ", ".join(f"{snr} dB {value:.3f}" for snr, value in by_snr.items()))
+    if status != 0 and not failed:
+        print(f"accuracy: model accuracy script exit {status} with every figure met FAIL")
+        return 1
     print(f"accuracy: {len(FIGURES) - failed} of {len(FIGURES)} figures met")
     return 1 if failed else 0
 
