@@ -167,8 +167,9 @@ case, with its status in the test plan.
        one cycle per result. A context re-dispatched at once could finish a
        second search before its first result was collected.
      - major
-     - A context is free only when its result slot is empty. The dispatch
-       rule, the model and the queue bound include the collection delay.
+     - A context is free only when its result has been loaded into its
+       PE's result register. The dispatch rule, the model and the queue
+       bound include the collection delay.
      - ``top_context_burst``, ``unit-pe-array``
    * - 18
      - Freeing the entry at R_k whether or not it held RE k deleted a newer

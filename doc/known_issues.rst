@@ -31,8 +31,11 @@ failures as known.
 - The channel fetch, channel store and rotation unit tests are driven by testbench models of the memory, the QR, the timing unit and the RE buffer written by the designer of the units. Only the rotation arithmetic is checked against the reference model (``gen_vectors.py rotate``), and the fetch and store rules are checked against cycle models in the testbenches, written from the channel specification.
 - The sorted QR array is large. One 24-bit rotation cell synthesizes to about 35,000 cells and the diagonal cell to about 20,000, so the whole engine (4 diagonal, 6 R and 32 Q rotation cells) projects to about 1.2 million cells. Its largest level (318,507 cells), its cells and its front end have been synthesized, never the engine as a whole.
 - The QR column sort keys use the top 10 bits of each H component. For weak channels (entries near 2^-7 of full scale) several columns can share a key and then keep their index order instead of their norm order.
-- The K-best survivor and candidate lists are held in flops, 15,296 bits per PE and 367,104 bits at ``NUM_PE`` = 24, on top of the depth-first datapath, and the PE array has not been synthesized at full size.
-- The collector's one-of-96 result multiplexer (875-bit records at ``NUM_PE`` = 24) has not been synthesized or timed.
+- ``asd_pe`` synthesizes to 109,098 cells and 4 RAM macros (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``), above the 80,000 cells that the architecture allows one PE. The largest part is the leaf pipeline with the soft-output state of the four contexts (32 counter-hypothesis metrics each, a 32-lane update and the result differences), followed by the partial-sum products, the slicers and the loop registers. The PE array has not been synthesized at full size.
+- ``asd_pe`` meets 3.0 ns at the slow corner with only 0.03 ns of setup slack at the floorplan stage. The worst path runs from the flush inputs through the context kill and the round robin of the result register to the multiplexer of the counter-hypothesis metrics and the 32 difference subtractors.
+- The job store of a PE moves its four 589-bit entries by one place on every cycle, so that S1 reads its job without a multiplexer. These flops toggle on every cycle, which costs power that an addressed register file would not.
+- The PE array collects from the PE result registers with one round robin over all PEs into its output register. The grouped collector of the specification is not built, and ``unit-pe-array`` checks the array against a model of this flat collector.
+- The collector's one-of-24 multiplexer over the PE result registers (875-bit records at ``NUM_PE`` = 24) has not been synthesized or timed.
 - The PE's hard-decision assertion is checked only for jobs whose ``widen`` covers the largest bias sum, so the model's raw jobs with a smaller ``widen`` are compared with the model but not checked against the invariant.
 - The LLR unit synthesizes to about 124,000 cells, because it multiplies all 32 differences of a result in parallel with full 24 x 24 products. It meets 3.0 ns at the slow corner at the floorplan stage, but its area is large for one result per cycle.
 - ``make elab`` keeps the hierarchy at NUM_PE=24 and leaves ``asd_pe`` as a black box there. A combinational loop through module ports is found by the flat NUM_PE=1 run only, and at full size by the Verilator lint alone.
@@ -41,7 +44,7 @@ failures as known.
 - The timed egress synthesizes to about 76,000 cells. Most of it is the reorder-buffer entry state (valid, erasure and sequence bits of 512 entries in flops, with three write ports) and the six-stage delay line of 306-bit words before the FIFO.
 - The proofs of the dispatcher and the egress are bounded, at 16 and 20 cycles from reset with one PE, a four-entry ready-queue RAM, eight reorder-buffer entries and a four-word FIFO. They are not part of ``dv/tests.list`` because each run takes several minutes.
 - With the default LLR scale (1.0) and search clip (8.0), every LLR of a 16-QAM symbol at 20 dB and above sits at the clip of 8, and the LLR step is one natural-log unit. The LLR arithmetic is checked bit for bit by ``unit-llr``, but a planted half-size LLR rounding constant passes ``top_one_pe``, whose LLRs are all at the clip.
-- The full design projects to about nine million cells (24 PEs of about 299,000 and a QR engine of about 1.2 million), so it has not been synthesized as a whole, and place and route at full size is out of reach of the flow here. ``make synth`` and ``make pnr`` do not exist yet.
+- The full design projects to about 4.4 million cells (24 PEs of about 109,000 and a QR engine of about 1.2 million), so it has not been synthesized as a whole, and place and route at full size is out of reach of the flow here. ``make synth`` and ``make pnr`` do not exist yet.
 - The coverage target (90 percent of lines and branches with the test plan's cover points) is not built.
 - The mutant campaign (30 one-line faults drawn across the units, with its table and runner) is not built. Only the planted faults listed in the verification plan have been run.
 - The bounded proofs of the dispatcher and the egress run with ``make formal`` but are not yet part of CI, and no property of them is proved unbounded.

@@ -114,7 +114,7 @@ floorplan stage, before placement):
 | `asd_chan_store` | +0.76 ns | 27,513 and 54 RAM macros |
 | `asd_rotate` | +1.05 ns | 150,955 |
 | `asd_dispatch` | +0.29 ns | 30,968 and 48 RAM macros |
-| `asd_pe` (one PE, with K-best) | +0.58 ns | 298,767 |
+| `asd_pe` (one PE, with K-best) | +0.03 ns | 109,098 and 4 RAM macros |
 | `asd_llr` | +0.55 ns | 123,534 |
 | `asd_egress` | +1.15 ns | 76,050 and 25 RAM macros |
 
