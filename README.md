@@ -115,9 +115,11 @@ floorplan stage, before placement):
 | `asd_rotate` | +1.05 ns | 150,955 |
 | `asd_dispatch` | +0.29 ns | 30,968 and 48 RAM macros |
 | `asd_pe` (one PE, with K-best) | +0.58 ns | 298,767 |
-| `asd_llr` | +0.55 ns | 123,534 |
+| `asd_pe_array` at NUM_PE=24 with port shells for the PEs (`syn/shell/asd_pe_array.f`) | +1.27 ns | 112,850, of which about 13,900 outside the 24 shells (one shell alone: 4,122) |
+| `asd_llr` | +0.68 ns | 77,206 |
 | `asd_egress` | +1.15 ns | 76,050 and 25 RAM macros |
 
-Not run yet: synthesis of the whole QR engine, of the PE array and of the
-full design (`make synth`), place and route (`make pnr`), the coverage and
-mutant targets, and gate-level simulation. These targets do not exist yet.
+Not run yet: synthesis of the whole QR engine, of the PE array with its
+search PEs and of the full design (`make synth`), place and route
+(`make pnr`), the coverage and mutant targets, and gate-level simulation.
+These targets do not exist yet.
