@@ -142,7 +142,7 @@ module pe_array_harness
   end
 
   // COLLECTOR MODEL
-  // State on the current cycle, updated by the collector rule of the search specification
+  // Collector state on the current cycle
   logic ctx_busy[NUM_CTX];
   int ctx_job[NUM_CTX];
   int ctx_done_at[NUM_CTX];
