@@ -430,8 +430,8 @@ Planted faults
 
 The faults below are deliberate test bugs. Each was applied to a copy of
 ``rtl/`` in the build folder, never to the design, and run against the test
-named in the table. These are spot checks of the tests, not the mutant
-campaign, which is not built yet.
+named in the table. These are spot checks of the tests, made by hand before
+the mutant table described below.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -466,6 +466,221 @@ campaign, which is not built yet.
      - as above
      - ``top_one_pe``
      - passes, every LLR of that test sits at the search clip
+
+Coverage
+--------
+
+``make coverage`` runs every test of ``dv/tests.list`` once, with each unit
+and top-level build instrumented for line, branch and user coverage
+(``--coverage-line --coverage-user``), so the same run also decides pass or
+fail. Each simulation writes its data to ``build/coverage/data/<test>/``.
+``dv/coverage.py`` merges the files with ``verilator_coverage``, reads the
+merged file and prints the figures per file of ``rtl/``. A source line is
+hit when a statement block that spans it is entered in any instance of its
+module, and a branch is an arm of an ``if`` or ``case`` in any instance.
+
+The target is 90 percent of the lines and 90 percent of the branches, and
+every cover point of the port checker hit in at least one top-level test.
+The cover points count only in ``tb_asd_top``, because the checker's own
+self-test drives its inputs without a design. Code outside the measure is
+listed in ``dv/coverage_exclude.txt``, one path pattern (optionally with a
+line range) and its reason per line. Today it holds the testbench, the bound
+checkers and the simulation models of the RAM macros, and no RTL. The
+target fails on a line of the merged data that cannot be parsed, on a file
+of ``rtl/`` without coverage data, on an exclusion that matches nothing and
+on a test that fails. The lines and branches that no test reaches are
+written to ``build/coverage/missed.txt``.
+
+.. list-table:: Coverage results (``make coverage``)
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - lines of ``rtl/``
+     - 90 percent
+     - 94.3 percent of 1,601
+   * - branches of ``rtl/``
+     - 90 percent
+     - 96.7 percent of 882
+   * - cover points of the port checker
+     - every one hit
+     - 7 of 8 (``c_reset_with_bursts_outstanding`` is never hit)
+
+The RAM wrappers have the lowest line figures (24 and 30 percent), because they
+choose their macro with constant functions that run at elaboration, which
+Verilator counts as lines that never execute. They stay in the measure.
+
+Instrumentation costs little in the top-level simulations. ``top_normal``
+simulated in 26 seconds with coverage and 29 seconds without it, on the
+same loaded machine. The unit tests take about twice as long, most of it in
+building the instrumented model.
+
+Formal proofs
+-------------
+
+The dispatcher and the egress are proved with SymbiYosys at small sizes.
+Each harness in ``formal/`` drives the unit's inputs freely within the rules
+that the results section of the interface specification gives for the other
+units, keeps its own record of what went in, and states each property as a
+labelled one-expression assertion about what comes out. The dispatcher
+harness has one PE, a four-entry ready-queue RAM and up to nine jobs
+pending. The egress harness has eight reorder-buffer entries and a
+four-word FIFO. Each property is also a concurrent assertion in the unit's
+bound checker, so it runs in the unit test and in every top-level test.
+
+.. list-table:: Dispatcher properties
+   :header-rows: 1
+
+   * - Harness assertion
+     - Property
+     - Bound checker assertion
+   * - ``p_started_in_time``
+     - a started job has its result by its deadline (start, fixed latency
+       and four cycles per node of its budget)
+     - ``a_start_before_deadline``
+   * - ``p_budget_covers_need``, ``p_budget_within_cap``
+     - a budget covers the layer count (times K in K-best) and stays
+       within CAP and TL
+     - ``a_budget_covers_need``
+   * - ``p_erase_only_late``
+     - a job is erased only when TL is below its need
+     - ``a_erase_only_late``
+   * - ``p_leave_in_order``
+     - jobs leave once, in arrival order, so none is lost or duplicated
+     - ``a_leave_in_arrival_order``, ``a_head_in_order``
+   * - ``p_late_oldest_erased``
+     - the oldest job is erased on its first turn once TL is below its need
+     - ``a_oldest_at_head``, ``a_late_head_erased``
+   * - ``p_due_oldest_dispatched``
+     - the oldest job starts on its first turn with a free context
+     - ``a_oldest_at_head``, ``a_free_context_taken``
+   * - ``p_one_outcome``
+     - a job is started or erased, never both
+     - ``a_one_outcome``
+   * - ``p_quiet_after_abort``
+     - nothing leaves on the cycle after an abort
+     - ``a_nothing_after_abort``
+   * - ``p_context_of_turn``
+     - a start names a context of the turn's phase that was free
+     - ``a_phase_matches``, ``a_context_was_free``
+
+.. list-table:: Egress properties
+   :header-rows: 1
+
+   * - Harness assertion
+     - Property
+     - Bound checker assertion
+   * - ``p_miss_iff_not_written``
+     - a read misses exactly when its entry was not written since its last
+       read or an abort, so a word written before its slot is never missed
+     - ``a_miss_iff_not_written``
+   * - ``p_drop_only_when_full``
+     - a word is dropped only at a full FIFO
+     - ``a_drop_only_when_full``, ``a_drop_only_full``
+   * - ``p_word_was_read``
+     - no word leaves without a read behind it
+     - ``a_word_was_read``
+   * - ``p_word_in_read_order``, ``p_erasure_flag_kept``
+     - words leave once, in read order, with the erasure flag of their entry
+     - ``a_word_in_read_order``
+   * - ``p_word_data_kept``
+     - a word leaves with the data it was written with
+     - ``a_word_data_kept``
+   * - ``p_word_on_its_slot``
+     - with an empty FIFO the word is valid on exactly O_k
+     - ``a_word_on_its_slot``
+
+``make formal`` runs three tasks of each harness and fails unless each ends
+in a pass. A time-out, an undecided proof or a missing tool is a failure.
+
+- ``prove`` checks every property by bounded model checking from reset
+  (smtbmc with Bitwuzla).
+- ``reach`` covers a dispatch with six jobs queued, an erasure, a budget
+  above A, a taken data word, a drop and a miss, so that the assumptions
+  leave the properties something to check.
+- ``unbounded`` proves the properties that abc pdr closes within its
+  300-second limit. Every other assertion is removed from that task by
+  label.
+
+.. list-table:: Proof results (``make formal``)
+   :header-rows: 1
+
+   * - Harness
+     - Bounded proof of every property
+     - Proved without a bound (abc pdr)
+   * - dispatcher
+     - 16 cycles from reset
+     - ``p_one_outcome``, ``p_quiet_after_abort``, ``p_context_of_turn``
+   * - egress
+     - 20 cycles from reset
+     - ``p_drop_only_when_full``, ``p_word_was_read``, ``p_word_on_its_slot``
+
+The other properties hold to the bound only. abc pdr had not closed them
+after ten minutes on the dispatcher harness and three on the egress
+harness, so they are left out of the ``unbounded`` task. The bounded proofs
+take most of the time of ``make formal``. With two jobs on a loaded
+8-core machine the dispatcher proof took 1,440 seconds and the egress proof
+1,195 seconds, and the four other runs under a minute each.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/table.tsv`` lists one-line faults of the RTL.
+Each row is a deliberate test bug, applied by ``dv/mutants/run.py`` to a
+copy of the repository's ``rtl/`` and ``dv/`` in ``build/mutants/<id>/``
+and run there against the test the row names. The design itself is never
+changed.
+
+.. list-table:: Table columns (tab-separated, lines starting with ``#`` are comments)
+   :header-rows: 1
+
+   * - Column
+     - Meaning
+   * - ``id``
+     - M01, M02 and so on, in drawing order
+   * - ``unit``, ``file``, ``line``
+     - where the fault is placed
+   * - ``kind``
+     - ``control`` or ``data``
+   * - ``test``
+     - the test of ``dv/tests.list`` that must catch the fault
+   * - ``old``, ``new``
+     - the line without its indentation, before and after the fault
+   * - ``result``
+     - ``not run``, ``killed``, ``survived``, ``equivalent`` with the eqy or
+       mcy run that shows it, or ``waived:`` with a reason
+
+``dv/mutants/draw.py --table dv/mutants/table.tsv --seed <n>`` draws the
+lines with ``shuf`` (its random source is derived from the seed), half from
+control lines and half from data lines, across every ``rtl/asd_*.sv``.
+Comments, declarations, port connections, blank lines and reset conditions
+are not eligible. The fault of a line is the first operator of a fixed list
+that applies, tried from a start chosen by the seed:
+
+- ``==`` and ``!=`` swapped, ``<`` to ``<=``, ``>`` to ``>=``, ``<=`` to
+  ``<`` and ``>=`` to ``>`` in a comparison,
+- ``+`` and ``-`` swapped, ``&&`` and ``||`` swapped, ``&`` and ``|``
+  swapped,
+- a sized constant off by one,
+- an inverted ``if`` condition, a dropped enable (``if (1'b1)``),
+- ``1'b1`` and ``1'b0`` swapped.
+
+Operators are looked for right of an assignment, so a nonblocking ``<=``
+stays. A file goes to the unit test with the smallest file list that holds
+it, and to ``top_one_pe`` when no unit test does. Later draws only add
+rows. A row leaves the table only when its mutant does not build or its line
+is gone.
+
+``make mutants`` runs every row in parallel (``JOBS``). The mutant's build
+runs with ``-Wno-fatal``, so a warning that the fault causes does not stop
+it. A test that fails on its own checks, an assertion or the testbench's
+cycle watchdog kills the mutant. A build error or the runner's wall-clock
+limit (1,800 seconds) is not a kill. The target fails when the table is
+missing or empty, when a mutant does not build or its line is gone, and
+when a mutant survives without an ``equivalent`` or ``waived`` result. At
+most two rows may be waived. ``--record`` writes the outcomes into the
+table's result column.
 
 Test definitions
 ----------------
@@ -666,6 +881,13 @@ How to run
      - the accuracy figures
    * - ``make test``
      - every registered test
+   * - ``make coverage``
+     - every registered test with coverage, and the coverage figures
+   * - ``make formal``
+     - the bounded, cover and unbounded proofs of the dispatcher and the
+       egress
+   * - ``make mutants``
+     - every row of the mutant table against its test
 
 ``run_top.py`` calls ``dv/model/top_case.py <definition> <directory>`` to
 write the case into ``build/top/<test>/case/``, checks its format and its

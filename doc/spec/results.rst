@@ -647,70 +647,20 @@ jobs queued and searches in flight) and ``nocarry`` (carry-over disabled).
 Proofs
 ~~~~~~
 
-We prove the dispatcher and the egress with SymbiYosys at small sizes, in
-bounded model checking from reset. Each harness in ``formal/`` drives every
+We prove the dispatcher and the egress with SymbiYosys at small sizes, by
+bounded model checking from reset and, for some properties, without a bound.
+Each harness in ``formal/`` drives every
 input freely within the rules that this section gives for the other units,
 and each property is a one-expression assertion there. The same properties
 are written as concurrent assertions in the bound checkers, which run in
 every unit test.
 
-.. list-table:: Dispatcher properties (one PE, four-entry RAM, any configuration)
-   :header-rows: 1
+The properties, the assertions that repeat them in the bound checkers, and
+the depth and result of each proof are listed in the formal proofs section
+of the verification plan.
 
-   * - Property
-     - Bound checker assertion
-   * - a started job has its result in its slot by its deadline
-     - ``a_start_before_deadline``
-   * - a budget covers the layer count and stays within CAP and TL
-     - ``a_budget_covers_need``
-   * - a job is erased only when TL is below the layer count
-     - ``a_erase_only_late``
-   * - jobs leave once, in arrival order (no loss, no duplication)
-     - ``a_head_in_order``, ``a_count_matches``
-   * - the oldest job leaves on the first turn that the rules allow
-     - ``a_ram_behind_prefetch``
-   * - nothing leaves on the cycle after an abort
-     - ``a_nothing_after_abort``
-   * - a start names a free context of the turn's phase
-     - ``a_phase_matches``, ``a_context_was_free``
-
-.. list-table:: Egress properties (eight entries, four-word FIFO)
-   :header-rows: 1
-
-   * - Property
-     - Bound checker assertion
-   * - a read misses exactly when its entry was not written since the
-       entry's last read or was cleared by an abort
-     - checked by the unit test
-   * - a word is dropped only at a full FIFO, so no accepted word is lost
-     - ``a_drop_only_full``
-   * - words leave once, in read order, with their data
-     - ``a_data_order``, ``a_count_matches``
-   * - with an empty FIFO the word is valid on exactly O_k
-     - ``a_read_reaches_fifo``, ``a_empty_falls_through``
-
-Both harnesses run from their own directory (``sby -f dispatch.sby prove``
-in ``formal/dispatch``, ``sby -f egress.sby prove`` in ``formal/egress``),
-and the ``reach`` task of each covers a dispatch with six jobs queued, an
-erasure, a share above A, a drop and a miss, so that the assumptions leave
-the properties something to check.
-
-.. list-table:: Proof results (smtbmc with bitwuzla)
-   :header-rows: 1
-
-   * - Harness
-     - Depth
-     - Result
-   * - dispatcher
-     - 16 cycles from reset
-     - pass
-   * - egress
-     - 20 cycles from reset
-     - pass
-
-A longer dispatcher run found no failure through 17 cycles and was stopped
-while it checked the 18th. An earlier version of the ready queue failed the
-dispatcher proof at depth 17. A job that arrived while a RAM read was in flight went into the RAM and
+An earlier version of the ready queue failed the dispatcher proof at depth
+17. A job that arrived while a RAM read was in flight went into the RAM and
 reached the head one cycle late. The queue now serves the word in flight
 directly and puts such an arrival into the prefetch buffer behind it, and
 the directed stream case of the unit test repeats the failing sequence.

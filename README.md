@@ -70,19 +70,36 @@ Known failures, missed targets and open weaknesses are listed in
 ## Running the tests
 
 ```
-make lint test elab
+make lint coverage elab formal mutants
 ```
 
 This is the command that CI runs through `.ci/run`. It needs Verilator 5,
-slang, Yosys with `read_slang`, Verible and Python 3 with NumPy.
-`make test` runs every line of `dv/tests.list`: unit tests against the
-reference model's vectors, model self-tests and the top-level tests, each
-of which compares every output word, its cycle and its `tuser` with the
-bit-exact model in `dv/model/`. Tests listed in `doc/known_issues.rst` are
-run and reported as known.
+slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, Verible and
+Python 3 with NumPy.
 
-Other targets: `make accuracy` (the requirements' accuracy figures),
-`make formal` (bounded proofs of the dispatcher and the egress),
+- `make lint` runs Verilator `-Wall` and slang on each shipped build.
+- `make coverage` runs every line of `dv/tests.list` once with coverage
+  builds and fails on a failing test, below 90% of the lines or branches of
+  `rtl/`, or on a cover point of the test plan that is never hit. The tests
+  are unit tests against the reference model's vectors, model self-tests
+  and the top-level tests, each of which compares every output word, its
+  cycle and its `tuser` with the bit-exact model in `dv/model/`. Tests
+  listed in `doc/known_issues.rst` are run and reported as known.
+  Exclusions from the measure are in `dv/coverage_exclude.txt`.
+- `make elab` reads the design into Yosys and checks for latches, loops,
+  undriven and multiply driven nets.
+- `make formal` runs the bounded, cover and unbounded proofs of the
+  dispatcher and the egress in `formal/`.
+- `make mutants` runs each one-line fault of `dv/mutants/table.tsv` on a
+  copy of `rtl/` against its test. The table is drawn by
+  `dv/mutants/draw.py`, and the target fails while it is missing or empty.
+
+`make test` runs the same tests as `make coverage` without instrumentation,
+and `make unit-<name>` or `python3 dv/run_tests.py <test>` runs one.
+`JOBS` sets the number of parallel tests, proofs and mutants (all cores by
+default).
+
+Other targets: `make accuracy` (the requirements' accuracy figures) and
 `make syn-unit UNIT=<module> FILES=<file list>` (ASAP7 synthesis of one unit
 to the floorplan stage at 3.0 ns, slow corner).
 
@@ -96,6 +113,9 @@ to the floorplan stage at 3.0 ns, slow corner).
 | 4-layer 256-QAM hard decision, gap to a floating-point sphere decoder | <= 1.0 dB | 0.00 dB | `make accuracy` |
 | Default-budget LLRs within 2 LSB of clipped max-log (20 to 35 dB pooled) | >= 95% of bits | 93.1% (missed) | `make accuracy` |
 | Channel fetch rate with bursts outstanding 256 cycles | 0.5 beat per cycle | 0.500 (0.469 with 256 cycles to the first beat) | `make unit-chan_fetch` |
+| Line and branch coverage of `rtl/` over the whole suite | 90% each | 94.3% of lines, 96.7% of branches | `make coverage` |
+| Cover points of the test plan | every one hit | 7 of 8 (missed) | `make coverage` |
+| Dispatcher and egress proofs | every property | all pass to 16 and 20 cycles from reset, three of each harness without a bound | `make formal` |
 
 The accuracy figures are computed on the bit-exact reference model with the
 default registers. The model matches the RTL word for word in the top-level
@@ -119,5 +139,6 @@ floorplan stage, before placement):
 | `asd_egress` | +1.15 ns | 76,050 and 25 RAM macros |
 
 Not run yet: synthesis of the whole QR engine, of the PE array and of the
-full design (`make synth`), place and route (`make pnr`), the coverage and
-mutant targets, and gate-level simulation. These targets do not exist yet.
+full design (`make synth`), place and route (`make pnr`) and gate-level
+simulation, whose targets do not exist yet, and the mutant table, which has
+not been drawn.
