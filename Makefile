@@ -16,10 +16,11 @@ LINT_UNITS := rtl/lint_units.list
 SHIPPED_NUM_PE := 24 1
 SV_SOURCES = $(shell find rtl dv -name '*.sv' | sort)
 
-.PHONY: help lint elab test accuracy formal format format-check syn-unit
+.PHONY: help lint elab test accuracy formal format format-check syn-unit synth synth-unit \
+  synth-report
 
 help:
-	@echo "targets: lint elab test unit-<name> accuracy formal format format-check syn-unit UNIT=<module> FILES=<list>"
+	@echo "targets: lint elab test unit-<name> accuracy formal format format-check syn-unit UNIT=<module> FILES=<list> synth synth-unit UNIT=<module> synth-report"
 
 # LINT
 # Each line of the units list is '<top> <file list> [PARAMETER=value ...]'.
@@ -161,3 +162,48 @@ syn-unit:
 	  WORK_HOME=$(SYN_WORK) SYN_UNIT=$(UNIT) SYN_DIR=$(CURDIR)/syn SYN_VERILOG_FILES="$$files" \
 	  NUM_CORES=$(JOBS) $(SYN_WORK)/results/asap7/$(UNIT)/base/2_1_floorplan.odb > $(SYN_WORK)/flow.log 2>&1 || { tail -30 $(SYN_WORK)/flow.log; echo "syn-unit $(UNIT): flow FAIL"; exit 1; }
 	@$(PYTHON) syn/report.py $(SYN_WORK) $(UNIT)
+
+# FULL-SIZE SYNTHESIS
+# The design is built bottom-up because the flat netlist at NUM_PE = 24 does not fit in memory.
+# Every line of syn/units.list is one run to the first floorplan step. A module that another
+# line reads as a black box also gets a slow-corner Liberty model and an abstract LEF written
+# from that floorplan, so the top level times every path between units.
+SYNTH_HOME = $(abspath $(BUILD))/synth
+SYNTH_UNITS := syn/units.list
+
+synth:
+	@for unit in $$(awk '$$1 !~ /^#/ {print $$1}' $(SYNTH_UNITS)); do \
+	  $(MAKE) --no-print-directory synth-unit UNIT=$$unit || exit 1; \
+	done
+	@$(MAKE) --no-print-directory synth-report
+
+synth-unit:
+	@test -n "$$FLOW_HOME" -a -d "$$FLOW_HOME" || { echo "synth-unit: FLOW_HOME is not set FAIL"; exit 1; }
+	@line=$$(awk -v unit="$(UNIT)" '$$1 == unit' $(SYNTH_UNITS)); \
+	test -n "$$line" || { echo "synth-unit: '$(UNIT)' is not a line of $(SYNTH_UNITS) FAIL"; exit 1; }; \
+	read -r unit files blackboxes <<< "$$line"; \
+	test -f "$$files" || { echo "synth-unit $$unit: file list $$files missing FAIL"; exit 1; }; \
+	for box in $$blackboxes; do \
+	  model=$(SYNTH_HOME)/$$box/results/asap7/$$box/base/$$box; \
+	  for view in _WC.lib .lef; do \
+	    test -f $$model$$view || { echo "synth-unit $$unit: model $$box$$view missing, run synth-unit UNIT=$$box first FAIL"; exit 1; }; \
+	  done; \
+	done; \
+	boxed=$$(awk -v unit="$$unit" '$$1 !~ /^#/ { for (i = 3; i <= NF; i++) if ($$i == unit) print unit }' $(SYNTH_UNITS)); \
+	work=$(SYNTH_HOME)/$$unit; mkdir -p $$work; \
+	verilog=$$(grep -v -E '^\s*(#|$$|\+define|rtl/chk/|dv/bind/|rtl/sim_models/)' $$files | sed 's#^#$(CURDIR)/#' | tr '\n' ' '); \
+	flow=($(MAKE) --no-print-directory -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$$work SYN_UNIT=$$unit SYN_DIR=$(CURDIR)/syn SYN_VERILOG_FILES="$$verilog" \
+	  SYN_BLACKBOXES="$$blackboxes" SYN_MODEL_HOME=$(SYNTH_HOME) NUM_CORES=$(JOBS)); \
+	echo "synth-unit $$unit: synthesis and floorplan, log in $$work/flow.log"; \
+	"$${flow[@]}" $$work/results/asap7/$$unit/base/2_1_floorplan.odb > $$work/flow.log 2>&1 \
+	  || { tail -30 $$work/flow.log; echo "synth-unit $$unit: flow FAIL"; exit 1; }; \
+	if [ -n "$$boxed" ]; then \
+	  echo "synth-unit $$unit: timing model"; \
+	  "$${flow[@]}" do-generate_abstract ABSTRACT_SOURCE=2_1_floorplan >> $$work/flow.log 2>&1 \
+	    || { tail -30 $$work/flow.log; echo "synth-unit $$unit: timing model FAIL"; exit 1; }; \
+	fi; \
+	$(PYTHON) syn/report.py --synth $(SYNTH_HOME) $(SYNTH_UNITS) $$unit
+
+synth-report:
+	@$(PYTHON) syn/report.py --synth $(SYNTH_HOME) $(SYNTH_UNITS)

@@ -12,14 +12,32 @@ export ADDER_MAP_FILE :=
 # FAKERAM MACROS
 FAKERAMS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 \
   fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
-export ADDITIONAL_LEFS = $(foreach macro,$(FAKERAMS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS = $(foreach macro,$(FAKERAMS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+FAKERAM_LEFS = $(foreach macro,$(FAKERAMS),$(PLATFORM_DIR)/lef/$(macro).lef)
+FAKERAM_LIBS = $(foreach macro,$(FAKERAMS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# UNIT MODELS
+# Units named in SYN_BLACKBOXES are read as black boxes and timed with the Liberty and LEF
+# models written from their own floorplan under SYN_MODEL_HOME.
+export SYNTH_BLACKBOXES = $(SYN_BLACKBOXES)
+unit_model = $(SYN_MODEL_HOME)/$(1)/results/asap7/$(1)/base/$(1)
+UNIT_LEFS = $(foreach unit,$(SYN_BLACKBOXES),$(call unit_model,$(unit)).lef)
+UNIT_LIBS = $(foreach unit,$(SYN_BLACKBOXES),$(call unit_model,$(unit))_WC.lib)
+
+export ADDITIONAL_LEFS = $(FAKERAM_LEFS) $(UNIT_LEFS)
+export ADDITIONAL_LIBS = $(FAKERAM_LIBS) $(UNIT_LIBS)
+
 # CORNERS
+# The bottom-up runs of make synth use the slow corner alone. A unit's timing model takes
+# minutes per corner to write, and the fast corner serves hold, which is not checked before
+# placement.
 export CORNER = WC
+ifeq ($(SYN_MODEL_HOME),)
 export CORNERS = WC BC
+else
+export CORNERS = WC
+endif
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 

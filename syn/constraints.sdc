@@ -1,13 +1,24 @@
 set clock_period 3000
-set io_delay [expr {$clock_period * 0.3}]
+set input_delay_max [expr {$clock_period * 0.3}]
+set input_delay_min 0
+set output_delay_max [expr {$clock_period * 0.3}]
+set output_delay_min 0
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# DATA PORTS
-# Reset is left untimed before placement because it is not yet buffered.
-set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -max $io_delay -clock clk $data_inputs
-set_input_delay -min 0 -clock clk $data_inputs
-set_output_delay -max $io_delay -clock clk [all_outputs]
-set_output_delay -min 0 -clock clk [all_outputs]
+# PORT DELAYS
+set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
+set_input_delay -max $input_delay_max -clock clk $inputs
+set_input_delay -min $input_delay_min -clock clk $inputs
+set_output_delay -max $output_delay_max -clock clk [all_outputs]
+set_output_delay -min $output_delay_min -clock clk [all_outputs]
+
+# RESET
+# The reset is false-pathed from the port and into every black-boxed unit, because the reset
+# net is not buffered before placement. Only data pins are timed at this stage.
 set_false_path -from [get_ports rst_n]
+set unit_resets [get_pins -quiet */rst_n]
+if {[llength $unit_resets] > 0} {
+  set_false_path -through $unit_resets
+  set_false_path -to $unit_resets
+}
