@@ -19,14 +19,20 @@ export MACRO_PLACE_HALO = 2 2
 
 # UNIT MODELS
 # Units named in SYN_BLACKBOXES are read as black boxes and timed with the Liberty and LEF
-# models written from their own floorplan under SYN_MODEL_HOME.
+# models written from their own floorplan under SYN_MODEL_HOME. The Liberty models are kept
+# out of ADDITIONAL_LIBS and given to OpenROAD through the corner's list only. Yosys would
+# otherwise read them as cells without parameters and reject the overrides (NUM_PE) that
+# read_slang keeps on a black-boxed instance.
 export SYNTH_BLACKBOXES = $(SYN_BLACKBOXES)
+ifneq ($(SYN_BLACKBOXES),)
+export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/blackbox_params.tcl
+endif
 unit_model = $(SYN_MODEL_HOME)/$(1)/results/asap7/$(1)/base/$(1)
 UNIT_LEFS = $(foreach unit,$(SYN_BLACKBOXES),$(call unit_model,$(unit)).lef)
 UNIT_LIBS = $(foreach unit,$(SYN_BLACKBOXES),$(call unit_model,$(unit))_WC.lib)
 
 export ADDITIONAL_LEFS = $(FAKERAM_LEFS) $(UNIT_LEFS)
-export ADDITIONAL_LIBS = $(FAKERAM_LIBS) $(UNIT_LIBS)
+export ADDITIONAL_LIBS = $(FAKERAM_LIBS)
 
 # CORNERS
 # The bottom-up runs of make synth use the slow corner alone. A unit's timing model takes
@@ -38,7 +44,7 @@ export CORNERS = WC BC
 else
 export CORNERS = WC
 endif
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(UNIT_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 40

@@ -20,5 +20,4 @@ set_false_path -from [get_ports rst_n]
 set unit_resets [get_pins -quiet */rst_n]
 if {[llength $unit_resets] > 0} {
   set_false_path -through $unit_resets
-  set_false_path -to $unit_resets
 }

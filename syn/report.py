@@ -77,15 +77,20 @@ def read_stat(path, unit, units):
             totals[match.group(3)] = int(float(match.group(1)))
             continue
         if match and " " not in match.group(3):
-            if match.group(2) == "-":
+            # A black-boxed unit has no Liberty view in synthesis, so it has no area here.
+            if match.group(2) == "-" and match.group(3) not in units:
                 raise ReportError(f"cell {match.group(3)} without area in {path.name}")
-            types.append((match.group(3), int(float(match.group(1))), float(match.group(2))))
+            area = 0.0 if match.group(2) == "-" else float(match.group(2))
+            types.append((match.group(3), int(float(match.group(1))), area))
             continue
         match = re.fullmatch(rf"Chip area for module '\\{re.escape(unit)}': ({NUMBER})", text)
         if match:
             chip_area = float(match.group(1))
             continue
         if re.fullmatch(rf"of which used for sequential elements: {NUMBER} \({NUMBER}%\)", text):
+            continue
+        match = re.fullmatch(r"Area for cell type \\(\S+) is unknown!", text)
+        if match and match.group(1) in units:
             continue
         raise ReportError(f"unparsed line in {path.name}: '{text}'")
 

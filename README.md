@@ -84,7 +84,9 @@ run and reported as known.
 Other targets: `make accuracy` (the requirements' accuracy figures),
 `make formal` (bounded proofs of the dispatcher and the egress),
 `make syn-unit UNIT=<module> FILES=<file list>` (ASAP7 synthesis of one unit
-to the floorplan stage at 3.0 ns, slow corner).
+to the floorplan stage at 3.0 ns, slow corner) and `make synth` (the full
+design at `NUM_PE` = 24, described below). The synthesis targets need the
+OpenROAD flow in `$FLOW_HOME` and run outside CI.
 
 ## Measured results
 
@@ -119,5 +121,69 @@ floorplan stage, before placement):
 | `asd_egress` | +1.15 ns | 76,050 and 25 RAM macros |
 
 Not run yet: synthesis of the whole QR engine, of the PE array and of the
-full design (`make synth`), place and route (`make pnr`), the coverage and
-mutant targets, and gate-level simulation. These targets do not exist yet.
+full design (`make synth`, see below), place and route (`make pnr`), the
+coverage and mutant targets, and gate-level simulation. Apart from
+`make synth`, these targets do not exist yet.
+
+## Full-size synthesis
+
+We synthesize the full design bottom-up, because the flat netlist at
+`NUM_PE` = 24 projects to several million cells and does not fit in the
+24 GiB of the build machine. Every unit is synthesized once at full size
+with the stock OpenROAD flow on ASAP7, and the top level reads the units as
+black boxes through timing models written from them:
+
+- Every line of `syn/units.list` is one run to the first floorplan step,
+  with `syn/config.mk` and `syn/constraints.sdc` (3.0 ns, slow corner).
+- A unit that another line reads as a black box also gets a Liberty model
+  and an abstract LEF, written by the flow's `generate_abstract` step from
+  that floorplan.
+- `asd_pe` is synthesized once, and `asd_pe_array` reads it as a black box
+  for each of its 24 instances.
+- `asd_top` reads the eleven units it instantiates as black boxes, so its
+  run times every path between units, through the reset synchronizer and
+  the glue.
+
+`make synth` runs every line in order and then `make synth-report`.
+`make synth-unit UNIT=<module>` runs one line, once the models of its black
+boxes exist. `make synth-report` prints cells, cell area, RAM macros and
+worst setup slack for every run, with the run time of each step and the peak
+memory, and sums the whole design from the units times their instance
+counts plus the top glue. It fails on a missing report, an unparsed line or
+a negative slack.
+
+Every port has a maximum input or output delay of 0.9 ns and a minimum of
+0 ns. The reset is not timed before placement, because its net is not
+buffered yet. It is false-pathed from `rst_n` and into the reset pin of every
+black-boxed unit. The models are written for the slow corner only, because a
+model takes minutes per corner to write and hold is not checked at this
+stage. `read_slang` keeps every parameter of a black-boxed unit on its
+instances, and OpenROAD refuses them in the netlist, so
+`syn/blackbox_params.tcl` drops them before synthesis. Every unit is built
+with its default parameters, which are the values at `NUM_PE` = 24.
+
+The small units have been run so far (`make synth-unit`, one run at a time
+with `JOBS=2`). Times are in minutes for synthesis, the floorplan step and
+the timing model, and the peak memory is that of the largest step. The cell
+counts exclude the RAM macros, and the cell area is that of the standard
+cells after synthesis.
+
+| Unit | Cells | Cell area (um2) | RAM macros | Worst setup slack | Synthesis | Floorplan | Model | Peak memory |
+|---|---|---|---|---|---|---|---|---|
+| `asd_regs` | 7,645 | 1,046 | 0 | +1.428 ns | 0.6 | 0.3 | 0.5 | 0.34 GB |
+| `asd_timing` | 36,978 | 4,966 | 0 | +0.692 ns | 2.8 | 1.1 | 0.3 | 0.49 GB |
+| `asd_dispatch` | 30,920 | 4,012 | 48 | +0.287 ns | 1.8 | 0.9 | 18.2 | 0.49 GB |
+| `asd_chan_fetch` | 33,160 | 4,818 | 4 | +0.538 ns | 1.4 | 0.5 | 2.0 | 0.35 GB |
+| `asd_chan_store` | 27,459 | 3,487 | 54 | +0.756 ns | 0.9 | 0.6 | 0.2 | 0.35 GB |
+
+The models of `asd_regs`, `asd_timing` and `asd_dispatch` were written for
+both corners, so their model times are about twice what `make synth` now
+takes. The large units and the top-level step have not been run, so there is
+no whole-design figure yet.
+
+The black-box path was checked with `syn/units_check.list`, in which
+`asd_timing` reads its twelve `asd_timing_slot` instances through their
+model (`make synth-unit` and `make synth-report` with
+`SYNTH_UNITS=syn/units_check.list` and a separate `SYNTH_HOME`). That run
+gives 39,468 cells in all and a worst setup slack of +0.883 ns, against
+36,978 cells and +0.692 ns for `asd_timing` synthesized flat.
