@@ -16,13 +16,11 @@ LINT_UNITS := rtl/lint_units.list
 SHIPPED_NUM_PE := 24 1
 SV_SOURCES = $(shell find rtl dv -name '*.sv' | sort)
 
-.PHONY: help lint elab test coverage mutants accuracy formal format format-check syn-unit
+.PHONY: help lint elab test coverage mutants accuracy formal format format-check syn-unit synth \
+  synth-unit synth-report
 
 help:
-	@echo "targets: lint elab test coverage formal mutants unit-<name> accuracy format format-check syn-unit UNIT=<module> FILES=<list>"
-.PHONY: help lint elab test accuracy formal format format-check syn-unit synth synth-unit \
-  synth-report
-	@echo "targets: lint elab test unit-<name> accuracy formal format format-check syn-unit UNIT=<module> FILES=<list> synth synth-unit UNIT=<module> synth-report"
+	@echo "targets: lint elab test coverage formal mutants unit-<name> accuracy format format-check syn-unit UNIT=<module> FILES=<list> synth synth-unit UNIT=<module> synth-report"
 
 # LINT
 # Each line of the units list is '<top> <file list> [PARAMETER=value ...]'.
