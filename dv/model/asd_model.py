@@ -690,6 +690,7 @@ class TopModel:
         dispatcher = schedule.Dispatcher(self.num_pe)
         collector = collect.Collector(self.num_pe)
         free_from = [0] * contexts
+        finish_at = [0] * contexts
         aborts = {cycle + 1 for cycle in self.control.aborts}
         flushes = {}
         for cycle, older, first in self.control.flushes:
@@ -727,9 +728,10 @@ class TopModel:
             for job in arrivals.get(t, []):
                 dispatcher.present(t - offset, job)
 
-            abort = t in aborts
             if t == self.epoch_end:
-                self.reset_state["searches"] = len(running)
+                self.reset_state["searches"] = sum(
+                    1 for context in range(contexts)
+                    if free_from[context] is None and finish_at[context] > t)
 
             def cfg_of(tag):
                 symbol = self.entry_at(tag, t - 1)
@@ -755,6 +757,7 @@ class TopModel:
                     free_from[context] = t + 1
                 else:
                     free_from[context] = None
+                    finish_at[context] = t + cycles
                     collector.start(context, t + cycles, dict(result, finished=t + cycles))
             elif event and event[0] == "erase":
                 job = event[1]
