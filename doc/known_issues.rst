@@ -29,19 +29,19 @@ failures as known.
 - The channel fetch unit keeps a whole 16-beat noise burst in flops (4,096 bits) and a 128-beat buffer in a two-port RAM, so that noise bursts have full length and eight bursts can be in flight with ``rready`` held high.
 - The channel store keeps Q^H as four 819-word RAMs per bank, one per sorted level, so that a group is read in one cycle. That takes 16 tiles of the 256-word macro per bank where one 3,276-word RAM would take 13.
 - The channel fetch, channel store and rotation unit tests are driven by testbench models of the memory, the QR, the timing unit and the RE buffer written by the designer of the units. Only the rotation arithmetic is checked against the reference model (``gen_vectors.py rotate``), and the fetch and store rules are checked against cycle models in the testbenches, written from the channel specification.
-- The sorted QR array is large. One 24-bit rotation cell synthesizes to about 35,000 cells and the diagonal cell to about 20,000, so the whole engine (4 diagonal, 6 R and 32 Q rotation cells) projects to about 1.2 million cells. Its largest level (318,507 cells), its cells and its front end have been synthesized, never the engine as a whole.
+- The whole QR engine has no measured cell count against its budget of 1,000,000 cells. The arithmetic now compensates each row once per level and runs the 32 Q cells on 18 bits with 14 iterations, with one shared phase rotator for the Q part of level 0. A run of ``make syn-unit UNIT=asd_qr FILES=rtl/asd_qr.f JOBS=2`` on the shared machine took 77 minutes to reach ABC technology mapping (Yosys at about 7 GB) and was stopped there, so neither its cells nor its setup slack are known. Before this change one 24-bit rotation cell synthesized to about 35,000 cells and the engine projected to about 1.2 million.
 - The QR column sort keys use the top 10 bits of each H component. For weak channels (entries near 2^-7 of full scale) several columns can share a key and then keep their index order instead of their norm order.
 - The K-best survivor and candidate lists are held in flops, 15,296 bits per PE and 367,104 bits at ``NUM_PE`` = 24, on top of the depth-first datapath, and the PE array has not been synthesized at full size.
 - The collector's one-of-96 result multiplexer (875-bit records at ``NUM_PE`` = 24) has not been synthesized or timed.
 - The PE's hard-decision assertion is checked only for jobs whose ``widen`` covers the largest bias sum, so the model's raw jobs with a smaller ``widen`` are compared with the model but not checked against the invariant.
 - The LLR unit synthesizes to about 124,000 cells, because it multiplies all 32 differences of a result in parallel with full 24 x 24 products. It meets 3.0 ns at the slow corner at the floorplan stage, but its area is large for one result per cycle.
 - ``make elab`` keeps the hierarchy at NUM_PE=24 and leaves ``asd_pe`` as a black box there. A combinational loop through module ports is found by the flat NUM_PE=1 run only, and at full size by the Verilator lint alone.
-- ``asd_rotate`` synthesizes to about 151,000 cells (``make syn-unit``, 1.05 ns of setup slack at the slow corner). The 48 multipliers of y~ and the 21 of the per-group values are rebuilt for every RE, and the per-group values travel with each RE through four pipeline stages instead of being held once per group.
+- ``asd_rotate`` synthesizes to 134,102 cells with 0.62 ns of setup slack at the slow corner (``make syn-unit UNIT=asd_rotate FILES=rtl/asd_rotate.f JOBS=2``), above its budget of 100,000. The per-group values are formed once per loaded set on half as many multipliers, and the y~ products are summed four at a time without a register per product. Most of what remains is the 48 multipliers of y~ (about 15,000 full adders and 17,500 partial-product gates in the whole unit), which the three-multiplier product needs at one RE every two cycles. Booth-recoded products have not been tried.
 - The bank claim of the channel fetch unit depends in the same cycle on ``store_fetch_bank_busy``, which the channel store forms without a register from the symbol table, and the claim clears 819 valid bits in the store. That path crosses two units and has only been timed unit by unit.
 - The timed egress synthesizes to about 76,000 cells. Most of it is the reorder-buffer entry state (valid, erasure and sequence bits of 512 entries in flops, with three write ports) and the six-stage delay line of 306-bit words before the FIFO.
 - The proofs of the dispatcher and the egress are bounded, at 16 and 20 cycles from reset with one PE, a four-entry ready-queue RAM, eight reorder-buffer entries and a four-word FIFO. They are not part of ``dv/tests.list`` because each run takes several minutes.
 - With the default LLR scale (1.0) and search clip (8.0), every LLR of a 16-QAM symbol at 20 dB and above sits at the clip of 8, and the LLR step is one natural-log unit. The LLR arithmetic is checked bit for bit by ``unit-llr``, but a planted half-size LLR rounding constant passes ``top_one_pe``, whose LLRs are all at the clip.
-- The full design projects to about nine million cells (24 PEs of about 299,000 and a QR engine of about 1.2 million), so it has not been synthesized as a whole, and place and route at full size is out of reach of the flow here. ``make synth`` and ``make pnr`` do not exist yet.
+- The full design projects to about nine million cells (24 PEs of about 299,000 and a QR engine that projected to about 1.2 million before its last arithmetic change), so it has not been synthesized as a whole, and place and route at full size is out of reach of the flow here. ``make synth`` and ``make pnr`` do not exist yet.
 - The coverage target (90 percent of lines and branches with the test plan's cover points) is not built.
 - The mutant campaign (30 one-line faults drawn across the units, with its table and runner) is not built. Only the planted faults listed in the verification plan have been run.
 - The bounded proofs of the dispatcher and the egress run with ``make formal`` but are not yet part of CI, and no property of them is proved unbounded.

@@ -120,13 +120,22 @@ module asd_rotate_group
       for (int offset = 0; offset < HALF_ENTRIES; offset++) begin
         logic signed [R_W-1:0] value;
         logic [15:0] factor;
-        value  = entry_value(set_r, (half ? HALF_ENTRIES : 0) + offset);
-        factor = level_factor[entry_column((half?HALF_ENTRIES : 0)+offset)];
+        value = half ? entry_value(set_r, HALF_ENTRIES + offset) : entry_value(set_r, offset);
+        factor = half ? level_factor[entry_column(HALF_ENTRIES+offset)] :
+            level_factor[entry_column(offset)];
         scale_prod_q[half][offset] <= R_PROD_W'(value) * $signed({1'b0, factor});
       end
       for (int offset = 0; offset < MAX_LAYERS / 2; offset++) begin
-        bias_prod_q[(half?MAX_LAYERS/2 : 0)+offset] <= set_noise *
-            level_factor_square[(half?MAX_LAYERS/2 : 0)+offset];
+        logic [15:0] factor_square;
+        logic [BIAS_PROD_W-1:0] bias_prod;
+        factor_square = half ? level_factor_square[MAX_LAYERS/2+offset] :
+            level_factor_square[offset];
+        bias_prod = set_noise * factor_square;
+        if (half) begin
+          bias_prod_q[MAX_LAYERS/2+offset] <= bias_prod;
+        end else begin
+          bias_prod_q[offset] <= bias_prod;
+        end
       end
     end
   end

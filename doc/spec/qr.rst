@@ -430,11 +430,11 @@ flight.
      - every group
 
 Synthesis runs through ``make syn-unit`` (ASAP7, slow corner, 3.0 ns, 0.9 ns
-input and output delays). The array is too large to synthesize whole, so
-its largest level, its cells and the front end were run on their own
-(``make syn-unit UNIT=asd_qr_level FILES=rtl/asd_qr_level.f`` for the
-level). Levels 1 to 3 hold one, two and three fewer R rotation cells, so
-the engine projects to about 1.2 million cells.
+input and output delays). The whole engine is synthesized with ``make
+syn-unit UNIT=asd_qr FILES=rtl/asd_qr.f JOBS=2``, but that run has not
+completed yet, so the engine has no measured cell count against its budget
+of 1,000,000 cells. The sort and noise units are unchanged by the CORDIC
+arithmetic above and keep their figures from runs on their own.
 
 .. list-table:: Synthesis at the slow corner
    :header-rows: 1
@@ -442,26 +442,9 @@ the engine projects to about 1.2 million cells.
    * - Unit
      - Cells
      - Worst setup slack
-   * - ``asd_qr_diag``
-     - 19,938
-     - +0.598 ns
-   * - ``asd_qr_rot`` (24 bits)
-     - 34,650
-     - +0.559 ns
-   * - ``asd_qr_level`` (level 0, 12 cells)
-     - 318,507
-     - +1.172 ns
    * - ``asd_qr_sort``
      - 46,570
      - +0.579 ns
    * - ``asd_qr_noise``
      - 2,836
      - +1.248 ns
-   * - ``asd_qr`` with the array as a black box
-     - 158,088
-     - +1.257 ns
-
-The last row was timed with OpenSTA on the synthesized netlist, because the
-flow's own timing step cannot read a black-box instance with parameters.
-Its cells include the sort and noise units and the flops of the input
-buffer and the FIFOs.

@@ -110,14 +110,15 @@ floorplan stage, before placement):
 | `asd_timing` | +0.68 ns | 37,751 |
 | `asd_re_ingest` | +0.63 ns | 78,282 and 4 RAM macros |
 | `asd_chan_fetch` | +0.54 ns | 33,164 and 4 RAM macros |
-| `asd_qr_level` (largest level of the QR array) | +1.17 ns | 318,507 |
 | `asd_chan_store` | +0.76 ns | 27,513 and 54 RAM macros |
-| `asd_rotate` | +1.05 ns | 150,955 |
+| `asd_rotate` | +0.62 ns | 134,102 |
 | `asd_dispatch` | +0.29 ns | 30,968 and 48 RAM macros |
 | `asd_pe` (one PE, with K-best) | +0.58 ns | 298,767 |
 | `asd_llr` | +0.55 ns | 123,534 |
 | `asd_egress` | +1.15 ns | 76,050 and 25 RAM macros |
 
-Not run yet: synthesis of the whole QR engine, of the PE array and of the
-full design (`make synth`), place and route (`make pnr`), the coverage and
-mutant targets, and gate-level simulation. These targets do not exist yet.
+Synthesis of the whole QR engine (`make syn-unit UNIT=asd_qr
+FILES=rtl/asd_qr.f`) was started but has not finished, so it has no figure
+here. Not run yet: synthesis of the PE array and of the full design
+(`make synth`), place and route (`make pnr`), the coverage and mutant
+targets, and gate-level simulation. These targets do not exist yet.
