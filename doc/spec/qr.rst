@@ -434,7 +434,10 @@ input and output delays). The whole engine is synthesized with ``make
 syn-unit UNIT=asd_qr FILES=rtl/asd_qr.f JOBS=2``, but that run has not
 completed yet, so the engine has no measured cell count against its budget
 of 1,000,000 cells. The sort and noise units are unchanged by the CORDIC
-arithmetic above and keep their figures from runs on their own.
+arithmetic above and keep their figures from runs on their own. The
+diagonal cell and the rotation cell with its default parameters (the
+24-bit R cell of levels 1 and 2) were run alone with ``make syn-unit
+UNIT=asd_qr_diag FILES=rtl/asd_qr_level.f`` and ``UNIT=asd_qr_rot``.
 
 .. list-table:: Synthesis at the slow corner
    :header-rows: 1
@@ -442,6 +445,12 @@ arithmetic above and keep their figures from runs on their own.
    * - Unit
      - Cells
      - Worst setup slack
+   * - ``asd_qr_diag``
+     - 21,600
+     - +0.493 ns
+   * - ``asd_qr_rot`` (24 bits, 16 iterations)
+     - 32,604
+     - +0.609 ns
    * - ``asd_qr_sort``
      - 46,570
      - +0.579 ns
