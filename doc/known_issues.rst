@@ -26,7 +26,7 @@ failures as known.
 - The channel fetch unit keeps a whole 16-beat noise burst in flops (4,096 bits) and a 128-beat buffer in a two-port RAM, so that noise bursts have full length and eight bursts can be in flight with ``rready`` held high.
 - The channel store keeps Q^H as four 819-word RAMs per bank, one per sorted level, so that a group is read in one cycle. That takes 16 tiles of the 256-word macro per bank where one 3,276-word RAM would take 13.
 - The channel fetch, channel store and rotation unit tests are driven by testbench models of the memory, the QR, the timing unit and the RE buffer written by the designer of the units. Only the rotation arithmetic is checked against the reference model (``gen_vectors.py rotate``), and the fetch and store rules are checked against cycle models in the testbenches, written from the channel specification.
-- The sorted QR array is large. One 24-bit rotation cell synthesizes to about 35,000 cells and the diagonal cell to about 20,000, so the whole engine (4 diagonal, 6 R and 32 Q rotation cells) projects to about 1.2 million cells. Its largest level (318,507 cells), its cells and its front end have been synthesized, never the engine as a whole.
+- The whole QR engine has no measured cell count against its budget of 1,000,000 cells. The arithmetic now compensates each row once per level and runs the 32 Q cells on 18 bits with 14 iterations, with one shared phase rotator for the Q part of level 0. A run of ``make syn-unit UNIT=asd_qr FILES=rtl/asd_qr.f JOBS=2`` on the shared machine took 77 minutes to reach ABC technology mapping (Yosys at about 7 GB) and was stopped there, so neither its cells nor its setup slack are known. Before this change one 24-bit rotation cell synthesized to about 35,000 cells and the engine projected to about 1.2 million.
 - The QR column sort keys use the top 10 bits of each H component. For weak channels (entries near 2^-7 of full scale) several columns can share a key and then keep their index order instead of their norm order.
 - ``asd_pe`` synthesizes to 109,098 cells and 4 RAM macros (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``), above the 80,000 cells that the architecture allows one PE. The largest part is the leaf pipeline with the soft-output state of the four contexts (32 counter-hypothesis metrics each, a 32-lane update and the result differences), followed by the partial-sum products, the slicers and the loop registers. The PE array has not been synthesized at full size.
 - ``asd_pe`` meets 3.0 ns at the slow corner with only 0.03 ns of setup slack at the floorplan stage. The worst path runs from the flush inputs through the context kill and the round robin of the result register to the multiplexer of the counter-hypothesis metrics and the 32 difference subtractors.
@@ -40,6 +40,8 @@ failures as known.
 - ``asd_llr`` synthesizes to 77,206 cells (``make syn-unit UNIT=asd_llr FILES=rtl/asd_llr.f``, +0.68 ns at 3.0 ns), above its budget of 60,000. Its 32 exact products per result are 16 x 24-bit Booth products with a saturation test, and most of the area is in them. A gain rounded to 12 significant bits, which changes the arithmetic, gave only 75,037 cells, so the arithmetic was kept.
 - ``make elab`` keeps the hierarchy at NUM_PE=24 and leaves ``asd_pe`` as a black box there. A combinational loop through module ports is found by the flat NUM_PE=1 run only, and at full size by the Verilator lint alone.
 - ``asd_rotate`` synthesizes to about 151,000 cells (``make syn-unit``, 1.05 ns of setup slack at the slow corner). The 48 multipliers of y~ and the 21 of the per-group values are rebuilt for every RE, and the per-group values travel with each RE through four pipeline stages instead of being held once per group.
+- ``asd_rotate`` synthesizes to 134,102 cells with 0.62 ns of setup slack at the slow corner (``make syn-unit UNIT=asd_rotate FILES=rtl/asd_rotate.f JOBS=2``), above its budget of 100,000. The per-group values are formed once per loaded set on half as many multipliers, and the y~ products are summed four at a time without a register per product. Most of what remains is the 48 multipliers of y~ (about 15,000 full adders and 17,500 partial-product gates in the whole unit), which the three-multiplier product needs at one RE every two cycles. Booth-recoded products have not been tried.
+- The bank claim of the channel fetch unit depends in the same cycle on ``store_fetch_bank_busy``, which the channel store forms without a register from the symbol table, and the claim clears 819 valid bits in the store. That path crosses two units and has only been timed unit by unit.
 - The timed egress synthesizes to about 76,000 cells. Most of it is the reorder-buffer entry state (valid, erasure and sequence bits of 512 entries in flops, with three write ports) and the six-stage delay line of 306-bit words before the FIFO.
 - The proofs of the dispatcher and the egress are bounded, at 16 and 20 cycles from reset with one PE, a four-entry ready-queue RAM, eight reorder-buffer entries and a four-word FIFO. They are not part of ``dv/tests.list`` because each run takes several minutes.
 - The full design projects to about 4.4 million cells (24 PEs of about 109,000 and a QR engine of about 1.2 million), so it has not been synthesized as a whole, and place and route at full size is out of reach of the flow here. ``make synth`` and ``make pnr`` do not exist yet.
@@ -50,6 +52,7 @@ failures as known.
 - ``make synth`` drops the parameters of a black-boxed instance without comparing them with the defaults its unit was built with. A top level at another ``NUM_PE`` would be timed against units built for 24.
 - Writing a timing model took 9 minutes per corner for ``asd_dispatch`` (31,000 cells and 48 RAM macros). The time for the large units is not known.
 - The timing models of ``make synth`` are written at the floorplan stage, with ideal clocks and no wire parasitics, so the paths between units are timed without the wires between them. Hold slack is not reported.
+- The full design projects to about nine million cells (24 PEs of about 299,000 and a QR engine that projected to about 1.2 million before its last arithmetic change), so it has not been synthesized as a whole, and place and route at full size is out of reach of the flow here. ``make synth`` and ``make pnr`` do not exist yet.
 - The coverage target (90 percent of lines and branches with the test plan's cover points) is not built.
 - The mutant campaign (30 one-line faults drawn across the units, with its table and runner) is not built. Only the planted faults listed in the verification plan have been run.
 - The bounded proofs of the dispatcher and the egress run with ``make formal`` but are not yet part of CI, and no property of them is proved unbounded.

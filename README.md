@@ -135,6 +135,8 @@ floorplan stage, before placement):
 | `asd_qr_level` (largest level of the QR array) | +1.17 ns | 318,507 |
 | `asd_chan_store` | +0.38 ns | 27,610 and 54 RAM macros |
 | `asd_rotate` | +1.05 ns | 150,955 |
+| `asd_chan_store` | +0.76 ns | 27,513 and 54 RAM macros |
+| `asd_rotate` | +0.62 ns | 134,102 |
 | `asd_dispatch` | +0.29 ns | 30,968 and 48 RAM macros |
 | `asd_pe` (one PE, with K-best) | +0.03 ns | 109,098 and 4 RAM macros |
 | `asd_llr` | +0.55 ns | 123,534 |
@@ -209,3 +211,8 @@ model (`make synth-unit` and `make synth-report` with
 `SYNTH_UNITS=syn/units_check.list` and a separate `SYNTH_HOME`). That run
 gives 39,468 cells in all and a worst setup slack of +0.883 ns, against
 36,978 cells and +0.692 ns for `asd_timing` synthesized flat.
+Synthesis of the whole QR engine (`make syn-unit UNIT=asd_qr
+FILES=rtl/asd_qr.f`) was started but has not finished, so it has no figure
+here. Not run yet: synthesis of the PE array and of the full design
+(`make synth`), place and route (`make pnr`), the coverage and mutant
+targets, and gate-level simulation. These targets do not exist yet.
