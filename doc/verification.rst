@@ -499,17 +499,19 @@ written to ``build/coverage/missed.txt``.
      - Measured
    * - lines of ``rtl/``
      - 90 percent
-     - 94.3 percent of 1,601
+     - 95.4 percent of 1,601
    * - branches of ``rtl/``
      - 90 percent
-     - 96.7 percent of 882
+     - 98.0 percent of 882
    * - cover points of the port checker
      - every one hit
      - 7 of 8 (``c_reset_with_bursts_outstanding`` is never hit)
 
-The RAM wrappers have the lowest line figures (24 and 30 percent), because they
-choose their macro with constant functions that run at elaboration, which
-Verilator counts as lines that never execute. They stay in the measure.
+Every test of the suite passed in that run, with ``accuracy`` reported as
+known. The RAM wrappers have the lowest line figures (24 and 30 percent),
+because they choose their macro with constant functions that run at
+elaboration, which Verilator counts as lines that never execute. They stay
+in the measure.
 
 Instrumentation costs little in the top-level simulations. ``top_normal``
 simulated in 26 seconds with coverage and 29 seconds without it, on the

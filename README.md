@@ -113,7 +113,7 @@ to the floorplan stage at 3.0 ns, slow corner).
 | 4-layer 256-QAM hard decision, gap to a floating-point sphere decoder | <= 1.0 dB | 0.00 dB | `make accuracy` |
 | Default-budget LLRs within 2 LSB of clipped max-log (20 to 35 dB pooled) | >= 95% of bits | 93.1% (missed) | `make accuracy` |
 | Channel fetch rate with bursts outstanding 256 cycles | 0.5 beat per cycle | 0.500 (0.469 with 256 cycles to the first beat) | `make unit-chan_fetch` |
-| Line and branch coverage of `rtl/` over the whole suite | 90% each | 94.3% of lines, 96.7% of branches | `make coverage` |
+| Line and branch coverage of `rtl/` over the whole suite | 90% each | 95.4% of lines, 98.0% of branches | `make coverage` |
 | Cover points of the test plan | every one hit | 7 of 8 (missed) | `make coverage` |
 | Dispatcher and egress proofs | every property | all pass to 16 and 20 cycles from reset, three of each harness without a bound | `make formal` |
 
