@@ -39,7 +39,7 @@ failures as known.
 - ``asd_rotate`` synthesizes to about 151,000 cells (``make syn-unit``, 1.05 ns of setup slack at the slow corner). The 48 multipliers of y~ and the 21 of the per-group values are rebuilt for every RE, and the per-group values travel with each RE through four pipeline stages instead of being held once per group.
 - The bank claim of the channel fetch unit depends in the same cycle on ``store_fetch_bank_busy``, which the channel store forms without a register from the symbol table, and the claim clears 819 valid bits in the store. That path crosses two units and has only been timed unit by unit.
 - The timed egress synthesizes to about 76,000 cells. Most of it is the reorder-buffer entry state (valid, erasure and sequence bits of 512 entries in flops, with three write ports) and the six-stage delay line of 306-bit words before the FIFO.
-- Most properties of the dispatcher and egress proofs hold only to a bound, 16 and 20 cycles from reset (``make formal``), with one PE, a four-entry ready-queue RAM, eight reorder-buffer entries and a four-word FIFO. abc pdr proves three properties of each harness without a bound (listed in the verification plan), and on the others it had not converged after ten minutes.
+- Most properties of the dispatcher and egress proofs hold only to a bound, 16 and 20 cycles from reset (``make formal``), with one PE, a four-entry ready-queue RAM, eight reorder-buffer entries and a four-word FIFO. abc pdr proves three properties of each harness without a bound (listed in the verification plan), and it did not close the others within the 300 seconds that ``make formal`` allows.
 - With the default LLR scale (1.0) and search clip (8.0), every LLR of a 16-QAM symbol at 20 dB and above sits at the clip of 8, and the LLR step is one natural-log unit. The LLR arithmetic is checked bit for bit by ``unit-llr``, but a planted half-size LLR rounding constant passes ``top_one_pe``, whose LLRs are all at the clip.
 - The full design projects to about nine million cells (24 PEs of about 299,000 and a QR engine of about 1.2 million), so it has not been synthesized as a whole, and place and route at full size is out of reach of the flow here. ``make synth`` and ``make pnr`` do not exist yet.
 - The mutant table ``dv/mutants/table.tsv`` has not been drawn, so ``make mutants`` fails, and the CI command with it, until the first draw is committed. The lines are drawn once the search and channel paths have been reworked for area, so that the drawn lines stay in the design.

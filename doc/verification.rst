@@ -618,9 +618,9 @@ in a pass. A time-out, an undecided proof or a missing tool is a failure.
      - 20 cycles from reset
      - ``p_drop_only_when_full``, ``p_word_was_read``, ``p_word_on_its_slot``
 
-The other properties hold to the bound only. abc pdr had not closed them
-after ten minutes on the dispatcher harness and three on the egress
-harness, so they are left out of the ``unbounded`` task. The bounded proofs
+The other properties hold to the bound only. abc pdr did not close them
+within the task's 300-second limit, so they are left out of the
+``unbounded`` task. The bounded proofs
 take most of the time of ``make formal``. With two jobs on a loaded
 8-core machine the dispatcher proof took 1,440 seconds and the egress proof
 1,195 seconds, and the four other runs under a minute each.
