@@ -7,8 +7,10 @@ meeting on one state, full queues, errors and resets in mid-operation) and
 recomputed its budgets. A second review of the revised plan added rows 13 to
 18. Rows 19 to 23 come from the review of the registered result collector,
 the two-port RAM banks of the ingest and the egress, and the QR arithmetic
-with a shorter Q part. Every fix below is in the specification or, for row
-21, in the RTL, and none of them eases a requirement.
+with a shorter Q part, and rows 24 and 25 from the review of two storage
+schemes for the RE buffer and the reorder buffer that were then not adopted.
+Every fix below is in the specification or, for row 21, in the RTL, and none
+of them eases a requirement.
 The last column names the test or run in ``dv/`` that covers the
 case, with its status in the test plan.
 
@@ -242,6 +244,33 @@ case, with its status in the test plan.
        error 1.6 LSB.
      - ``unit-qr`` (bit-exact rows of this kind), ``model-qr`` for columns
        above the noise
+   * - 24
+     - A scheme that kept the RE buffer's (tag, k) as entry records in RAM,
+       with a 12-bit generation per tag and stale entries judged on read,
+       let a stale record pass as live after the generation wrapped. Tag 0
+       carries 1,100 REs, an overlap flush cuts it at k = 600, and 4,095
+       further symbols of one RE on tag 0 never read entries 1 to 75 and
+       600 to 1,023. The next symbol on tag 0 then sees those entries as
+       live: its reads of REs 600 to 1,023 hit with the old samples, and its
+       beat for RE 1 waits 3,301 cycles, so nearly the whole symbol is lost.
+       At the shortest legal symbols this takes 3.2 ms. The checker of that
+       scheme restated the RTL's own live test, so it could not see it.
+     - major
+     - The scheme is not adopted, and the entries keep (tag, k) in flops
+       with the parallel flush compare. A later attempt needs a background
+       scrub of stale records and a checker with its own occupant model.
+     - none needed while the entries are flops
+   * - 25
+     - A scheme that kept the reorder buffer's entry state as one record per
+       write source in RAM decided a hit by any source whose record held
+       the seq. A stale LLR word of a flushed RE then won over a current
+       erasure of the RE with the same 16-bit seq 65,536 REs later, and the
+       word left with old data and no erasure flag.
+     - minor
+     - The scheme is not adopted, and the entry state stays in flops, where
+       the last write of an entry wins. A later attempt must clear the other
+       sources' records on every write.
+     - none needed while the entry state is in flops
 
 Noted and not a fault: at L = 1,024 the time limit keeps budgets at about 220
 nodes or less, so the cap of 256 takes effect only above an L of about 1,150.
