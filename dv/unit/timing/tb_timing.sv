@@ -869,6 +869,31 @@ module tb_timing;
           "lowered L cuts at k %0d", symbols[first_symbol+1].limit));
     check(symbols[first_symbol+2].egr_k == MAX_RE, "symbol after the cuts is whole");
 
+    // Strobe gap at the last RE of the older symbol
+    // The gaps step one cycle at a time across the older symbol's last RE. Only the first gap
+    // cuts it, and at the others the first overlapped k equals the live limit, so no flush is due.
+    begin
+      longint last_offset;
+      longint past_offset;
+      int boundary_flushes;
+      last_offset = offset(longint'(P_DEFAULT), longint'(MAX_RE) - 1);
+      past_offset = offset(longint'(P_DEFAULT), longint'(MAX_RE));
+      flushes_before = model_flushes;
+      boundary_flushes = 0;
+      for (longint gap = last_offset + 1; gap <= past_offset + 2; gap++) begin
+        first_symbol = num_symbols;
+        base = cyc + 10;
+        strobe_at(base, SLOT_W'(10), SYMIDX_W'(0));
+        strobe_at(base + gap, SLOT_W'(10), SYMIDX_W'(1));
+        wait_idle();
+        if (symbols[first_symbol].limit < MAX_RE) boundary_flushes++;
+        check(symbols[first_symbol+1].egr_k == MAX_RE, $sformatf(
+              "symbol after a gap of %0d is whole", gap));
+      end
+      check(boundary_flushes == 1 && model_flushes == flushes_before + 1,
+            "one flush across the last-RE gaps");
+    end
+
     // Ignored strobes while a symbol runs: a bad pacing, then a bank count mismatch
     ignored_before = model_ignored;
     first_symbol = num_symbols;
