@@ -706,6 +706,25 @@ module tb_re_ingest;
     expect_count("late", seen_late, 0);
     release_all();
 
+    // TWO ENTRIES WITH ONE SYMBOL INDEX
+    // As above, but both symbols carry index 10. The cut symbol stays valid while the newer one
+    // runs, and every beat after the newer strobe must map to the newer entry.
+    start_scenario("cut symbol and a newer symbol with the same index");
+    base = cycle + 2;
+    id_first = add_symbol(2, 10, base, 600, P_2, 3000, 1'b0);
+    for (int k = 0; k < 2200; k++) add_beat(base + STROBE_TO_VISIBLE, 10, k);
+    deadline = slot_of(2, 1000);
+    add_command(deadline, CMD_LIMIT, 2, 1200);
+    add_command(deadline + 3, CMD_FLUSH, 2, 1200);
+    id_second = add_symbol(3, 10, slot_of(2, 1199) + 2 - 128, 128, P_2, 1500, 1'b0);
+    for (int k = 0; k < 1500; k++) add_beat(symbols[3].visible, 10, k);
+    run_until(slot_of(3, 1499) + 8);
+    expect_hits(id_first, 0, 1199, -1, -1);
+    expect_hits(id_second, 0, 1499, -1, -1);
+    expect_count("late", seen_late, 0);
+    expect_count("sequence", seen_sequence, 0);
+    release_all();
+
     // ABORT
     start_scenario("abort in mid-symbol then a full symbol");
     base = cycle + 2;
