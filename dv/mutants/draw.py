@@ -85,18 +85,23 @@ def mutate(text, operator):
 
 
 def unit_tests():
-    # Each RTL file goes to the unit test with the smallest file list that holds it.
+    # Each RTL file goes to the unit test with the smallest file list that holds it. A unit
+    # test that replaces a design module with its own stand-in (pe_array has a dummy asd_pe)
+    # is taken only when no other holds the file, because the stand-in may be the only user.
     owners = {}
     for line in TESTS_LIST.read_text().splitlines():
         match = re.match(r"^(\S+)\s.*\bmake unit-(\S+)\s*$", line)
         if not match:
             continue
         test, unit = match.groups()
-        files = [entry.strip() for entry in (ROOT / "dv" / "unit" / unit / "files.f").read_text()
-                 .splitlines() if entry.strip().startswith("rtl/")]
+        entries = [entry.strip() for entry in (ROOT / "dv" / "unit" / unit / "files.f").read_text()
+                   .splitlines()]
+        files = [entry for entry in entries if entry.startswith("rtl/")]
+        stand_in = any(re.match(r"dv/unit/.*/asd_\w+\.sv$", entry) for entry in entries)
         for path in files:
-            if path not in owners or len(files) < owners[path][1]:
-                owners[path] = (test, len(files))
+            rank = (stand_in, len(files))
+            if path not in owners or rank < owners[path][1]:
+                owners[path] = (test, rank)
     return {path: test for path, (test, _) in owners.items()}
 
 

@@ -40,8 +40,8 @@ def locate(row):
     return matches[0] if len(matches) == 1 else None
 
 
-def run_mutant(row, command, timeout):
-    work = WORK / row["id"]
+def run_mutant(row, command, timeout, base):
+    work = base / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     for name in COPIED:
@@ -87,6 +87,7 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("-t", "--timeout", type=int, default=1800, help="wall-clock seconds per mutant")
     parser.add_argument("--record", action="store_true", help="write the outcomes into the table")
+    parser.add_argument("--work", type=Path, default=WORK, help="folder of the mutant copies")
     parser.add_argument("ids", nargs="*", help="run only these rows")
     args = parser.parse_args()
 
@@ -108,7 +109,7 @@ def main():
     # RUNS
     outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_mutant, row, commands[row["test"]], args.timeout) for row in rows]
+        futures = [pool.submit(run_mutant, row, commands[row["test"]], args.timeout, args.work) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, outcome, seconds = future.result()
             outcomes[row["id"]] = outcome
@@ -128,7 +129,7 @@ def main():
         if outcome in ("does not build", "line gone"):
             print(f"mutants: {row['id']} {outcome}, so its row must be removed")
         else:
-            print(f"mutants: {row['id']} {outcome} in {row['test']}, log {WORK / row['id'] / 'test.log'}")
+            print(f"mutants: {row['id']} {outcome} in {row['test']}, log {args.work / row['id'] / 'test.log'}")
     if waived > MAX_WAIVED:
         print(f"mutants: {waived} rows waived, at most {MAX_WAIVED} allowed")
         failed += 1
