@@ -525,13 +525,91 @@ bit of the five points, and the requirement applies to the pooled figure.
    * - 35 dB
      - 100.0 percent
 
+Mutants
+~~~~~~~
+
+The mutants are deliberate test bugs. Each is a one-line fault applied to a
+copy of ``rtl/`` in ``build/mutants/<id>/``, never to the design, and run
+against one test. The rows are kept in ``dv/mutants/table.tsv`` with the
+file, line, kind, old text, new text, test and result of each.
+
+The lines were drawn by ``dv/mutants/draw.py`` with seed 7 (``draw.py
+--table dv/mutants/table.tsv --seed 7``), which shuffles the eligible lines
+of every ``rtl/asd_*.sv`` file with ``shuf`` and takes 15 control and 15 data
+lines. A line counts as control when it holds a condition, a comparison, a
+logic operator or a write of a valid, ready, state, count or pointer
+signal. The fault of each line is the first operator of a fixed list that
+applies, starting from a seeded position in the list. The test is the unit
+test with the smallest file list that holds the file, passing over a unit
+test that stands in for one of the design's modules, and ``top_one_pe``
+where no unit test holds it.
+
+The table was committed before any run. A row leaves it only when its
+mutant does not build or its line is gone, and a later draw only adds rows
+with new ids, so that the table keeps 30 rows that build.
+
+``make mutants`` runs every row, two at a time with ``JOBS=2``. A row is
+killed when its test fails, which includes the testbench's cycle watchdog.
+A build error or a wall-clock time-out is not a kill. The target fails when
+the table is missing or empty, when a row is not killed and is neither proved
+equivalent nor waived, or when more than two rows are waived.
+
+.. list-table:: Mutant results
+   :header-rows: 1
+
+   * - Result
+     - Rows
+   * - killed
+     - 28
+   * - waived (M11, M30)
+     - 2
+   * - left the table (no build, line gone)
+     - 0
+
+The first run killed 23 rows and took 39 minutes (``make mutants
+JOBS=2`` on a shared machine), most of it in the five builds of the channel
+fetch unit test. Seven rows survived it:
+
+.. list-table:: Survivors of the first run
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Action
+   * - M02
+     - ``asd_timing`` takes the cut count on every step but the take step
+     - The timing unit test now steps a strobe gap one cycle at a time
+       across the older symbol's last RE. Where the first overlapped k
+       equals the live limit no flush is due, and the mutant flushes. Killed.
+   * - M11
+     - ``asd_timing`` resets ``counts_ok_q`` to 1
+     - Waived with the reason in the table and in the known issues.
+   * - M12
+     - ``asd_re_ingest`` marks the other entries newer when an entry
+       becomes valid
+     - The ingest unit test now has a cut symbol and a newer symbol with
+       the same index, whose beats must map to the newer entry. Killed.
+   * - M16, M20, M23
+     - a label of the Gray neighbor tables in ``asd_pe_pkg``
+     - The PE array unit test runs a stand-in PE that never reads the
+       tables. The rows were moved to ``unit-pe``, which kills all three,
+       and the draw now passes over such a unit test.
+   * - M30
+     - ``asd_dispatch`` casts the allowance to ``POOL_W - 1`` bits
+     - Waived. The mutant is equivalent, because ``head_allowance_q`` is
+       ``BUDGET_W`` bits wide and the cast only zero-extends it, but ``eqy``
+       on the whole unit (8,092 partitions) did not finish, and with the
+       partitions merged it crashed.
+
+The rows changed after the first run (M02, M12, M16, M20 and M23) were run
+again on their own with ``dv/mutants/run.py``, and each was killed. The
+whole table has not been run again since.
+
 Planted faults
 ~~~~~~~~~~~~~~
 
-The faults below are deliberate test bugs. Each was applied to a copy of
-``rtl/`` in the build folder, never to the design, and run against the test
-named in the table. These are spot checks of the tests, not the mutant
-campaign, which is not built yet.
+The faults below were planted by hand before the mutant table, in the same
+way, as spot checks of the tests.
 
 .. list-table:: Planted faults
    :header-rows: 1

@@ -83,6 +83,8 @@ run and reported as known.
 
 Other targets: `make accuracy` (the requirements' accuracy figures),
 `make formal` (bounded proofs of the dispatcher and the egress),
+`make mutants` (the one-line faults of `dv/mutants/table.tsv`, each run on
+a copy of `rtl/` against its test),
 `make syn-unit UNIT=<module> FILES=<file list>` (ASAP7 synthesis of one unit
 to the floorplan stage at 3.0 ns, slow corner).
 
@@ -119,5 +121,5 @@ floorplan stage, before placement):
 | `asd_egress` | +1.15 ns | 76,050 and 25 RAM macros |
 
 Not run yet: synthesis of the whole QR engine, of the PE array and of the
-full design (`make synth`), place and route (`make pnr`), the coverage and
-mutant targets, and gate-level simulation. These targets do not exist yet.
+full design (`make synth`), place and route (`make pnr`), the coverage
+target, and gate-level simulation. These targets do not exist yet.
