@@ -100,6 +100,10 @@ and `make unit-<name>` or `python3 dv/run_tests.py <test>` runs one.
 default).
 
 Other targets: `make accuracy` (the requirements' accuracy figures) and
+Other targets: `make accuracy` (the requirements' accuracy figures),
+`make formal` (bounded proofs of the dispatcher and the egress),
+`make mutants` (the one-line faults of `dv/mutants/table.tsv`, each run on
+a copy of `rtl/` against its test),
 `make syn-unit UNIT=<module> FILES=<file list>` (ASAP7 synthesis of one unit
 to the floorplan stage at 3.0 ns, slow corner) and `make synth` (the full
 design at `NUM_PE` = 24, described below). The synthesis targets need the
@@ -216,3 +220,5 @@ FILES=rtl/asd_qr.f`) was started but has not finished, so it has no figure
 here. Not run yet: synthesis of the PE array and of the full design
 (`make synth`), place and route (`make pnr`), the coverage and mutant
 targets, and gate-level simulation. These targets do not exist yet.
+full design (`make synth`), place and route (`make pnr`), the coverage
+target, and gate-level simulation. These targets do not exist yet.
