@@ -128,8 +128,10 @@ case, with its status in the test plan.
        egress read and an erasure write. At P = 3.63 and W = 800 they collide
        on about 30% of REs, and bursts of LLR writes had no port.
      - major
-     - A small write buffer per bank. Reads win and can be served from the
-       buffer, and the buffer's drain time is inside E_TAIL.
+     - Each bank is a two-port RAM, so a write never waits for a read. A
+       small write buffer per bank was the first fix, but a burst of words
+       of one parity overflows any buffer of useful depth (the egress part
+       of the results section derives the bound).
      - ``top_late_burst``, ``top_rob_parity_burst``, ``unit-egress``
    * - 13
      - In per-slot mode an ignored or aborted symbol 0 discarded the slot's

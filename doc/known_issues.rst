@@ -19,8 +19,7 @@ failures as known.
 - The wrap of ``tim_now`` at 2^32 cycles is not simulated. The timing arithmetic is modulo 2^32 by construction, and no test runs long enough to cross it.
 - The timing and register unit tests compare the RTL against cycle models written from the specification by the same designer, with different algorithms (a direct scan over k for the overlap cut, a direct product for every slot cycle). The top-level reference model is the independent check.
 - The reference model follows the channel fetch exactly only for the first load of a test with a fixed-latency memory, and there it assumes windows for two delays the channel section leaves open (claim to first read, 0 or 1 cycle, and last beat of a group to its offer to the QR, 1 to 5 cycles). With the random-latency memory it bounds when each group reaches the store, and its case writer stops when a descriptor binding or a rotation read falls between the bounds.
-- ``asd_re_ingest`` synthesizes to about 78,000 cells besides its four RAM macros, most of them in the (tag, k) flops of the 1,024 buffer entries, their two lookups and the flush compare. A tag RAM would be much smaller but needs another way to free a flushed symbol's entries.
-- The LLR accuracy figure from ``dv/model/accuracy.py`` is 0.807 of bits within 2 LSB of clipped max-log, pooled over 15 to 35 dB at 4 layers, 8 ports and 256-QAM with the default registers, below the requirement's 0.95. It is 0.417 at 15 dB, 0.643 at 20 dB, 0.975 at 25 dB, 0.999 at 30 dB and 1.0 at 35 dB. At 15 and 20 dB an exact single-tree search within the default clip needs thousands of node visits per RE (4,500 on average at 20 dB), against the 84 that the array sustains at P = 3.625, so most bits of the upper levels leave at the search clip while their max-log LLR lies below it. The default budget policy cannot move nodes between REs that are all this hard. K-best with K = 4 as the default gives 0.835 (and a 16-QAM hard-decision gap of 0.41 dB). The hard-decision gaps are 0.05 dB (4x4 16-QAM) and 0.0 dB (4-layer 256-QAM).
+- The LLR accuracy figure from ``dv/model/accuracy.py`` is 0.807 of bits within 2 LSB of clipped max-log, pooled over 15 to 35 dB at 4 layers, 8 ports and 256-QAM with the default registers, below the requirement's 0.95. It is 0.417 at 15 dB, 0.643 at 20 dB, 0.975 at 25 dB, 0.999 at 30 dB and 1.0 at 35 dB. At 15 and 20 dB an exact single-tree search within the default clip needs thousands of node visits per RE (4,500 on average at 20 dB), against the 84 that the array sustains at P = 3.625, so most bits of the upper levels leave at the search clip while their max-log LLR lies below it. The default budget policy cannot move nodes between REs that are all this hard. K-best with K = 4 as the default gives 0.835 (and a 16-QAM hard-decision gap of 0.41 dB). The hard-decision gaps are 0.05 dB (4x4 16-QAM) and 0.0 dB (4-layer 256-QAM). A second rule, tried in the reference model only, completes every path that differs from x_ML with one child per level and bounds the bias of the path's own symbols exactly. It reaches 0.852 pooled with a 16-QAM gap of 0.07 dB, still below 0.95, and it is not in the design or the model.
 - The stored sigma^2 (UQ4.12) is about one LSB at 35 dB, so the clip distance of the search is 6.2 instead of 8.0 natural-log units there (25 instead of 32 LSB at the default LLR scale). The accuracy reference clips where the search clips, so this error is not counted in the LLR figure.
 - The channel fetch unit carries 0.5 beat per cycle only while each burst is outstanding for at most 256 cycles. With 256 cycles from the address handshake to the first beat, the largest latency of the testbench memory, eight 16-beat bursts carry 0.47 beat per cycle (printed by ``unit-chan-fetch``). That is below the QR's rate of one group per 8 cycles but above the 0.28 beat per cycle that a per-symbol reload of 819 groups needs.
 - The channel fetch unit keeps a whole 16-beat noise burst in flops (4,096 bits) and a 128-beat buffer in a two-port RAM, so that noise bursts have full length and eight bursts can be in flight with ``rready`` held high.
@@ -31,36 +30,20 @@ failures as known.
 - ``asd_pe`` synthesizes to 109,098 cells and 4 RAM macros (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``), above the 80,000 cells that the architecture allows one PE. The largest part is the leaf pipeline with the soft-output state of the four contexts (32 counter-hypothesis metrics each, a 32-lane update and the result differences), followed by the partial-sum products, the slicers and the loop registers. The PE array has not been synthesized at full size.
 - ``asd_pe`` meets 3.0 ns at the slow corner with only 0.03 ns of setup slack at the floorplan stage. The worst path runs from the flush inputs through the context kill and the round robin of the result register to the multiplexer of the counter-hypothesis metrics and the 32 difference subtractors.
 - The job store of a PE moves its four 589-bit entries by one place on every cycle, so that S1 reads its job without a multiplexer. These flops toggle on every cycle, which costs power that an addressed register file would not.
-- The PE array collects from the PE result registers with one round robin over all PEs into its output register. The grouped collector of the specification is not built, and ``unit-pe-array`` checks the array against a model of this flat collector.
-- The collector's one-of-24 multiplexer over the PE result registers (875-bit records at ``NUM_PE`` = 24) has not been synthesized or timed.
-- The K-best survivor and candidate lists are held in flops, 15,296 bits per PE and 367,104 bits at ``NUM_PE`` = 24, on top of the depth-first datapath, and the PE array has not been synthesized at full size.
 - The collector has been synthesized at ``NUM_PE`` = 24 only with port shells in place of the search PEs (``syn/shell/``), and ``unit-pe-array`` drives the array through stand-in PEs in its testbench that follow the PE's collection rule, not through ``asd_pe``.
-- ``asd_pkg`` still sets E_TAIL to 128, and the reference model still collects one result per cycle over all contexts. The specification now gives E_TAIL = 144 and the registered collector with its own pick order, so the top-level tests compare against a model that does not yet follow it.
 - The PE's hard-decision assertion is checked only for jobs whose ``widen`` covers the largest bias sum, so the model's raw jobs with a smaller ``widen`` are compared with the model but not checked against the invariant.
 - ``asd_llr`` synthesizes to 77,206 cells (``make syn-unit UNIT=asd_llr FILES=rtl/asd_llr.f``, +0.68 ns at 3.0 ns), above its budget of 60,000. Its 32 exact products per result are 16 x 24-bit Booth products with a saturation test, and most of the area is in them. A gain rounded to 12 significant bits, which changes the arithmetic, gave only 75,037 cells, so the arithmetic was kept.
 - ``make elab`` keeps the hierarchy at NUM_PE=24 and leaves ``asd_pe`` as a black box there. A combinational loop through module ports is found by the flat NUM_PE=1 run only, and at full size by the Verilator lint alone.
-- ``asd_rotate`` synthesizes to about 151,000 cells (``make syn-unit``, 1.05 ns of setup slack at the slow corner). The 48 multipliers of y~ and the 21 of the per-group values are rebuilt for every RE, and the per-group values travel with each RE through four pipeline stages instead of being held once per group.
 - ``asd_rotate`` synthesizes to 134,102 cells with 0.62 ns of setup slack at the slow corner (``make syn-unit UNIT=asd_rotate FILES=rtl/asd_rotate.f JOBS=2``), above its budget of 100,000. The per-group values are formed once per loaded set on half as many multipliers, and the y~ products are summed four at a time without a register per product. Most of what remains is the 48 multipliers of y~ (about 15,000 full adders and 17,500 partial-product gates in the whole unit), which the three-multiplier product needs at one RE every two cycles. Booth-recoded products have not been tried.
-- The bank claim of the channel fetch unit depends in the same cycle on ``store_fetch_bank_busy``, which the channel store forms without a register from the symbol table, and the claim clears 819 valid bits in the store. That path crosses two units and has only been timed unit by unit.
-- The timed egress synthesizes to about 76,000 cells. Most of it is the reorder-buffer entry state (valid, erasure and sequence bits of 512 entries in flops, with three write ports) and the six-stage delay line of 306-bit words before the FIFO.
-- The proofs of the dispatcher and the egress are bounded, at 16 and 20 cycles from reset with one PE, a four-entry ready-queue RAM, eight reorder-buffer entries and a four-word FIFO. They are not part of ``dv/tests.list`` because each run takes several minutes.
-- The full design projects to about 4.4 million cells (24 PEs of about 109,000 and a QR engine of about 1.2 million), so it has not been synthesized as a whole, and place and route at full size is out of reach of the flow here. ``make synth`` and ``make pnr`` do not exist yet.
-- The bank claim of the channel fetch unit depends in the same cycle on ``store_fetch_bank_busy``, which the channel store forms without a register from the symbol table, and the claim clears 819 valid bits in the store. That path crosses two units and has only been timed unit by unit, because the top-level step of ``make synth`` has not been run.
-- With the default LLR scale (1.0) and search clip (8.0), every LLR of a 16-QAM symbol at 20 dB and above sits at the clip of 8, and the LLR step is one natural-log unit. The LLR arithmetic is checked bit for bit by ``unit-llr``, but a planted half-size LLR rounding constant passes ``top_one_pe``, whose LLRs are all at the clip.
-- The full design projects to about nine million cells (24 PEs of about 299,000 and a QR engine of about 1.2 million), so place and route at full size is out of reach of the flow here, and ``make pnr`` does not exist yet.
+- Most properties of the dispatcher and egress proofs hold only to a bound, 16 and 20 cycles from reset (``make formal``), with one PE, a four-entry ready-queue RAM, eight reorder-buffer entries and a four-word FIFO. abc pdr proves three properties of each harness without a bound (listed in the verification plan), and it did not close the others within the 300 seconds that ``make formal`` allows.
 - ``make synth`` has not been run in full. The five small units (``asd_regs``, ``asd_timing``, ``asd_dispatch``, ``asd_chan_fetch``, ``asd_chan_store``) have been run, and the black-box path was checked with ``syn/units_check.list``. The large units and the top-level step, which needs a model of every unit, have not been run, so there is no whole-design figure and the paths between units are not timed yet.
 - ``make synth`` drops the parameters of a black-boxed instance without comparing them with the defaults its unit was built with. A top level at another ``NUM_PE`` would be timed against units built for 24.
 - Writing a timing model took 9 minutes per corner for ``asd_dispatch`` (31,000 cells and 48 RAM macros). The time for the large units is not known.
 - The timing models of ``make synth`` are written at the floorplan stage, with ideal clocks and no wire parasitics, so the paths between units are timed without the wires between them. Hold slack is not reported.
-- The full design projects to about nine million cells (24 PEs of about 299,000 and a QR engine that projected to about 1.2 million before its last arithmetic change), so it has not been synthesized as a whole, and place and route at full size is out of reach of the flow here. ``make synth`` and ``make pnr`` do not exist yet.
-- The coverage target (90 percent of lines and branches with the test plan's cover points) is not built.
 - Mutant M11 (``counts_ok_q <= 1'b1`` in the reset branch of ``asd_timing``) is waived. The register is written at the counts step of every check, before the decision step that alone reads it, and a check cannot start while another runs, so its reset value never reaches an output. An ``eqy`` run on the whole unit did not finish in 10 minutes, so the equivalence is argued, not proved.
 - Mutant M30 (``want`` with the allowance cast to ``POOL_W - 1`` bits in ``asd_dispatch``) is waived. ``head_allowance_q`` is ``BUDGET_W`` bits wide, so the cast only zero-extends it and the sum is unchanged. ``eqy`` on the unit did not finish, and crashed with its partitions merged, so this equivalence is argued, not proved. No further row may be waived.
-- The bounded proofs of the dispatcher and the egress run with ``make formal`` but are not yet part of CI, and no property of them is proved unbounded.
-- Most properties of the dispatcher and egress proofs hold only to a bound, 16 and 20 cycles from reset (``make formal``), with one PE, a four-entry ready-queue RAM, eight reorder-buffer entries and a four-word FIFO. abc pdr proves three properties of each harness without a bound (listed in the verification plan), and on the others it had not converged after ten minutes.
-- Most properties of the dispatcher and egress proofs hold only to a bound, 16 and 20 cycles from reset (``make formal``), with one PE, a four-entry ready-queue RAM, eight reorder-buffer entries and a four-word FIFO. abc pdr proves three properties of each harness without a bound (listed in the verification plan), and it did not close the others within the 300 seconds that ``make formal`` allows.
-- With the default LLR scale (1.0) and search clip (8.0), every LLR of a 16-QAM symbol at 20 dB and above sits at the clip of 8, and the LLR step is one natural-log unit. The LLR arithmetic is checked bit for bit by ``unit-llr``, but a planted half-size LLR rounding constant passes ``top_one_pe``, whose LLRs are all at the clip.
-- The full design projects to about nine million cells (24 PEs of about 299,000 and a QR engine of about 1.2 million), so it has not been synthesized as a whole, and place and route at full size is out of reach of the flow here. ``make synth`` and ``make pnr`` do not exist yet.
-- The mutant table ``dv/mutants/table.tsv`` has not been drawn, so ``make mutants`` fails, and the CI command with it, until the first draw is committed. The lines are drawn once the search and channel paths have been reworked for area, so that the drawn lines stay in the design.
 - The gate-level check of the synthesized netlist (one top-level test, and leaving reset from X in Icarus) is not built.
-- ``make coverage`` fails because the port cover point ``c_reset_with_bursts_outstanding`` is never hit. ``top_reset_traffic`` resets the block after the channel load of its symbol has finished, so no test resets it while channel bursts are outstanding. The line and branch figures meet the 90 percent target.
+- ``asd_re_ingest`` was 78,282 cells besides its RAM macros before its banks became two-port RAMs without write buffers, and has not been synthesized since. Most of it is the (tag, k) flops of the 1,024 buffer entries, their two lookups and the flush compare, well above the budget of 40,000. A scheme with the entry records in RAM was reviewed and not adopted (row 24 of the design review).
+- The timed egress was 76,050 cells besides its RAM macros before its reorder-buffer banks became two-port RAMs without write buffers, and has not been synthesized since. Most of it is the entry state (valid, erasure and sequence bits of 512 entries in flops, with three write ports) and the six-stage delay line of 306-bit words before the FIFO, above the budget of 40,000. A scheme with per-source entry records in RAM was reviewed and not adopted (row 25 of the design review).
+- The egress checker's ``a_word_not_lost`` and ``a_read_takes_port`` restate the RTL's bank enables, so they fail only if those enables change. A lost or misplaced word is caught end to end by ``a_word_data_kept`` and ``a_word_on_its_slot``, which compare the output with the checker's own record of every write.
+- The full design projects to about 3.9 million cells (24 PEs of 109,098, a QR engine of about one million and the other units), so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` does not exist yet.

@@ -525,34 +525,16 @@ bit of the five points, and the requirement applies to the pooled figure.
    * - 35 dB
      - 100.0 percent
 
-Mutants
-~~~~~~~
+Mutant results
+~~~~~~~~~~~~~~
 
-The mutants are deliberate test bugs. Each is a one-line fault applied to a
-copy of ``rtl/`` in ``build/mutants/<id>/``, never to the design, and run
-against one test. The rows are kept in ``dv/mutants/table.tsv`` with the
-file, line, kind, old text, new text, test and result of each.
-
-The lines were drawn by ``dv/mutants/draw.py`` with seed 7 (``draw.py
---table dv/mutants/table.tsv --seed 7``), which shuffles the eligible lines
-of every ``rtl/asd_*.sv`` file with ``shuf`` and takes 15 control and 15 data
-lines. A line counts as control when it holds a condition, a comparison, a
-logic operator or a write of a valid, ready, state, count or pointer
-signal. The fault of each line is the first operator of a fixed list that
-applies, starting from a seeded position in the list. The test is the unit
-test with the smallest file list that holds the file, passing over a unit
-test that stands in for one of the design's modules, and ``top_one_pe``
-where no unit test holds it.
-
-The table was committed before any run. A row leaves it only when its
-mutant does not build or its line is gone, and a later draw only adds rows
-with new ids, so that the table keeps 30 rows that build.
-
-``make mutants`` runs every row, two at a time with ``JOBS=2``. A row is
-killed when its test fails, which includes the testbench's cycle watchdog.
-A build error or a wall-clock time-out is not a kill. The target fails when
-the table is missing or empty, when a row is not killed and is neither proved
-equivalent nor waived, or when more than two rows are waived.
+The mutant table ``dv/mutants/table.tsv`` was drawn with seed 7
+(``dv/mutants/draw.py --table dv/mutants/table.tsv --seed 7``), 15 control
+and 15 data lines across every ``rtl/asd_*.sv`` file, and committed before
+any run. The draw, the table and the runner are described under Mutants
+below. The test of a row is the unit test with the smallest file list that
+holds its file, passing over a unit test that stands in for one of the
+design's modules, and ``top_one_pe`` where no unit test holds it.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -611,9 +593,7 @@ Planted faults
 The faults below are deliberate test bugs. Each was applied to a copy of
 ``rtl/`` in the build folder, never to the design, and run against the test
 named in the table. These are spot checks of the tests, made by hand before
-the mutant table described below.
-The faults below were planted by hand before the mutant table, in the same
-way, as spot checks of the tests.
+the mutant table.
 
 .. list-table:: Planted faults
    :header-rows: 1
