@@ -2,7 +2,7 @@
 module tb_pe;
   import asd_pkg::*;
 
-  localparam int MAX_JOBS = 4096;
+  localparam int MAX_JOBS = 8192;
   localparam int WATCHDOG_CYCLES = 2_000_000;
 
   logic clk;
@@ -88,6 +88,15 @@ module tb_pe;
       end
       if (mode == "all" || (mode == "df") == (job_start[num_jobs].search_mode == SEARCH_DF)) begin
         num_jobs++;
+      end
+    end
+    while (!$feof(
+        file
+    )) begin
+      line = "";
+      void'($fgets(line, file));
+      if (line.len() > 0 && line[0] != "#" && line[0] != "\n") begin
+        $fatal(1, "%s holds more than %0d jobs", path, MAX_JOBS);
       end
     end
     $fclose(file);
