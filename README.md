@@ -99,11 +99,7 @@ and `make unit-<name>` or `python3 dv/run_tests.py <test>` runs one.
 `JOBS` sets the number of parallel tests, proofs and mutants (all cores by
 default).
 
-Other targets: `make accuracy` (the requirements' accuracy figures) and
 Other targets: `make accuracy` (the requirements' accuracy figures),
-`make formal` (bounded proofs of the dispatcher and the egress),
-`make mutants` (the one-line faults of `dv/mutants/table.tsv`, each run on
-a copy of `rtl/` against its test),
 `make syn-unit UNIT=<module> FILES=<file list>` (ASAP7 synthesis of one unit
 to the floorplan stage at 3.0 ns, slow corner) and `make synth` (the full
 design at `NUM_PE` = 24, described below). The synthesis targets need the
@@ -113,60 +109,57 @@ OpenROAD flow in `$FLOW_HOME` and run outside CI.
 
 | Figure | Target | Measured | How |
 |---|---|---|---|
-| Top-level tests, every word, cycle and `tuser` as the model gives | all pass | 31 of 31 pass | `make test` |
-| Throughput at 4 layers, 8 ports, 256-QAM, 20 symbols at NR strobe spacing, four per SNR point from 15 to 35 dB | 91.7 M RE/s, zero deadline misses | no deadline miss, no flush, no erasure at P = 3.625 | `make test` (`top_throughput`) |
+| Top-level tests, every word, cycle and `tuser` as the model gives | all pass | @TOP@ | `make coverage` |
+| Throughput at 4 layers, 8 ports, 256-QAM, 20 symbols at NR strobe spacing, four per SNR point from 15 to 35 dB | 91.7 M RE/s, zero deadline misses | no deadline miss, no flush, no erasure at P = 3.625 | `make coverage` (`top_throughput`) |
 | 4x4 16-QAM hard decision, gap to exhaustive ML at VER 1e-2 | <= 0.5 dB | 0.05 dB | `make accuracy` |
 | 4-layer 256-QAM hard decision, gap to a floating-point sphere decoder | <= 1.0 dB | 0.00 dB | `make accuracy` |
-| Default-budget LLRs within 2 LSB of clipped max-log (15 to 35 dB pooled) | >= 95% of bits | 80.7% (missed) | `make accuracy` |
+| Default-budget LLRs within 2 LSB of clipped max-log, 15 to 35 dB pooled | >= 95% of bits | 80.7% (missed) | `make accuracy` |
 | Channel fetch rate with bursts outstanding 256 cycles | 0.5 beat per cycle | 0.500 (0.469 with 256 cycles to the first beat) | `make unit-chan_fetch` |
-| Line and branch coverage of `rtl/` over the whole suite | 90% each | 95.4% of lines, 98.0% of branches | `make coverage` |
-| Cover points of the test plan | every one hit | 7 of 8 (missed) | `make coverage` |
-| Dispatcher and egress proofs | every property | all pass to 16 and 20 cycles from reset, three of each harness without a bound | `make formal` |
+| Line and branch coverage of `rtl/` over the whole suite | 90% each | @COV@ | `make coverage` |
+| Cover points of the test plan | every one hit | @CP@ | `make coverage` |
+| Dispatcher and egress proofs | every property | @FORMAL@ | `make formal` |
+| One-line RTL faults killed by their tests | every one, at most two waived | 28 of 30 killed, 2 waived | `make mutants` |
 
 The accuracy figures are computed on the bit-exact reference model with the
-default registers. The model matches the RTL word for word in the top-level
-tests, but the accuracy runs themselves are not simulated in RTL.
+default registers (LLR scale 4.0, search clip 8.0). The model matches the
+RTL word for word in the top-level tests, but the accuracy runs themselves
+are not simulated in RTL.
 
 Unit synthesis at 3.0 ns on the ASAP7 slow corner (`make syn-unit`,
-floorplan stage, before placement):
+floorplan stage, before placement). The budgets are those of the
+architecture, in cells besides the RAM macros.
 
-| Unit | Worst setup slack | Cells |
-|---|---|---|
-| `asd_regs` | +1.43 ns | 7,645 |
-| `asd_timing` | +0.68 ns | 37,751 |
-| `asd_re_ingest` | +0.63 ns | 78,282 and 4 RAM macros |
-| `asd_chan_fetch` | +0.54 ns | 33,164 and 4 RAM macros |
-| `asd_qr_level` (largest level of the QR array) | +1.17 ns | 318,507 |
-| `asd_chan_store` | +0.38 ns | 27,610 and 54 RAM macros |
-| `asd_rotate` | +1.05 ns | 150,955 |
-| `asd_chan_store` | +0.76 ns | 27,513 and 54 RAM macros |
-| `asd_rotate` | +0.62 ns | 134,102 |
-| `asd_dispatch` | +0.29 ns | 30,968 and 48 RAM macros |
-| `asd_pe` (one PE, with K-best) | +0.03 ns | 109,098 and 4 RAM macros |
-| `asd_llr` | +0.55 ns | 123,534 |
-| `asd_pe` (one PE, with K-best) | +0.58 ns | 298,767 |
-| `asd_pe_array` at NUM_PE=24 with port shells for the PEs (`syn/shell/asd_pe_array.f`) | +1.27 ns | 112,850, of which about 13,900 outside the 24 shells (one shell alone: 4,122) |
-| `asd_llr` | +0.68 ns | 77,206 |
-| `asd_egress` | +1.15 ns | 76,050 and 25 RAM macros |
+| Unit | Worst setup slack | Cells | Budget |
+|---|---|---|---|
+| `asd_regs` | +1.43 ns | 7,645 | |
+| `asd_timing` | +0.68 ns | 37,751 | |
+| `asd_re_ingest` | @INGS@ | @INGC@ | 40,000 |
+| `asd_chan_fetch` | +0.54 ns | 33,164 and 4 RAM macros | |
+| `asd_chan_store` | +0.38 ns | 27,610 and 54 RAM macros | |
+| `asd_qr_diag` (diagonal cell of the QR array) | +0.49 ns | 21,600 | |
+| `asd_qr_rot` (24-bit R rotation cell of the QR array) | +0.61 ns | 32,604 | |
+| `asd_rotate` | +0.62 ns | 134,102 (missed) | 100,000 |
+| `asd_dispatch` | +0.29 ns | 30,968 and 48 RAM macros | |
+| `asd_pe` (one PE, with K-best) | @PES@ | @PEC@ (missed) | 80,000 |
+| `asd_pe_array` at `NUM_PE` = 24 with port shells for the PEs (`syn/shell/asd_pe_array.f`) | +1.27 ns | 112,850, of which about 13,900 outside the 24 shells | |
+| `asd_llr` | +0.68 ns | 77,206 (missed) | 60,000 |
+| `asd_egress` | @EGRS@ | @EGRC@ | 40,000 |
 
-Not run yet: synthesis of the whole QR engine, of the PE array with its
-search PEs and of the full design (`make synth`), place and route
-(`make pnr`), the coverage and mutant targets, and gate-level simulation.
-These targets do not exist yet.
-Not run yet: synthesis of the whole QR engine, of the PE array and of the
-full design (`make synth`), place and route (`make pnr`) and gate-level
-simulation, whose targets do not exist yet, and the mutant table, which has
-not been drawn.
-full design (`make synth`, see below), place and route (`make pnr`), the
-coverage and mutant targets, and gate-level simulation. Apart from
-`make synth`, these targets do not exist yet.
+Synthesis of the whole QR engine (`make syn-unit UNIT=asd_qr
+FILES=rtl/asd_qr.f`) was started but has not finished, so it has no figure
+against its budget of 1,000,000 cells. Not run yet: the full design
+(`make synth` in full, see below), place and route (`make pnr`) and
+gate-level simulation, whose targets other than `make synth` do not exist
+yet.
 
 ## Full-size synthesis
+
 We synthesize the full design bottom-up, because the flat netlist at
 `NUM_PE` = 24 projects to several million cells and does not fit in the
 24 GiB of the build machine. Every unit is synthesized once at full size
 with the stock OpenROAD flow on ASAP7, and the top level reads the units as
 black boxes through timing models written from them:
+
 - Every line of `syn/units.list` is one run to the first floorplan step,
   with `syn/config.mk` and `syn/constraints.sdc` (3.0 ns, slow corner).
 - A unit that another line reads as a black box also gets a Liberty model
@@ -177,6 +170,7 @@ black boxes through timing models written from them:
 - `asd_top` reads the eleven units it instantiates as black boxes, so its
   run times every path between units, through the reset synchronizer and
   the glue.
+
 `make synth` runs every line in order and then `make synth-report`.
 `make synth-unit UNIT=<module>` runs one line, once the models of its black
 boxes exist. `make synth-report` prints cells, cell area, RAM macros and
@@ -184,6 +178,7 @@ worst setup slack for every run, with the run time of each step and the peak
 memory, and sums the whole design from the units times their instance
 counts plus the top glue. It fails on a missing report, an unparsed line or
 a negative slack.
+
 Every port has a maximum input or output delay of 0.9 ns and a minimum of
 0 ns. The reset is not timed before placement, because its net is not
 buffered yet. It is false-pathed from `rst_n` and into the reset pin of every
@@ -193,11 +188,13 @@ stage. `read_slang` keeps every parameter of a black-boxed unit on its
 instances, and OpenROAD refuses them in the netlist, so
 `syn/blackbox_params.tcl` drops them before synthesis. Every unit is built
 with its default parameters, which are the values at `NUM_PE` = 24.
+
 The small units have been run so far (`make synth-unit`, one run at a time
 with `JOBS=2`). Times are in minutes for synthesis, the floorplan step and
 the timing model, and the peak memory is that of the largest step. The cell
 counts exclude the RAM macros, and the cell area is that of the standard
 cells after synthesis.
+
 | Unit | Cells | Cell area (um2) | RAM macros | Worst setup slack | Synthesis | Floorplan | Model | Peak memory |
 |---|---|---|---|---|---|---|---|---|
 | `asd_regs` | 7,645 | 1,046 | 0 | +1.428 ns | 0.6 | 0.3 | 0.5 | 0.34 GB |
@@ -205,20 +202,15 @@ cells after synthesis.
 | `asd_dispatch` | 30,920 | 4,012 | 48 | +0.287 ns | 1.8 | 0.9 | 18.2 | 0.49 GB |
 | `asd_chan_fetch` | 33,160 | 4,818 | 4 | +0.538 ns | 1.4 | 0.5 | 2.0 | 0.35 GB |
 | `asd_chan_store` | 27,459 | 3,487 | 54 | +0.756 ns | 0.9 | 0.6 | 0.2 | 0.35 GB |
+
 The models of `asd_regs`, `asd_timing` and `asd_dispatch` were written for
 both corners, so their model times are about twice what `make synth` now
 takes. The large units and the top-level step have not been run, so there is
 no whole-design figure yet.
+
 The black-box path was checked with `syn/units_check.list`, in which
 `asd_timing` reads its twelve `asd_timing_slot` instances through their
 model (`make synth-unit` and `make synth-report` with
 `SYNTH_UNITS=syn/units_check.list` and a separate `SYNTH_HOME`). That run
 gives 39,468 cells in all and a worst setup slack of +0.883 ns, against
 36,978 cells and +0.692 ns for `asd_timing` synthesized flat.
-Synthesis of the whole QR engine (`make syn-unit UNIT=asd_qr
-FILES=rtl/asd_qr.f`) was started but has not finished, so it has no figure
-here. Not run yet: synthesis of the PE array and of the full design
-(`make synth`), place and route (`make pnr`), the coverage and mutant
-targets, and gate-level simulation. These targets do not exist yet.
-full design (`make synth`), place and route (`make pnr`), the coverage
-target, and gate-level simulation. These targets do not exist yet.
