@@ -29,7 +29,7 @@ package asd_pkg;
   localparam int E_TAIL = 144;  // search end to output slot
   localparam int MEM_LATENCY_MAX = 256;  // quiet time before the first read after reset
   localparam int EGRESS_LEAD = 8;  // reorder-buffer read ahead of the output slot
-  localparam int SEARCH_FIXED_LAT = 9;  // dispatch to result slot, plus four cycles a node
+  localparam int SEARCH_FIXED_LAT = 9;  // dispatch to finished search, plus four cycles a node
   localparam int L_DEFAULT = 1024;
   localparam int F_DEFAULT = 128;
   localparam logic [31:0] P_DEFAULT = 32'h0003_A000;  // 3.625

@@ -60,7 +60,7 @@ module asd_timing
   // CONSTANTS
   localparam int F_MIN = 64;
   localparam int W_MIN = 192;
-  localparam int COLLECT_MAX = NUM_PE * CTX_PER_PE;  // result-collection delay in cycles
+  localparam int CAPACITY_MARGIN = NUM_PE * CTX_PER_PE;  // capacity checks, NUM_PE * 4 cycles
   localparam int IGNORED_HOLD = 16384;
   localparam int HALF_W = PACE_W / 2;
   localparam int COUNT_W = K_W + 1;
@@ -287,7 +287,7 @@ module asd_timing
         end
         STEP_SPAN: begin
           span_q <= cycle_t'(span_high_q) + cycle_t'(span_low_q);
-          cap_demand_q <= CAP_W'($unsigned(window_q + WINDOW_W'(COLLECT_MAX))) << HALF_W;
+          cap_demand_q <= CAP_W'($unsigned(window_q + WINDOW_W'(CAPACITY_MARGIN))) << HALF_W;
           queue_room_q <= CAP_W'(pend_cfg_q.pacing) * CAP_W'(READY_QUEUE_DEPTH - 2);
           rob_room_q <= CAP_W'(pend_cfg_q.pacing) * CAP_W'(ROB_DEPTH - 2);
           window_ok_q <= (window_q >= WINDOW_W'(W_MIN));
