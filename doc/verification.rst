@@ -554,7 +554,7 @@ A build error or a wall-clock time-out is not a kill. The target fails when
 the table is missing or empty, when a row is not killed and is neither proved
 equivalent nor waived, or when more than two rows are waived.
 
-.. list-table:: Mutant results
+.. list-table:: Mutant results (``make mutants JOBS=2``)
    :header-rows: 1
 
    * - Result
@@ -601,9 +601,8 @@ fetch unit test. Seven rows survived it:
        on the whole unit (8,092 partitions) did not finish, and with the
        partitions merged it crashed.
 
-The rows changed after the first run (M02, M12, M16, M20 and M23) were run
-again on their own with ``dv/mutants/run.py``, and each was killed. The
-whole table has not been run again since.
+The whole table was then run again. It passed with 28 rows killed and the
+two waived rows surviving, in 15 minutes (``make mutants JOBS=2``).
 
 Planted faults
 ~~~~~~~~~~~~~~
