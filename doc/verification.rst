@@ -536,7 +536,7 @@ below. The test of a row is the unit test with the smallest file list that
 holds its file, passing over a unit test that stands in for one of the
 design's modules, and ``top_one_pe`` where no unit test holds it.
 
-.. list-table:: Mutant results
+.. list-table:: Mutant results (``make mutants JOBS=2``)
    :header-rows: 1
 
    * - Result
@@ -583,9 +583,8 @@ fetch unit test. Seven rows survived it:
        on the whole unit (8,092 partitions) did not finish, and with the
        partitions merged it crashed.
 
-The rows changed after the first run (M02, M12, M16, M20 and M23) were run
-again on their own with ``dv/mutants/run.py``, and each was killed. The
-whole table has not been run again since.
+The whole table was then run again. It passed with 28 rows killed and the
+two waived rows surviving, in 15 minutes (``make mutants JOBS=2``).
 
 Planted faults
 ~~~~~~~~~~~~~~
