@@ -140,7 +140,7 @@ architecture, in cells besides the RAM macros.
 | `asd_qr_rot` (24-bit R rotation cell of the QR array) | +0.61 ns | 32,604 | |
 | `asd_rotate` | +0.62 ns | 134,102 (missed) | 100,000 |
 | `asd_dispatch` | +0.29 ns | 30,968 and 48 RAM macros | |
-| `asd_pe` (one PE, with K-best) | @PES@ | @PEC@ (missed) | 80,000 |
+| `asd_pe` (one PE, with K-best) | +0.03 ns | 109,098 and 4 RAM macros (missed) | 80,000 |
 | `asd_pe_array` at `NUM_PE` = 24 with port shells for the PEs (`syn/shell/asd_pe_array.f`) | +1.27 ns | 112,850, of which about 13,900 outside the 24 shells | |
 | `asd_llr` | +0.68 ns | 77,206 (missed) | 60,000 |
 | `asd_egress` | @EGRS@ | @EGRC@ | 40,000 |
