@@ -162,7 +162,7 @@ instances, and OpenROAD refuses them in the netlist, so
 `syn/blackbox_params.tcl` drops them before synthesis. Every unit is built
 with its default parameters, which are the values at `NUM_PE` = 24.
 
-The small units have been run so far (`make synth-unit`, one run at a time
+The small units and `asd_pe` have been run so far (`make synth-unit`, one run at a time
 with `JOBS=2`). Times are in minutes for synthesis, the floorplan step and
 the timing model, and the peak memory is that of the largest step. The cell
 counts exclude the RAM macros, and the cell area is that of the standard
@@ -175,11 +175,13 @@ cells after synthesis.
 | `asd_dispatch` | 30,920 | 4,012 | 48 | +0.287 ns | 1.8 | 0.9 | 18.2 | 0.49 GB |
 | `asd_chan_fetch` | 33,160 | 4,818 | 4 | +0.538 ns | 1.4 | 0.5 | 2.0 | 0.35 GB |
 | `asd_chan_store` | 27,459 | 3,487 | 54 | +0.756 ns | 0.9 | 0.6 | 0.2 | 0.35 GB |
+| `asd_pe` | 298,767 | 36,560 | 0 | +0.577 ns | 22.3 | 4.4 | 2.0 | 1.47 GB |
 
 The models of `asd_regs`, `asd_timing` and `asd_dispatch` were written for
 both corners, so their model times are about twice what `make synth` now
-takes. The large units and the top-level step have not been run, so there is
-no whole-design figure yet.
+takes. The model time grows with the RAM macros more than with the cells.
+The other large units and the top-level step have not
+been run, so there is no whole-design figure yet.
 
 The black-box path was checked with `syn/units_check.list`, in which
 `asd_timing` reads its twelve `asd_timing_slot` instances through their
