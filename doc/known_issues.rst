@@ -44,7 +44,7 @@ failures as known.
 - The full design projects to about nine million cells (24 PEs of about 299,000 and a QR engine of about 1.2 million), so place and route at full size is out of reach of the flow here, and ``make pnr`` does not exist yet.
 - ``make synth`` has not been run in full. The five small units (``asd_regs``, ``asd_timing``, ``asd_dispatch``, ``asd_chan_fetch``, ``asd_chan_store``) and ``asd_pe`` have been run, and the black-box path was checked with ``syn/units_check.list``. The other large units and the top-level step, which needs a model of every unit, have not been run, so there is no whole-design figure and the paths between units are not timed yet.
 - ``make synth`` drops the parameters of a black-boxed instance without comparing them with the defaults its unit was built with. A top level at another ``NUM_PE`` would be timed against units built for 24.
-- Writing a timing model took 9 minutes per corner for ``asd_dispatch`` (31,000 cells and 48 RAM macros) but 2 minutes for ``asd_pe`` (299,000 cells, no RAM macro). The time for the units with many RAM macros, and for ``asd_pe_array`` with its 24 PE models, is not known.
+- Writing a timing model took 9 minutes per corner for ``asd_dispatch`` (31,000 cells and 48 RAM macros) but 2 minutes for ``asd_pe`` (299,000 cells, no RAM macro). The time does not follow the cell count, so it is not known for the other large units.
 - The timing models of ``make synth`` are written at the floorplan stage, with ideal clocks and no wire parasitics, so the paths between units are timed without the wires between them. Hold slack is not reported.
 - The coverage target (90 percent of lines and branches with the test plan's cover points) is not built.
 - The mutant campaign (30 one-line faults drawn across the units, with its table and runner) is not built. Only the planted faults listed in the verification plan have been run.

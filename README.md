@@ -179,9 +179,7 @@ cells after synthesis.
 
 The models of `asd_regs`, `asd_timing` and `asd_dispatch` were written for
 both corners, so their model times are about twice what `make synth` now
-takes. The model time grows with the RAM macros more than with the cells.
-The other large units and the top-level step have not
-been run, so there is no whole-design figure yet.
+takes. The other large units and the top-level step have not been run, so there is no whole-design figure yet.
 
 The black-box path was checked with `syn/units_check.list`, in which
 `asd_timing` reads its twelve `asd_timing_slot` instances through their
