@@ -162,8 +162,8 @@ instances, and OpenROAD refuses them in the netlist, so
 `syn/blackbox_params.tcl` drops them before synthesis. Every unit is built
 with its default parameters, which are the values at `NUM_PE` = 24.
 
-The small units and `asd_pe` have been run so far (`make synth-unit`, one run at a time
-with `JOBS=2`). Times are in minutes for synthesis, the floorplan step and
+The small units and `asd_pe` have been run so far (`make synth-unit`, one
+run at a time with `JOBS=2`). Times are in minutes for synthesis, the floorplan step and
 the timing model, and the peak memory is that of the largest step. The cell
 counts exclude the RAM macros, and the cell area is that of the standard
 cells after synthesis.
@@ -179,7 +179,8 @@ cells after synthesis.
 
 The models of `asd_regs`, `asd_timing` and `asd_dispatch` were written for
 both corners, so their model times are about twice what `make synth` now
-takes. The other large units and the top-level step have not been run, so there is no whole-design figure yet.
+takes. The other large units and the top-level step have not been run, so
+there is no whole-design figure yet.
 
 The black-box path was checked with `syn/units_check.list`, in which
 `asd_timing` reads its twelve `asd_timing_slot` instances through their
