@@ -36,9 +36,9 @@ failures as known.
 - ``make elab`` keeps the hierarchy at NUM_PE=24 and leaves ``asd_pe`` as a black box there. A combinational loop through module ports is found by the flat NUM_PE=1 run only, and at full size by the Verilator lint alone.
 - ``asd_rotate`` synthesizes to 134,102 cells with 0.62 ns of setup slack at the slow corner (``make syn-unit UNIT=asd_rotate FILES=rtl/asd_rotate.f JOBS=2``), above its budget of 100,000. The per-group values are formed once per loaded set on half as many multipliers, and the y~ products are summed four at a time without a register per product. Most of what remains is the 48 multipliers of y~ (about 15,000 full adders and 17,500 partial-product gates in the whole unit), which the three-multiplier product needs at one RE every two cycles. Booth-recoded products have not been tried.
 - Most properties of the dispatcher and egress proofs hold only to a bound, 16 and 20 cycles from reset (``make formal``), with one PE, a four-entry ready-queue RAM, eight reorder-buffer entries and a four-word FIFO. abc pdr proves three properties of each harness without a bound (listed in the verification plan), and it did not close the others within the 300 seconds that ``make formal`` allows.
-- ``make synth`` has not been run in full. The five small units (``asd_regs``, ``asd_timing``, ``asd_dispatch``, ``asd_chan_fetch``, ``asd_chan_store``) have been run, and the black-box path was checked with ``syn/units_check.list``. The large units and the top-level step, which needs a model of every unit, have not been run, so there is no whole-design figure and the paths between units are not timed yet.
+- ``make synth`` has not been run in full. The five small units (``asd_regs``, ``asd_timing``, ``asd_dispatch``, ``asd_chan_fetch``, ``asd_chan_store``) have been run, and ``asd_pe`` before its rework for area, and the black-box path was checked with ``syn/units_check.list``. The other large units and the top-level step, which needs a model of every unit, have not been run, so there is no whole-design figure and the paths between units are not timed yet.
 - ``make synth`` drops the parameters of a black-boxed instance without comparing them with the defaults its unit was built with. A top level at another ``NUM_PE`` would be timed against units built for 24.
-- Writing a timing model took 9 minutes per corner for ``asd_dispatch`` (31,000 cells and 48 RAM macros). The time for the large units is not known.
+- Writing a timing model took 9 minutes per corner for ``asd_dispatch`` (31,000 cells and 48 RAM macros) but 2 minutes for ``asd_pe`` before its rework (299,000 cells, no RAM macro). The time does not follow the cell count, so it is not known for the other large units.
 - The timing models of ``make synth`` are written at the floorplan stage, with ideal clocks and no wire parasitics, so the paths between units are timed without the wires between them. Hold slack is not reported.
 - Mutant M11 (``counts_ok_q <= 1'b1`` in the reset branch of ``asd_timing``) is waived. The register is written at the counts step of every check, before the decision step that alone reads it, and a check cannot start while another runs, so its reset value never reaches an output. An ``eqy`` run on the whole unit did not finish in 10 minutes, so the equivalence is argued, not proved.
 - Mutant M30 (``want`` with the allowance cast to ``POOL_W - 1`` bits in ``asd_dispatch``) is waived. ``head_allowance_q`` is ``BUDGET_W`` bits wide, so the cast only zero-extends it and the sum is unchanged. ``eqy`` on the unit did not finish, and crashed with its partitions merged, so this equivalence is argued, not proved. No further row may be waived.
