@@ -206,7 +206,10 @@ cells after synthesis.
 
 The models of `asd_regs`, `asd_timing` and `asd_dispatch` were written for
 both corners, so their model times are about twice what `make synth` now
-takes. The other large units and the top-level step have not been run, so
+takes. The `asd_chan_store` row predates the register on its bank-busy
+crossing (27,610 cells and +0.38 ns with `make syn-unit`), and the `asd_pe`
+row predates the rework of the PE for area (109,098 cells and +0.03 ns with
+`make syn-unit`), so both units must be run again. The other large units and the top-level step have not been run, so
 there is no whole-design figure yet.
 
 The black-box path was checked with `syn/units_check.list`, in which
