@@ -43,7 +43,7 @@ failures as known.
 - Mutant M11 (``counts_ok_q <= 1'b1`` in the reset branch of ``asd_timing``) is waived. The register is written at the counts step of every check, before the decision step that alone reads it, and a check cannot start while another runs, so its reset value never reaches an output. An ``eqy`` run on the whole unit did not finish in 10 minutes, so the equivalence is argued, not proved.
 - Mutant M30 (``want`` with the allowance cast to ``POOL_W - 1`` bits in ``asd_dispatch``) is waived. ``head_allowance_q`` is ``BUDGET_W`` bits wide, so the cast only zero-extends it and the sum is unchanged. ``eqy`` on the unit did not finish, and crashed with its partitions merged, so this equivalence is argued, not proved. No further row may be waived.
 - The gate-level check of the synthesized netlist (one top-level test, and leaving reset from X in Icarus) is not built.
-- ``asd_re_ingest`` was 78,282 cells besides its RAM macros before its banks became two-port RAMs without write buffers, and has not been synthesized since. Most of it is the (tag, k) flops of the 1,024 buffer entries, their two lookups and the flush compare, well above the budget of 40,000. A scheme with the entry records in RAM was reviewed and not adopted (row 24 of the design review).
-- The timed egress was 76,050 cells besides its RAM macros before its reorder-buffer banks became two-port RAMs without write buffers, and has not been synthesized since. Most of it is the entry state (valid, erasure and sequence bits of 512 entries in flops, with three write ports) and the six-stage delay line of 306-bit words before the FIFO, above the budget of 40,000. A scheme with per-source entry records in RAM was reviewed and not adopted (row 25 of the design review).
+- ``asd_re_ingest`` synthesizes to 56,766 cells and 32 RAM macros with 0.04 ns of setup slack (``make syn-unit UNIT=asd_re_ingest FILES=rtl/asd_re_ingest.f``), above its budget of 40,000 cells, and its slack is thin. Most of it is the (tag, k) flops of the 1,024 buffer entries, their two lookups and the flush compare. A scheme with the entry records in RAM was reviewed and not adopted (row 24 of the design review).
+- ``asd_egress`` synthesizes to 47,123 cells and 25 RAM macros with 1.18 ns of setup slack (``make syn-unit UNIT=asd_egress FILES=rtl/asd_egress.f``), above its budget of 40,000 cells. Most of it is the entry state (valid, erasure and sequence bits of 512 entries in flops, with three write ports) and the six-stage delay line of 306-bit words before the FIFO. A scheme with per-source entry records in RAM was reviewed and not adopted (row 25 of the design review).
 - The egress checker's ``a_word_not_lost`` and ``a_read_takes_port`` restate the RTL's bank enables, so they fail only if those enables change. A lost or misplaced word is caught end to end by ``a_word_data_kept`` and ``a_word_on_its_slot``, which compare the output with the checker's own record of every write.
 - The full design projects to about 3.9 million cells (24 PEs of 109,098, a QR engine of about one million and the other units), so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` does not exist yet.

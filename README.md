@@ -133,7 +133,7 @@ architecture, in cells besides the RAM macros.
 |---|---|---|---|
 | `asd_regs` | +1.43 ns | 7,645 | |
 | `asd_timing` | +0.68 ns | 37,751 | |
-| `asd_re_ingest` | @INGS@ | @INGC@ | 40,000 |
+| `asd_re_ingest` | +0.04 ns | 56,766 and 32 RAM macros (missed) | 40,000 |
 | `asd_chan_fetch` | +0.54 ns | 33,164 and 4 RAM macros | |
 | `asd_chan_store` | +0.38 ns | 27,610 and 54 RAM macros | |
 | `asd_qr_diag` (diagonal cell of the QR array) | +0.49 ns | 21,600 | |
@@ -143,7 +143,7 @@ architecture, in cells besides the RAM macros.
 | `asd_pe` (one PE, with K-best) | +0.03 ns | 109,098 and 4 RAM macros (missed) | 80,000 |
 | `asd_pe_array` at `NUM_PE` = 24 with port shells for the PEs (`syn/shell/asd_pe_array.f`) | +1.27 ns | 112,850, of which about 13,900 outside the 24 shells | |
 | `asd_llr` | +0.68 ns | 77,206 (missed) | 60,000 |
-| `asd_egress` | @EGRS@ | @EGRC@ | 40,000 |
+| `asd_egress` | +1.18 ns | 47,123 and 25 RAM macros (missed) | 40,000 |
 
 Synthesis of the whole QR engine (`make syn-unit UNIT=asd_qr
 FILES=rtl/asd_qr.f`) was started but has not finished, so it has no figure
