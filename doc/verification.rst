@@ -651,7 +651,9 @@ The cover points count only in ``tb_asd_top``, because the checker's own
 self-test drives its inputs without a design. Code outside the measure is
 listed in ``dv/coverage_exclude.txt``, one path pattern (optionally with a
 line range) and its reason per line. Today it holds the testbench, the bound
-checkers and the simulation models of the RAM macros, and no RTL. The
+checkers, the simulation models of the RAM macros, and the RTL files that
+Verilator does not instrument at all (packages, and files of instances and
+continuous assignments only). The
 target fails on a line of the merged data that cannot be parsed, on a file
 of ``rtl/`` without coverage data, on an exclusion that matches nothing and
 on a test that fails. The lines and branches that no test reaches are
@@ -665,16 +667,17 @@ written to ``build/coverage/missed.txt``.
      - Measured
    * - lines of ``rtl/``
      - 90 percent
-     - 95.4 percent of 1,601
+     - 95.7 percent of 1,731
    * - branches of ``rtl/``
      - 90 percent
-     - 98.0 percent of 882
+     - 97.8 percent of 878
    * - cover points of the port checker
      - every one hit
-     - 7 of 8 (``c_reset_with_bursts_outstanding`` is never hit)
+     - 8 of 8
 
-Every test of the suite passed in that run, with ``accuracy`` reported as
-known. The RAM wrappers have the lowest line figures (24 and 30 percent),
+Every test of the suite passed in that run (67 passed, ``accuracy``
+reported as known), and ``top_reset_fetch`` hits the cover point of a reset
+with channel bursts outstanding. The RAM wrappers have the lowest line figures (24 and 30 percent),
 because they choose their macro with constant functions that run at
 elaboration, which Verilator counts as lines that never execute. They stay
 in the measure.
