@@ -117,7 +117,7 @@ OpenROAD flow in `$FLOW_HOME` and run outside CI.
 | Channel fetch rate with bursts outstanding 256 cycles | 0.5 beat per cycle | 0.500 (0.469 with 256 cycles to the first beat) | `make unit-chan_fetch` |
 | Line and branch coverage of `rtl/` over the whole suite | 90% each | 95.7% of 1,731 lines, 97.8% of 878 branches | `make coverage` |
 | Cover points of the test plan | every one hit | 8 of 8 | `make coverage` |
-| Dispatcher and egress proofs | every property | @FORMAL@ | `make formal` |
+| Dispatcher and egress proofs | every property | all pass, to 16 (dispatcher) and 20 (egress) cycles from reset, three properties of each harness without a bound | `make formal` |
 | One-line RTL faults killed by their tests | every one, at most two waived | 28 of 30 killed, 2 waived | `make mutants` |
 
 The accuracy figures are computed on the bit-exact reference model with the
