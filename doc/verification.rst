@@ -371,13 +371,13 @@ it covers, by number.
      - P = 2.0 and only even subcarriers, one beat per cycle into one RE
        buffer bank, ``tready`` checked on every offered cycle
      -
-     - fails, listed in the known issues
+     - passes
    * - ``top_rob_parity_burst``
      - P = 2.0, easy REs fill the budget pool and then alternate with hard
        ones, so results of odd seq reach the egress on nearly every cycle
        for at least 30 words
      - 12
-     - fails, listed in the known issues
+     - passes
    * - ``top_late_burst``
      - late samples make an erasure at every rotation slot for 600 REs
      - 12
