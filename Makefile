@@ -16,6 +16,15 @@ LINT_UNITS := rtl/lint_units.list
 SHIPPED_NUM_PE := 24 1
 SV_SOURCES = $(shell find rtl dv -name '*.sv' | sort)
 
+# COMPILER CACHE
+# Every Verilator build compiles the same run-time library, and several tests build the same
+# model, so C++ objects are cached for the whole run when ccache is installed. The cache lives
+# in the build folder, which a clean clone starts without.
+ifneq ($(shell command -v ccache 2> /dev/null),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
+
 .PHONY: help lint elab test coverage mutants accuracy formal format format-check syn-unit synth \
   synth-unit synth-report
 
@@ -126,10 +135,15 @@ mutants:
 	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) -j $(JOBS)
 
 # UNIT TESTS
+# Most unit testbenches simulate for a few seconds, so their C++ is compiled without
+# optimization, which saves more build time than the simulation loses. The units listed here
+# simulate for longer and keep Verilator's default.
+UNIT_OPTIMIZED := pe_array regs_saturate timing
 unit-%:
 	@dir=$(BUILD)/unit/$*; mkdir -p $$dir; \
 	test -f dv/unit/$*/files.f || { echo "unit-$*: dv/unit/$*/files.f missing"; exit 1; }; \
 	$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique \
+	  $(if $(filter $*,$(UNIT_OPTIMIZED)),,-MAKEFLAGS OPT_FAST=-O0) \
 	  $${EXTRA_VERILATOR_FLAGS:-} -f dv/unit/$*/files.f --top-module tb_$* -Mdir $$dir -j $(BUILD_JOBS) \
 	  > $$dir/build.log 2>&1 || { grep -E '^%' $$dir/build.log | head -40; echo "unit-$*: build FAIL"; exit 1; }; \
 	plusargs=""; \
