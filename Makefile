@@ -137,13 +137,14 @@ mutants:
 # UNIT TESTS
 # Most unit testbenches simulate for a few seconds, so their C++ is compiled without
 # optimization, which saves more build time than the simulation loses. The units listed here
-# simulate for longer and keep Verilator's default.
-UNIT_OPTIMIZED := pe_array regs_saturate timing
+# simulate for longer and take -O1, which builds faster than Verilator's default -Os and runs
+# at least as fast.
+UNIT_LONG_SIMULATION := pe_array regs_saturate timing
 unit-%:
 	@dir=$(BUILD)/unit/$*; mkdir -p $$dir; \
 	test -f dv/unit/$*/files.f || { echo "unit-$*: dv/unit/$*/files.f missing"; exit 1; }; \
 	$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique \
-	  $(if $(filter $*,$(UNIT_OPTIMIZED)),,-MAKEFLAGS OPT_FAST=-O0) \
+	  -MAKEFLAGS OPT_FAST=$(if $(filter $*,$(UNIT_LONG_SIMULATION)),-O1,-O0) \
 	  $${EXTRA_VERILATOR_FLAGS:-} -f dv/unit/$*/files.f --top-module tb_$* -Mdir $$dir -j $(BUILD_JOBS) \
 	  > $$dir/build.log 2>&1 || { grep -E '^%' $$dir/build.log | head -40; echo "unit-$*: build FAIL"; exit 1; }; \
 	plusargs=""; \

@@ -206,11 +206,14 @@ def build(test, num_pe, top_files, jobs):
     suffix = "_coverage" if any(flag.startswith("--coverage") for flag in extra_flags) else ""
     directory = BUILD / f"{top_files.stem}_pe{num_pe}{suffix}"
     directory.mkdir(parents=True, exist_ok=True)
+    # The top-level model builds faster at -O1 than at Verilator's default -Os and simulates
+    # at least as fast.
+    optimization = ["-MAKEFLAGS", "OPT_FAST=-O1"]
     with open(directory / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         command = ["verilator", "--binary", "--timing", "--assert", "-Wall",
                    "--x-assign", "unique", "--x-initial", "unique",
-                   *extra_flags, "--top-module", "tb_asd_top", f"-GNUM_PE={num_pe}",
+                   *optimization, *extra_flags, "--top-module", "tb_asd_top", f"-GNUM_PE={num_pe}",
                    "-f", str(top_files), "-f", str(TB_FILES.relative_to(ROOT)),
                    "-Mdir", str(directory / "obj"), "-j", str(jobs)]
         status = run_logged(command, directory / "build.log", 3600)
