@@ -2,6 +2,7 @@
 
 import argparse
 import concurrent.futures
+import json
 import os
 import re
 import subprocess
@@ -18,6 +19,8 @@ COVERAGE_DATA = ROOT / "build" / "coverage" / "data"
 # runs without instrumentation and keeps the warning.
 COVERAGE_FLAGS = "--coverage-line --coverage-user -Wno-SYNCASYNCNET"
 KNOWN_LINE = re.compile(r"^\s*-\s+``([^`]+)``\s*:\s*(.+)$")
+TOP_COMMAND = re.compile(r"^python3 dv/tb/run_top\.py (\S+)$")
+TOP_DEFINITIONS = ROOT / "dv" / "tests" / "top"
 
 
 def read_tests(path):
@@ -46,6 +49,32 @@ def read_known(path):
             if match:
                 known[match.group(1)] = match.group(2).strip()
     return known
+
+
+# Top-level tests of one NUM_PE share a model, which the first of them builds while the others
+# wait. The longest test of each model starts first, the other tests follow in list order while
+# those models build, and the remaining top-level tests come last, longest first, so that no
+# worker waits for a build or idles at the end. The number of symbols stands for the length.
+def schedule(tests):
+    top = {}
+    for name, command in tests:
+        match = TOP_COMMAND.match(command)
+        if not match:
+            continue
+        try:
+            definition = json.loads((TOP_DEFINITIONS / f"{match.group(1)}.json").read_text())
+        except (OSError, ValueError):
+            continue
+        top[name] = (int(definition.get("num_pe", 24)), len(definition.get("symbols", [])))
+
+    longest = sorted((test for test in tests if test[0] in top),
+                     key=lambda test: -top[test[0]][1])
+    first = []
+    for test in longest:
+        if all(top[test[0]][0] != top[other[0]][0] for other in first):
+            first.append(test)
+    rest = [test for test in longest if test not in first]
+    return first + [test for test in tests if test[0] not in top] + rest
 
 
 def run_one(name, command, timeout, coverage):
@@ -97,7 +126,8 @@ def main():
     coverage = os.environ.get("COVERAGE") == "1"
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, name, command, args.timeout, coverage) for name, command in tests]
+        futures = [pool.submit(run_one, name, command, args.timeout, coverage)
+                   for name, command in schedule(tests)]
         for future in concurrent.futures.as_completed(futures):
             name, status, seconds, log_path = future.result()
             if status == "ok":
