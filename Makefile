@@ -139,7 +139,7 @@ mutants:
 # optimization, which saves more build time than the simulation loses. The units listed here
 # simulate for longer and take -O1, which builds faster than Verilator's default -Os and runs
 # at least as fast.
-UNIT_LONG_SIMULATION := pe_array regs_saturate timing
+UNIT_LONG_SIMULATION := pe_array re_ingest regs_saturate timing
 unit-%:
 	@dir=$(BUILD)/unit/$*; mkdir -p $$dir; \
 	test -f dv/unit/$*/files.f || { echo "unit-$*: dv/unit/$*/files.f missing"; exit 1; }; \
