@@ -47,5 +47,5 @@ failures as known.
 - ``asd_egress`` synthesizes to 47,123 cells and 25 RAM macros with 1.18 ns of setup slack (``make syn-unit UNIT=asd_egress FILES=rtl/asd_egress.f``), above its budget of 40,000 cells. Most of it is the entry state (valid, erasure and sequence bits of 512 entries in flops, with three write ports) and the six-stage delay line of 306-bit words before the FIFO. A scheme with per-source entry records in RAM was reviewed and not adopted (row 25 of the design review).
 - The egress checker's ``a_word_not_lost`` and ``a_read_takes_port`` restate the RTL's bank enables, so they fail only if those enables change. A lost or misplaced word is caught end to end by ``a_word_data_kept`` and ``a_word_on_its_slot``, which compare the output with the checker's own record of every write.
 - The full design projects to about 3.9 million cells (24 PEs of 109,098, a QR engine of about one million and the other units), so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` does not exist yet.
-- ``.ci/run`` took 23 minutes (1,386 seconds) on a clean clone on this 8-core machine. It has not been run on a 2-core machine. Nearly all of it is parallel simulation, so a 2-core machine should take three to four times as long, 70 to 95 minutes by that estimate, which is inside the two-hour limit but not well inside it.
+- ``.ci/run`` has been timed on a clean clone limited to two cores of this 8-core machine (``taskset -c 0,1``, so ``JOBS`` is 2), not on a real 2-core machine, and other jobs ran on the remaining six cores meanwhile. At commit 859a834 it took 41 minutes (2,441 s): lint 73 s, coverage 1,645 s, elab 69 s, formal 244 s and mutants 410 s. The same run at commit e955367, before the build changes, took 77 minutes (4,649 s): lint 81 s, coverage 3,258 s, elab 79 s, formal 258 s and mutants 973 s. Most of the time is the coverage run, in which the model's top-level case writer runs for about 740 s, the top-level simulations take about 590 s of CPU time and the accuracy test about 180 s, and the builds most of the rest. The dispatcher's bounded proof alone takes about 250 s of the formal run. The RE ingest unit test was moved to -O1 after that run and has not been timed in a full run.
 - A collection register that is taken can load again on the same cycle, so a PE's ``result_ready`` depends in that cycle on the round robins of the output and group registers, and the PE's load of a finished context follows it in the same cycle. The data moves one level per cycle, but this control path crosses the array and the PE and has not been timed, because the top-level step of ``make synth`` has not run. ``asd_pe`` alone has 0.03 ns of slack with 0.9 ns of input delay on ``result_ready``.

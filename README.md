@@ -77,7 +77,8 @@ make lint coverage elab formal mutants
 
 This is the command that CI runs through `.ci/run`. It needs Verilator 5,
 slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, Verible and
-Python 3 with NumPy.
+Python 3 with NumPy, and uses ccache when it is installed. On a clean clone
+limited to two cores (`taskset -c 0,1`), `.ci/run` took 41 minutes.
 
 - `make lint` runs Verilator `-Wall` and slang on each shipped build.
 - `make coverage` runs every line of `dv/tests.list` once with coverage
