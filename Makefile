@@ -20,7 +20,7 @@ SV_SOURCES = $(shell find rtl dv -name '*.sv' | sort)
   synth-unit synth-report
 
 help:
-	@echo "targets: lint elab test coverage formal mutants unit-<name> accuracy format format-check syn-unit UNIT=<module> FILES=<list> synth synth-unit UNIT=<module> synth-report"
+	@echo "targets: lint elab test coverage formal mutants unit-<name> accuracy format format-check syn-unit UNIT=<module> FILES=<list> [HIERARCHICAL=1] synth synth-unit UNIT=<module> synth-report"
 
 # LINT
 # Each line of the units list is '<top> <file list> [PARAMETER=value ...]'.
@@ -181,7 +181,7 @@ format-check:
 	$(VERIBLE_FORMAT) --verify --inplace $(SV_SOURCES)
 
 # UNIT SYNTHESIS
-# make syn-unit UNIT=<module> FILES=<file list>
+# make syn-unit UNIT=<module> FILES=<file list> [HIERARCHICAL=1]
 # The flow stops after the first floorplan step, whose timing report is all that is read.
 SYN_WORK = $(abspath $(BUILD))/syn/$(UNIT)
 syn-unit:
@@ -191,7 +191,7 @@ syn-unit:
 	@files=$$(grep -v -E '^\s*(#|$$|\+define|rtl/chk/|dv/bind/|rtl/sim_models/)' $(FILES) | sed 's#^#$(CURDIR)/#' | tr '\n' ' '); \
 	$(MAKE) --no-print-directory -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(SYN_WORK) SYN_UNIT=$(UNIT) SYN_DIR=$(CURDIR)/syn SYN_VERILOG_FILES="$$files" \
-	  NUM_CORES=$(JOBS) $(SYN_WORK)/results/asap7/$(UNIT)/base/2_1_floorplan.odb > $(SYN_WORK)/flow.log 2>&1 || { tail -30 $(SYN_WORK)/flow.log; echo "syn-unit $(UNIT): flow FAIL"; exit 1; }
+	  SYN_HIERARCHICAL=$(HIERARCHICAL) NUM_CORES=$(JOBS) $(SYN_WORK)/results/asap7/$(UNIT)/base/2_1_floorplan.odb > $(SYN_WORK)/flow.log 2>&1 || { tail -30 $(SYN_WORK)/flow.log; echo "syn-unit $(UNIT): flow FAIL"; exit 1; }
 	@$(PYTHON) syn/report.py $(SYN_WORK) $(UNIT)
 
 # FULL-SIZE SYNTHESIS
@@ -212,7 +212,15 @@ synth-unit:
 	@test -n "$$FLOW_HOME" -a -d "$$FLOW_HOME" || { echo "synth-unit: FLOW_HOME is not set FAIL"; exit 1; }
 	@line=$$(awk -v unit="$(UNIT)" '$$1 == unit' $(SYNTH_UNITS)); \
 	test -n "$$line" || { echo "synth-unit: '$(UNIT)' is not a line of $(SYNTH_UNITS) FAIL"; exit 1; }; \
-	read -r unit files blackboxes <<< "$$line"; \
+	read -r unit files fields <<< "$$line"; \
+	blackboxes=; hierarchical=0; \
+	for field in $$fields; do \
+	  case $$field in \
+	    +hierarchical) hierarchical=1 ;; \
+	    +*) echo "synth-unit $$unit: unknown option $$field FAIL"; exit 1 ;; \
+	    *) blackboxes="$${blackboxes:+$$blackboxes }$$field" ;; \
+	  esac; \
+	done; \
 	test -f "$$files" || { echo "synth-unit $$unit: file list $$files missing FAIL"; exit 1; }; \
 	for box in $$blackboxes; do \
 	  model=$(SYNTH_HOME)/$$box/results/asap7/$$box/base/$$box; \
@@ -225,7 +233,8 @@ synth-unit:
 	verilog=$$(grep -v -E '^\s*(#|$$|\+define|rtl/chk/|dv/bind/|rtl/sim_models/)' $$files | sed 's#^#$(CURDIR)/#' | tr '\n' ' '); \
 	flow=($(MAKE) --no-print-directory -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$$work SYN_UNIT=$$unit SYN_DIR=$(CURDIR)/syn SYN_VERILOG_FILES="$$verilog" \
-	  SYN_BLACKBOXES="$$blackboxes" SYN_MODEL_HOME=$(SYNTH_HOME) NUM_CORES=$(JOBS)); \
+	  SYN_BLACKBOXES="$$blackboxes" SYN_HIERARCHICAL=$$hierarchical SYN_MODEL_HOME=$(SYNTH_HOME) \
+	  NUM_CORES=$(JOBS)); \
 	echo "synth-unit $$unit: synthesis and floorplan, log in $$work/flow.log"; \
 	"$${flow[@]}" $$work/results/asap7/$$unit/base/2_1_floorplan.odb > $$work/flow.log 2>&1 \
 	  || { tail -30 $$work/flow.log; echo "synth-unit $$unit: flow FAIL"; exit 1; }; \

@@ -31,6 +31,14 @@ unit_model = $(SYN_MODEL_HOME)/$(1)/results/asap7/$(1)/base/$(1)
 UNIT_LEFS = $(foreach unit,$(SYN_BLACKBOXES),$(call unit_model,$(unit)).lef)
 UNIT_LIBS = $(foreach unit,$(SYN_BLACKBOXES),$(call unit_model,$(unit))_WC.lib)
 
+# HIERARCHICAL SYNTHESIS
+# A unit built from many copies of a few cells is synthesized with its large modules kept, and
+# equal copies merged first, so each cell is mapped once.
+ifeq ($(SYN_HIERARCHICAL),1)
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/dedup.tcl
+endif
+
 export ADDITIONAL_LEFS = $(FAKERAM_LEFS) $(UNIT_LEFS)
 export ADDITIONAL_LIBS = $(FAKERAM_LIBS)
 

@@ -32,18 +32,18 @@ def unit_main(work, unit):
         print(f"syn-unit {unit}: no setup timing in {metrics_path.name} FAIL")
         return 1
 
-    match = re.search(rf"^\s*({NUMBER})\s+(?:{NUMBER}|-)\s+cells\s*$", stat_path.read_text(),
-                      re.MULTILINE)
-    if not match:
-        print(f"syn-unit {unit}: no cell count in {stat_path.name} FAIL")
+    try:
+        stat = read_stat(stat_path, unit, [])
+    except ReportError as error:
+        print(f"syn-unit {unit}: {error} FAIL")
         return 1
-
-    cells = int(float(match.group(1)))
+    cells = stat["cells"] + stat["rams"]
     macros = metrics.get("floorplan__design__instance__count__macros", 0)
     area = metrics.get("floorplan__design__instance__area", 0.0)
     print(f"syn-unit {unit}: worst setup slack {slack / 1000:.3f} ns, TNS {tns / 1000:.3f} ns "
           f"at 3.0 ns, slow corner, floorplan stage")
-    print(f"syn-unit {unit}: {cells} cells after synthesis, {macros} macros, "
+    kept = f", {stat['kept']} kept modules counted per instance" if stat["kept"] else ""
+    print(f"syn-unit {unit}: {cells} cells after synthesis{kept}, {macros} macros, "
           f"{area:.1f} um2 instance area")
     if slack < 0:
         print(f"syn-unit {unit}: negative setup slack FAIL")
@@ -52,53 +52,85 @@ def unit_main(work, unit):
 
 
 # SYNTHESIS STATISTICS
-def read_stat(path, unit, units):
-    if not path.exists():
-        raise ReportError(f"{path} missing")
-    lines = path.read_text().splitlines()
-    try:
-        start = lines.index(f"=== {unit} ===")
-    except ValueError:
-        raise ReportError(f"no statistics of {unit} in {path.name}")
+TOTALS = ("wires", "wire bits", "public wires", "public wire bits", "ports", "port bits",
+          "memories", "memory bits", "processes", "cells", "submodules")
+LOCAL_LEGEND = [r"\+-+Local Count, excluding submodules\.",
+                r"\|\s+\+-Local Area, excluding submodules\.", r"\|\s+\|"]
+WHOLE_LEGEND = [r"\+-+Count including submodules\.", r"\|\s+\+-Area including submodules\.",
+                r"\|\s+\|"]
 
-    legend = [r"\+-+Local Count, excluding submodules\.", r"\|\s+\+-Local Area, excluding submodules\.",
-              r"\|\s+\|"]
+
+def split_sections(lines, path):
+    sections = {}
+    name = None
+    for line in lines:
+        match = re.fullmatch(r"=== (.+) ===", line.strip())
+        if match:
+            name = match.group(1)
+            if name in sections:
+                raise ReportError(f"two sections '{name}' in {path.name}")
+            sections[name] = []
+        elif name is not None:
+            sections[name].append(line)
+    return sections
+
+
+# One module's statistics, or the whole-design summary after the tree of the design hierarchy.
+def read_section(lines, module, path, units, whole):
+    legend = WHOLE_LEGEND if whole else LOCAL_LEGEND
     totals = {}
     types = []
+    submodules = {}
+    group = None
     chip_area = None
-    for line in lines[start + 1:]:
+    count = rf"(?:{NUMBER}|-)" if whole else NUMBER
+    for line in lines:
         text = line.strip()
         if not text or any(re.fullmatch(pattern, text) for pattern in legend):
             continue
-        match = re.fullmatch(rf"({NUMBER})\s+({NUMBER}|-)\s+(\S+(?: \S+)*)", text)
-        if match and match.group(3) in ("wires", "wire bits", "public wires", "public wire bits",
-                                         "ports", "port bits", "memories", "memory bits",
-                                         "processes", "cells"):
-            totals[match.group(3)] = int(float(match.group(1)))
+        match = re.fullmatch(rf"({count})\s+({NUMBER}|-)\s+(\S+(?: \S+)*)", text)
+        if match and match.group(3) in TOTALS:
+            totals[match.group(3)] = 0 if match.group(1) == "-" else int(float(match.group(1)))
+            group = match.group(3)
             continue
-        if match and " " not in match.group(3):
+        if match and match.group(1) != "-" and " " not in match.group(3):
+            name, number = match.group(3), int(float(match.group(1)))
+            if group == "submodules":
+                submodules[name] = number
+                continue
+            if group != "cells":
+                raise ReportError(f"cell {name} outside the cell list in {path.name}")
             # A black-boxed unit has no Liberty view in synthesis, so it has no area here.
-            if match.group(2) == "-" and match.group(3) not in units:
-                raise ReportError(f"cell {match.group(3)} without area in {path.name}")
+            if match.group(2) == "-" and name not in units:
+                raise ReportError(f"cell {name} without area in {path.name}")
             area = 0.0 if match.group(2) == "-" else float(match.group(2))
-            types.append((match.group(3), int(float(match.group(1))), area))
+            types.append((name, number, area))
             continue
-        match = re.fullmatch(rf"Chip area for module '\\{re.escape(unit)}': ({NUMBER})", text)
+        top = "top " if whole else ""
+        match = re.fullmatch(rf"Chip area for {top}module '\\{re.escape(module)}': ({NUMBER})", text)
         if match:
             chip_area = float(match.group(1))
             continue
-        if re.fullmatch(rf"of which used for sequential elements: {NUMBER} \({NUMBER}%\)", text):
+        if re.fullmatch(rf"of which used for sequential elements: {NUMBER} \((?:{NUMBER}|-?nan)%\)",
+                        text):
             continue
         match = re.fullmatch(r"Area for cell type \\(\S+) is unknown!", text)
         if match and match.group(1) in units:
             continue
         raise ReportError(f"unparsed line in {path.name}: '{text}'")
 
-    if "cells" not in totals or chip_area is None:
-        raise ReportError(f"no cell total or chip area in {path.name}")
-    if sum(count for _, count, _ in types) != totals["cells"]:
-        raise ReportError(f"cell types in {path.name} do not add up to {totals['cells']} cells")
+    if chip_area is None:
+        raise ReportError(f"no chip area of {module} in {path.name}")
+    if sum(number for _, number, _ in types) != totals.get("cells", 0):
+        raise ReportError(f"cell types of {module} in {path.name} do not add up to "
+                          f"{totals.get('cells', 0)} cells")
+    if sum(submodules.values()) != totals.get("submodules", 0):
+        raise ReportError(f"submodules of {module} in {path.name} do not add up to "
+                          f"{totals.get('submodules', 0)}")
+    return {"totals": totals, "types": types, "submodules": submodules}
 
+
+def classify(types, path, units):
     stat = {"cells": 0, "area": 0.0, "rams": 0, "ram_area": 0.0, "children": {}}
     for name, count, area in types:
         if STDCELL.search(name):
@@ -108,10 +140,78 @@ def read_stat(path, unit, units):
             stat["rams"] += count
             stat["ram_area"] += area
         elif name in units:
-            stat["children"][name] = count
+            stat["children"][name] = stat["children"].get(name, 0) + count
         else:
             raise ReportError(f"cell {name} in {path.name} is neither an ASAP7 cell, a RAM "
                               f"macro nor a unit")
+    return stat
+
+
+# A hierarchical netlist lists each kept module once. Its cells are counted once per instance,
+# and the sum must match the whole-design summary that Yosys prints after the modules.
+def read_hierarchy(sections, unit, path, units):
+    summary = sections.pop("design hierarchy")
+    modules = {name: read_section(lines, name, path, units, False)
+               for name, lines in sections.items()}
+    if unit not in modules:
+        raise ReportError(f"no statistics of {unit} in {path.name}")
+
+    legends = [index for index, line in enumerate(summary)
+               if re.fullmatch(WHOLE_LEGEND[0], line.strip())]
+    if len(legends) != 2:
+        raise ReportError(f"design hierarchy in {path.name} is not a tree and a summary")
+    tree = summary[legends[0] + 1:legends[1]]
+    whole = read_section(summary[legends[1]:], unit, path, units, True)
+    for line in tree:
+        text = line.strip()
+        if text and not any(re.fullmatch(pattern, text) for pattern in WHOLE_LEGEND) \
+                and not re.fullmatch(rf"{NUMBER}\s+{NUMBER}\s+\S+", text):
+            raise ReportError(f"unparsed line in {path.name}: '{text}'")
+
+    instances = {}
+
+    def visit(name, count, depth):
+        if name not in modules:
+            raise ReportError(f"submodule {name} without statistics in {path.name}")
+        if depth > len(modules):
+            raise ReportError(f"submodule loop through {name} in {path.name}")
+        instances[name] = instances.get(name, 0) + count
+        for child, number in modules[name]["submodules"].items():
+            visit(child, count * number, depth + 1)
+
+    visit(unit, 1, 0)
+    unused = sorted(set(modules) - set(instances))
+    if unused:
+        raise ReportError(f"modules {' '.join(unused)} outside {unit} in {path.name}")
+
+    counted = {}
+    for name, count in instances.items():
+        for cell, number, _ in modules[name]["types"]:
+            counted[cell] = counted.get(cell, 0) + count * number
+    listed = {cell: number for cell, number, _ in whole["types"]}
+    if counted != listed:
+        raise ReportError(f"cells of the kept modules times their instances do not match the "
+                          f"design hierarchy summary in {path.name}")
+    stat = classify(whole["types"], path, units)
+    stat["kept"] = len(modules) - 1
+    return stat
+
+
+def read_stat(path, unit, units):
+    if not path.exists():
+        raise ReportError(f"{path} missing")
+    sections = split_sections(path.read_text().splitlines(), path)
+    if "design hierarchy" in sections:
+        return read_hierarchy(sections, unit, path, units)
+    if list(sections) != [unit]:
+        raise ReportError(f"no statistics of {unit} alone in {path.name}")
+    section = read_section(sections[unit], unit, path, units, False)
+    if "cells" not in section["totals"]:
+        raise ReportError(f"no cell total in {path.name}")
+    if section["submodules"]:
+        raise ReportError(f"submodules without a design hierarchy in {path.name}")
+    stat = classify(section["types"], path, units)
+    stat["kept"] = 0
     return stat
 
 
@@ -187,7 +287,7 @@ def read_units(path):
         fields = line.split()
         if fields and not fields[0].startswith("#"):
             units.append(fields[0])
-            boxed.update(fields[2:])
+            boxed.update(field for field in fields[2:] if not field.startswith("+"))
     if not units:
         raise ReportError(f"no units in {path}")
     return units, boxed
