@@ -102,8 +102,8 @@ and `make unit-<name>` or `python3 dv/run_tests.py <test>` runs one.
 default).
 
 Other targets: `make accuracy` (the requirements' accuracy figures),
-`make syn-unit UNIT=<module> FILES=<file list>` (ASAP7 synthesis of one unit
-to the floorplan stage at 3.0 ns, slow corner) and `make synth` (the full
+`make syn-unit UNIT=<module> FILES=<file list> [HIERARCHICAL=1]` (ASAP7
+synthesis of one unit to the floorplan stage at 3.0 ns, slow corner) and `make synth` (the full
 design at `NUM_PE` = 24, described below). The synthesis targets need the
 OpenROAD flow in `$FLOW_HOME` and run outside CI.
 
@@ -147,9 +147,9 @@ architecture, in cells besides the RAM macros.
 | `asd_llr` | +0.68 ns | 77,206 (missed) | 60,000 |
 | `asd_egress` | +1.18 ns | 47,123 and 25 RAM macros (missed) | 40,000 |
 
-Synthesis of the whole QR engine (`make syn-unit UNIT=asd_qr
-FILES=rtl/asd_qr.f`) was started but has not finished, so it has no figure
-against its budget of 1,000,000 cells. Not run yet: the full design
+The whole QR engine (`asd_qr`) is synthesized hierarchically with
+`make synth-unit UNIT=asd_qr` (see below). It comes to 1,061,307 cells with
++1.10 ns of setup slack, above its budget of 1,000,000 cells. Not run yet: the full design
 (`make synth` in full, see below), place and route (`make pnr`) and
 gate-level simulation, whose targets other than `make synth` do not exist
 yet.
@@ -169,6 +169,9 @@ black boxes through timing models written from them:
   that floorplan.
 - `asd_pe` is synthesized once, and `asd_pe_array` reads it as a black box
   for each of its 24 instances.
+- `asd_qr` carries the option `+hierarchical`. It is synthesized with its
+  large modules kept, after `syn/dedup.py` has merged the copies of each
+  rotation and diagonal cell, so that every distinct cell is mapped once.
 - `asd_top` reads the eleven units it instantiates as black boxes, so its
   run times every path between units, through the reset synchronizer and
   the glue.
@@ -191,7 +194,22 @@ instances, and OpenROAD refuses them in the netlist, so
 `syn/blackbox_params.tcl` drops them before synthesis. Every unit is built
 with its default parameters, which are the values at `NUM_PE` = 24.
 
-The small units and `asd_pe` have been run so far (`make synth-unit`, one
+`read_slang` elaborates every instance into a module of its own, even where
+the parameters are equal, so a flat run maps the 39 rotation cells of the QR
+array one by one. That run had not finished technology mapping after 77
+minutes at 7 GB. For a line with `+hierarchical` (or `HIERARCHICAL=1` with
+`make syn-unit`), `syn/dedup.tcl` passes the elaborated design through
+`syn/dedup.py`, which merges modules of one source module whose contents are
+equal up to their internal net names. The flow's hierarchical mode then keeps
+every module above 1,000 NAND2 equivalents. The 55 modules of `asd_qr` become
+19, among them five rotation cells and two diagonal cells. The report counts
+each kept module once per instance and fails if that sum differs from the
+whole-design summary that Yosys prints. Constants do not cross a kept
+boundary, so the count is somewhat above what a flat run would give, for
+example in the level-0 phase rotator, whose inputs are constant, and in the
+deskew FIFOs, which store the zero upper entries of their level.
+
+The small units, `asd_pe` and `asd_qr` have been run so far (`make synth-unit`, one
 run at a time with `JOBS=2`). Times are in minutes for synthesis, the floorplan step and
 the timing model, and the peak memory is that of the largest step. The cell
 counts exclude the RAM macros, and the cell area is that of the standard
@@ -205,6 +223,7 @@ cells after synthesis.
 | `asd_chan_fetch` | 33,160 | 4,818 | 4 | +0.538 ns | 1.4 | 0.5 | 2.0 | 0.35 GB |
 | `asd_chan_store` | 27,459 | 3,487 | 54 | +0.756 ns | 0.9 | 0.6 | 0.2 | 0.35 GB |
 | `asd_pe` | 298,767 | 36,560 | 0 | +0.577 ns | 22.3 | 4.4 | 2.0 | 1.47 GB |
+| `asd_qr` | 1,061,307 | 131,588 | 0 | +1.101 ns | 22.6 | 26.4 | 5.6 | 4.60 GB |
 
 The models of `asd_regs`, `asd_timing` and `asd_dispatch` were written for
 both corners, so their model times are about twice what `make synth` now
