@@ -22,6 +22,9 @@ module asd_qr_diag #(
   localparam int PAIRS = NUM_ITER / 2;
   localparam int PHASE_FIRST_PAIR = 2;
   localparam logic [17:0] GAIN_INVERSE = 18'd39797;
+  localparam int GAIN_DIGITS = 19;
+  localparam logic [2*GAIN_DIGITS-1:0] ENTRY_DIGITS = gain_digits(ENTRY_GAIN);
+  localparam logic [2*GAIN_DIGITS-1:0] INVERSE_DIGITS = gain_digits(GAIN_INVERSE);
 
   // One vectoring micro-rotation, returning {dir, x, y}. A skipped row leaves both values alone.
   function automatic logic [2*W:0] vector_step(
@@ -42,11 +45,41 @@ module asd_qr_diag #(
     return {dir, x + y_shift, y - x_shift};
   endfunction
 
+  // Gain constant in canonical signed digits ({minus, plus}), seven or eight partial products
+  // where the binary constant has up to ten.
+  function automatic logic [2*GAIN_DIGITS-1:0] gain_digits(input logic [17:0] factor);
+    logic [  GAIN_DIGITS:0] rest;
+    logic [GAIN_DIGITS-1:0] plus;
+    logic [GAIN_DIGITS-1:0] minus;
+    rest  = (GAIN_DIGITS + 1)'(factor);
+    plus  = '0;
+    minus = '0;
+    for (int k = 0; k < GAIN_DIGITS; k++) begin
+      if (rest[1:0] == 2'b01) begin
+        plus[k] = 1'b1;
+        rest = rest - 1'b1;
+      end else if (rest[1:0] == 2'b11) begin
+        minus[k] = 1'b1;
+        rest = rest + 1'b1;
+      end
+      rest = rest >> 1;
+    end
+    return {minus, plus};
+  endfunction
+
+  // Rounded product with a gain constant
   function automatic logic signed [W-1:0] gain(input logic signed [W-1:0] value,
-                                               input logic [17:0] factor);
+                                               input logic [2*GAIN_DIGITS-1:0] digits);
     logic signed [W+18:0] product;
-    product = (W + 19)'(value) * $signed({1'b0, factor});
-    product = product + (W + 19)'(32768);
+    product = (W + 19)'(32768);
+    for (int k = 0; k < GAIN_DIGITS; k++) begin
+      if (digits[k]) begin
+        product = product + ((W + 19)'(value) <<< k);
+      end
+      if (digits[GAIN_DIGITS+k]) begin
+        product = product - ((W + 19)'(value) <<< k);
+      end
+    end
     return product[W+15:16];
   endfunction
 
@@ -60,8 +93,8 @@ module asd_qr_diag #(
 
   always_ff @(posedge clk) begin
     phase_skip_q[0] <= (row_re == '0) && (row_im == '0);
-    phase_x_q[0]    <= gain(row_re, ENTRY_GAIN);
-    phase_y_q[0]    <= gain(row_im, ENTRY_GAIN);
+    phase_x_q[0]    <= gain(row_re, ENTRY_DIGITS);
+    phase_y_q[0]    <= gain(row_im, ENTRY_DIGITS);
   end
 
   always_ff @(posedge clk) begin
@@ -126,7 +159,7 @@ module asd_qr_diag #(
 
   always_ff @(posedge clk) begin
     givens_x_q[GIVENS_STAGES-1] <= givens_skip_q[PAIRS-1] ? givens_x_q[PAIRS-1] : gain(
-        givens_x_q[PAIRS-1], GAIN_INVERSE
+        givens_x_q[PAIRS-1], INVERSE_DIGITS
     );
     givens_skip_q[GIVENS_STAGES-1] <= givens_skip_q[PAIRS-1];
   end

@@ -29,6 +29,10 @@ module asd_qr_rot #(
   localparam int PHASE_FIRST_PAIR = 2;  // after the entry and flip stages
   localparam logic [17:0] GAIN_INVERSE = 18'd39797;
   localparam logic [17:0] GAIN_FORWARD = 18'd107922;
+  localparam int GAIN_DIGITS = 19;
+  localparam logic [2*GAIN_DIGITS-1:0] ENTRY_DIGITS = gain_digits(ENTRY_GAIN);
+  localparam logic [2*GAIN_DIGITS-1:0] INVERSE_DIGITS = gain_digits(GAIN_INVERSE);
+  localparam logic [2*GAIN_DIGITS-1:0] FORWARD_DIGITS = gain_digits(GAIN_FORWARD);
 
   // One micro-rotation of (a, b) in the given direction, returning {a, b}.
   function automatic logic [2*W-1:0] rotate_step(input logic signed [W-1:0] a,
@@ -56,11 +60,41 @@ module asd_qr_rot #(
     return rotate_step(first_step[2*W-1:W], first_step[W-1:0], k + 1, dir[1], skip);
   endfunction
 
+  // Gain constant in canonical signed digits ({minus, plus}), seven or eight partial products
+  // where the binary constant has up to ten.
+  function automatic logic [2*GAIN_DIGITS-1:0] gain_digits(input logic [17:0] factor);
+    logic [  GAIN_DIGITS:0] rest;
+    logic [GAIN_DIGITS-1:0] plus;
+    logic [GAIN_DIGITS-1:0] minus;
+    rest  = (GAIN_DIGITS + 1)'(factor);
+    plus  = '0;
+    minus = '0;
+    for (int k = 0; k < GAIN_DIGITS; k++) begin
+      if (rest[1:0] == 2'b01) begin
+        plus[k] = 1'b1;
+        rest = rest - 1'b1;
+      end else if (rest[1:0] == 2'b11) begin
+        minus[k] = 1'b1;
+        rest = rest + 1'b1;
+      end
+      rest = rest >> 1;
+    end
+    return {minus, plus};
+  endfunction
+
+  // Rounded product with a gain constant
   function automatic logic signed [W-1:0] gain(input logic signed [W-1:0] value,
-                                               input logic [17:0] factor);
+                                               input logic [2*GAIN_DIGITS-1:0] digits);
     logic signed [W+18:0] product;
-    product = (W + 19)'(value) * $signed({1'b0, factor});
-    product = product + (W + 19)'(32768);
+    product = (W + 19)'(32768);
+    for (int k = 0; k < GAIN_DIGITS; k++) begin
+      if (digits[k]) begin
+        product = product + ((W + 19)'(value) <<< k);
+      end
+      if (digits[GAIN_DIGITS+k]) begin
+        product = product - ((W + 19)'(value) <<< k);
+      end
+    end
     return product[W+15:16];
   endfunction
 
@@ -75,11 +109,11 @@ module asd_qr_rot #(
     // A skipped row keeps its value, except at level 0 where it takes the gain K.
     always_ff @(posedge clk) begin
       if (!diag_rot_phase_skip[0]) begin
-        phase_re_q[0] <= gain(row_re, ENTRY_GAIN);
-        phase_im_q[0] <= gain(row_im, ENTRY_GAIN);
+        phase_re_q[0] <= gain(row_re, ENTRY_DIGITS);
+        phase_im_q[0] <= gain(row_im, ENTRY_DIGITS);
       end else if (SKIP_GAIN) begin
-        phase_re_q[0] <= gain(row_re, GAIN_FORWARD);
-        phase_im_q[0] <= gain(row_im, GAIN_FORWARD);
+        phase_re_q[0] <= gain(row_re, FORWARD_DIGITS);
+        phase_im_q[0] <= gain(row_im, FORWARD_DIGITS);
       end else begin
         phase_re_q[0] <= row_re;
         phase_im_q[0] <= row_im;
@@ -191,8 +225,8 @@ module asd_qr_rot #(
         state_re_q[GIVENS_STAGES-1] <= state_re_q[GIVENS_STAGES-2];
         state_im_q[GIVENS_STAGES-1] <= state_im_q[GIVENS_STAGES-2];
       end else begin
-        state_re_q[GIVENS_STAGES-1] <= gain(state_re_q[GIVENS_STAGES-2], GAIN_INVERSE);
-        state_im_q[GIVENS_STAGES-1] <= gain(state_im_q[GIVENS_STAGES-2], GAIN_INVERSE);
+        state_re_q[GIVENS_STAGES-1] <= gain(state_re_q[GIVENS_STAGES-2], INVERSE_DIGITS);
+        state_im_q[GIVENS_STAGES-1] <= gain(state_im_q[GIVENS_STAGES-2], INVERSE_DIGITS);
       end
       next_re_q[GIVENS_STAGES-1] <= next_re_q[GIVENS_STAGES-2];
       next_im_q[GIVENS_STAGES-1] <= next_im_q[GIVENS_STAGES-2];
