@@ -120,6 +120,7 @@ OpenROAD flow in `$FLOW_HOME` and run outside CI.
 | Line and branch coverage of `rtl/` over the whole suite | 90% each | 95.7% of 1,731 lines, 97.8% of 878 branches | `make coverage` |
 | Cover points of the test plan | every one hit | 8 of 8 | `make coverage` |
 | Dispatcher and egress proofs | every property | all pass, to 16 (dispatcher) and 20 (egress) cycles from reset, three properties of each harness without a bound | `make formal` |
+| Whole QR engine at 3.0 ns, ASAP7 slow corner, floorplan stage | at most 1,000,000 cells, positive setup slack | 958,421 cells, no RAM macro, +1.05 ns | `make synth-unit UNIT=asd_qr` |
 | One-line RTL faults killed by their tests | every one, at most two waived | 28 of 30 killed, 2 waived | `make mutants` |
 
 The accuracy figures are computed on the bit-exact reference model with the
@@ -148,8 +149,10 @@ architecture, in cells besides the RAM macros.
 | `asd_egress` | +1.18 ns | 47,123 and 25 RAM macros (missed) | 40,000 |
 
 The whole QR engine (`asd_qr`) is synthesized hierarchically with
-`make synth-unit UNIT=asd_qr` (see below). It comes to 1,061,307 cells with
-+1.10 ns of setup slack, above its budget of 1,000,000 cells. Not run yet: the full design
+`make synth-unit UNIT=asd_qr` (see below). It comes to 958,421 cells with
++1.05 ns of setup slack, within its budget of 1,000,000 cells. Before the
+gain constants of its rotation and diagonal cells were written in canonical
+signed digits, the same target gave 1,061,307 cells and +1.10 ns. Not run yet: the full design
 (`make synth` in full, see below), place and route (`make pnr`) and
 gate-level simulation, whose targets other than `make synth` do not exist
 yet.
@@ -223,7 +226,11 @@ cells after synthesis.
 | `asd_chan_fetch` | 33,160 | 4,818 | 4 | +0.538 ns | 1.4 | 0.5 | 2.0 | 0.35 GB |
 | `asd_chan_store` | 27,459 | 3,487 | 54 | +0.756 ns | 0.9 | 0.6 | 0.2 | 0.35 GB |
 | `asd_pe` | 298,767 | 36,560 | 0 | +0.577 ns | 22.3 | 4.4 | 2.0 | 1.47 GB |
-| `asd_qr` | 1,061,307 | 131,588 | 0 | +1.101 ns | 22.6 | 26.4 | 5.6 | 4.60 GB |
+| `asd_qr` | 958,421 | 120,781 | 0 | +1.045 ns | 37.4 | 11.1 | 2.2 | 4.37 GB |
+
+The `asd_qr` run shared the machine with other builds, so its times are only
+a guide. An earlier run of it took 22.6 minutes of synthesis and 26.4 of
+floorplan.
 
 The models of `asd_regs`, `asd_timing` and `asd_dispatch` were written for
 both corners, so their model times are about twice what `make synth` now
