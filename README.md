@@ -139,8 +139,8 @@ architecture, in cells besides the RAM macros.
 | `asd_re_ingest` | +0.04 ns | 56,766 and 32 RAM macros (missed) | 40,000 |
 | `asd_chan_fetch` | +0.54 ns | 33,164 and 4 RAM macros | |
 | `asd_chan_store` | +0.38 ns | 27,610 and 54 RAM macros | |
-| `asd_qr_diag` (diagonal cell of the QR array) | +0.49 ns | 21,600 | |
-| `asd_qr_rot` (24-bit R rotation cell of the QR array) | +0.61 ns | 32,604 | |
+| `asd_qr_diag` (diagonal cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.70 ns | 21,236 | |
+| `asd_qr_rot` (24-bit R rotation cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.64 ns | 28,364 | |
 | `asd_rotate` | +0.62 ns | 134,102 (missed) | 100,000 |
 | `asd_dispatch` | +0.29 ns | 30,968 and 48 RAM macros | |
 | `asd_pe` (one PE, with K-best) | +0.03 ns | 109,098 and 4 RAM macros (missed) | 80,000 |
