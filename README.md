@@ -103,8 +103,8 @@ and `make unit-<name>` or `python3 dv/run_tests.py <test>` runs one.
 default).
 
 Other targets: `make accuracy` (the requirements' accuracy figures),
-`make syn-unit UNIT=<module> FILES=<file list>` (ASAP7 synthesis of one unit
-to the floorplan stage at 3.0 ns, slow corner) and `make synth` (the full
+`make syn-unit UNIT=<module> FILES=<file list> [HIERARCHICAL=1]` (ASAP7
+synthesis of one unit to the floorplan stage at 3.0 ns, slow corner) and `make synth` (the full
 design at `NUM_PE` = 24, described below). The synthesis targets need the
 OpenROAD flow in `$FLOW_HOME` and run outside CI.
 
@@ -121,6 +121,7 @@ OpenROAD flow in `$FLOW_HOME` and run outside CI.
 | Line and branch coverage of `rtl/` over the whole suite | 90% each | 95.7% of 1,731 lines, 97.8% of 878 branches | `make coverage` |
 | Cover points of the test plan | every one hit | 8 of 8 | `make coverage` |
 | Dispatcher and egress proofs | every property | all pass, to 16 (dispatcher) and 20 (egress) cycles from reset, three properties of each harness without a bound | `make formal` |
+| Whole QR engine at 3.0 ns, ASAP7 slow corner, floorplan stage | at most 1,000,000 cells, positive setup slack | 958,421 cells, no RAM macro, +1.05 ns | `make synth-unit UNIT=asd_qr` |
 | One-line RTL faults killed by their tests | every one, at most two waived | 28 of 30 killed, 2 waived | `make mutants` |
 
 The accuracy figures are computed on the bit-exact reference model with the
@@ -139,8 +140,8 @@ architecture, in cells besides the RAM macros.
 | `asd_re_ingest` | +0.04 ns | 56,766 and 32 RAM macros (missed) | 40,000 |
 | `asd_chan_fetch` | +0.54 ns | 33,164 and 4 RAM macros | |
 | `asd_chan_store` | +0.38 ns | 27,610 and 54 RAM macros | |
-| `asd_qr_diag` (diagonal cell of the QR array) | +0.49 ns | 21,600 | |
-| `asd_qr_rot` (24-bit R rotation cell of the QR array) | +0.61 ns | 32,604 | |
+| `asd_qr_diag` (diagonal cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.70 ns | 21,236 | |
+| `asd_qr_rot` (24-bit R rotation cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.64 ns | 28,364 | |
 | `asd_rotate` | +0.62 ns | 134,102 (missed) | 100,000 |
 | `asd_dispatch` | +0.29 ns | 30,968 and 48 RAM macros | |
 | `asd_pe` (one PE, with K-best) | +0.03 ns | 109,098 and 4 RAM macros (missed) | 80,000 |
@@ -148,9 +149,11 @@ architecture, in cells besides the RAM macros.
 | `asd_llr` | +0.68 ns | 77,206 (missed) | 60,000 |
 | `asd_egress` | +1.18 ns | 47,123 and 25 RAM macros (missed) | 40,000 |
 
-Synthesis of the whole QR engine (`make syn-unit UNIT=asd_qr
-FILES=rtl/asd_qr.f`) was started but has not finished, so it has no figure
-against its budget of 1,000,000 cells. Not run yet: the full design
+The whole QR engine (`asd_qr`) is synthesized hierarchically with
+`make synth-unit UNIT=asd_qr` (see below). It comes to 958,421 cells with
++1.05 ns of setup slack, within its budget of 1,000,000 cells. Before the
+gain constants of its rotation and diagonal cells were written in canonical
+signed digits, the same target gave 1,061,307 cells and +1.10 ns. Not run yet: the full design
 (`make synth` in full, see below), place and route (`make pnr`) and
 gate-level simulation, whose targets other than `make synth` do not exist
 yet.
@@ -170,6 +173,9 @@ black boxes through timing models written from them:
   that floorplan.
 - `asd_pe` is synthesized once, and `asd_pe_array` reads it as a black box
   for each of its 24 instances.
+- `asd_qr` carries the option `+hierarchical`. It is synthesized with its
+  large modules kept, after `syn/dedup.py` has merged the copies of each
+  rotation and diagonal cell, so that every distinct cell is mapped once.
 - `asd_top` reads the eleven units it instantiates as black boxes, so its
   run times every path between units, through the reset synchronizer and
   the glue.
@@ -192,7 +198,22 @@ instances, and OpenROAD refuses them in the netlist, so
 `syn/blackbox_params.tcl` drops them before synthesis. Every unit is built
 with its default parameters, which are the values at `NUM_PE` = 24.
 
-The small units and `asd_pe` have been run so far (`make synth-unit`, one
+`read_slang` elaborates every instance into a module of its own, even where
+the parameters are equal, so a flat run maps the 39 rotation cells of the QR
+array one by one. That run had not finished technology mapping after 77
+minutes at 7 GB. For a line with `+hierarchical` (or `HIERARCHICAL=1` with
+`make syn-unit`), `syn/dedup.tcl` passes the elaborated design through
+`syn/dedup.py`, which merges modules of one source module whose contents are
+equal up to their internal net names. The flow's hierarchical mode then keeps
+every module above 1,000 NAND2 equivalents. The 55 modules of `asd_qr` become
+19, among them five rotation cells and two diagonal cells. The report counts
+each kept module once per instance and fails if that sum differs from the
+whole-design summary that Yosys prints. Constants do not cross a kept
+boundary, so the count is somewhat above what a flat run would give, for
+example in the level-0 phase rotator, whose inputs are constant, and in the
+deskew FIFOs, which store the zero upper entries of their level.
+
+The small units, `asd_pe` and `asd_qr` have been run so far (`make synth-unit`, one
 run at a time with `JOBS=2`). Times are in minutes for synthesis, the floorplan step and
 the timing model, and the peak memory is that of the largest step. The cell
 counts exclude the RAM macros, and the cell area is that of the standard
@@ -206,6 +227,11 @@ cells after synthesis.
 | `asd_chan_fetch` | 33,160 | 4,818 | 4 | +0.538 ns | 1.4 | 0.5 | 2.0 | 0.35 GB |
 | `asd_chan_store` | 27,459 | 3,487 | 54 | +0.756 ns | 0.9 | 0.6 | 0.2 | 0.35 GB |
 | `asd_pe` | 298,767 | 36,560 | 0 | +0.577 ns | 22.3 | 4.4 | 2.0 | 1.47 GB |
+| `asd_qr` | 958,421 | 120,781 | 0 | +1.045 ns | 37.4 | 11.1 | 2.2 | 4.37 GB |
+
+The `asd_qr` run shared the machine with other builds, so its times are only
+a guide. An earlier run of it took 22.6 minutes of synthesis and 26.4 of
+floorplan.
 
 The models of `asd_regs`, `asd_timing` and `asd_dispatch` were written for
 both corners, so their model times are about twice what `make synth` now
