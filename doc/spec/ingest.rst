@@ -5,13 +5,17 @@ The ingest unit (``asd_re_ingest``) takes one RE per beat from
 ``s_axis_re``, checks it against the symbol table and writes it into the RE
 buffer, where it waits for the rotation unit to read it at its rotation
 slot. The buffer has 1,024 entries, and RE k of any symbol uses entry
-k mod 1,024. Every entry has a valid bit in a reset flop and the (tag, k)
-of the RE it holds in plain flops. The samples sit in two RAM banks behind
-the two-port wrapper (``asd_ram_1r1w``, one read and one write port), even
-k in bank 0 and odd k in bank 1, entry address k[9:1]. A beat is written
-into its bank on the cycle it leaves the holding register, and a rotation
-read of the same bank on that cycle uses the read port, so a read and a
-write never wait for each other and the unit has no write buffer.
+k mod 1,024. Every entry has a valid bit in a reset flop. Everything else
+about an entry is in RAM: the samples and a record of the RE that was
+written there (its tag, k[11:10] and the era of its tag, see below). The
+samples and the records sit in two RAM banks behind the two-port wrapper
+(``asd_ram_1r1w``, one read and one write port), even k in bank 0 and odd
+k in bank 1, entry address k[9:1]. A third RAM (the hold copy, 1,024
+records) holds the same records for the check of an incoming beat. A beat
+is written into its bank and into the hold copy on the cycle it leaves the
+holding register, and a rotation read of the same bank on that cycle uses
+the read port, so a read and a write never wait for each other and the
+unit has no write buffer.
 
 Bank ports
 ~~~~~~~~~~
@@ -76,7 +80,7 @@ Ports
    * - ``tim_flush_valid``, ``tim_flush_tag``, ``tim_flush_k``
      - in
      - 1, ``sym_tag_t``, ``re_index_t``
-     - overlap flush from k on
+     - overlap flush from k on, not used (see the entry state)
    * - ``tim_abort``
      - in
      - 1
@@ -105,6 +109,26 @@ Ports
      - out
      - 1
      - pulse per beat dropped at or past its live limit
+
+Entry state
+~~~~~~~~~~~
+
+An entry holds RE (t, k) on cycle n when all of these are true:
+
+- (t, k) was written into the entry on a cycle w < n, and no other beat
+  was written into it on a cycle from w + 1 to n - 1;
+- entry t of the table was valid on every cycle from w to n, so the tag
+  has not been released and reused since the write;
+- k < ``live_limit`` of t on cycle n;
+- no rotation read of (t, k) on a cycle r with r + 2 <= n was a hit, and
+  no ``tim_abort`` pulse came on a cycle a with w <= a and a + 2 <= n.
+
+An entry that holds no RE is free. The third condition carries every flush
+and abort, because the timing unit lowers the live limit no later than it
+pulses ``tim_flush_valid`` or ``tim_abort``. An entry of a cut RE is
+therefore free from the cycle its live limit falls, and the unit does not
+read ``tim_flush_valid``, ``tim_flush_tag`` or ``tim_flush_k``. The entries
+of a flushed symbol's earlier REs, and of any newer symbol, are kept.
 
 Beat classification
 ~~~~~~~~~~~~~~~~~~~
@@ -163,13 +187,15 @@ written on the first cycle w >= c + 1 on which entry k mod 1,024 is free.
 On cycle w it is dropped instead of written:
 
 - as past-limit, when k >= ``live_limit`` of t on cycle w, or entry t of
-  the table is no longer valid;
+  the table was not valid on some cycle from c to w (the symbol was
+  released, and the tag may already carry a newer symbol);
 - as late, when a rotation read of (t, k) was made on a cycle from c + 1 to
   w. This needs a wait for an entry that holds an RE whose slot comes after
   that of (t, k), which a stream can only cause by going back to an older
   symbol.
 
-A written beat makes its entry hold (t, k) from cycle w + 1. ``tready`` is
+A written beat makes its entry hold (t, k) from cycle w + 1, whatever
+else would have cleared the entry's valid bit on cycle w. ``tready`` is
 low on a cycle exactly when one of these holds:
 
 - ``rst_n`` is low, or the cycle is the first one after the reset release;
@@ -182,7 +208,7 @@ one beat per cycle as long as the entries are free. The entry of RE k of a
 symbol can be held by RE k - 1,024 of the same symbol or by an RE of an
 older symbol, and each of these is freed by its rotation read, a flush or
 an abort. A beat is therefore held off only while its entry holds an RE
-whose slot has not come.
+whose slot has not come, and no longer than two cycles after that slot.
 
 Rotation read
 ~~~~~~~~~~~~~
@@ -195,26 +221,74 @@ request on cycle r:
   exactly (tag, k) on cycle r;
 - ``ing_rot_rd_sample`` on r + 2 is the beat's ``tdata`` on a hit, and zero
   otherwise;
-- on a hit the entry is free from cycle r + 1;
+- on a hit the entry is free from cycle r + 2;
 - without a hit the entry is left as it is. It may hold a later RE
   (k + 1,024 of the same symbol, or an RE of a newer symbol) that was
   written early into the empty entry, and that RE must not be lost.
 
 The read uses the read port of its bank on cycle r, whatever the write
-port does.
+port does. A beat written into the entry on cycle r found it free, so the
+read is a miss.
 
-Flush, abort and reset
-~~~~~~~~~~~~~~~~~~~~~~
+Abort and reset
+~~~~~~~~~~~~~~~
 
-``tim_flush_valid`` on cycle f frees every entry that holds tag
-``tim_flush_tag`` with k >= ``tim_flush_k``, from cycle f + 2. ``tim_abort``
-on cycle a frees every entry from cycle a + 2. Both lower the live limits
-before they pulse, so the beats of the cut REs that arrive later are
-dropped as past-limit until the beats of a newer symbol come. The entries
-of a flushed symbol's earlier REs, and of any newer symbol, are kept.
+``tim_abort`` comes with every live limit at 0, so every entry is free from
+the cycle of the pulse, and the unit clears every valid bit on the next
+cycle. Beats of the cut REs that arrive later are dropped as past-limit
+until the beats of a newer symbol come.
 
-Reset frees every entry, clears the sequence state and empties the holding
-register. RAM contents are not reset.
+Reset frees every entry, clears the sequence state, the eras and the scrub
+pointers, and empties the holding register. RAM contents are not reset.
+
+Records, eras and scrub
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The valid bit of an entry stays set after the entry stops holding its RE
+by a flush, an abort without a clear, or the release of its tag. The unit
+decides whether an entry holds an RE from the valid bit and the record:
+
+- the era of tag t is a 3-bit count of the cycles on which entry t of the
+  table becomes valid, modulo 8, and a written record carries the era of
+  its tag on the write cycle;
+- a valid entry whose record is (t, e, k[11:10]) is current on cycle n when
+  entry t of the table is valid, the era of t is e, and
+  {k[11:10], entry} < ``live_limit`` of t, all on cycle n.
+
+A current entry holds its RE. A background scrub clears the valid bit of
+every entry that is not current:
+
+- each bank has a 9-bit scrub pointer. On every cycle on which the bank's
+  read port has no rotation read, the scrub reads the word at the pointer
+  and the pointer advances by one;
+- on the next cycle the entry is cleared when it is valid and not current,
+  unless it was written on the cycle of the scrub read (the read returns no
+  defined word then) or is written on the cycle of the clear.
+
+Rotation reads are at least two cycles apart, so each pointer advances at
+least once in any two cycles and passes every word of its bank within
+1,024 cycles. An entry that stops being current is therefore cleared
+within 1,025 cycles (``SCRUB_BOUND``).
+
+The era keeps the second condition of the entry state. A tag's table entry becomes
+valid on T + 49 and is released no sooner than T + 257, because L >= F_MIN
++ W_MIN = 256, and a strobe can take the tag only on or after its
+release. So the eight uses that bring the era of a tag back to the same
+value take at least 49 + 7 * 257 = 1,848 cycles after the release of the
+first one. An entry written during that first use stops being current by
+its release at the latest, and the scrub clears it within 1,025 cycles,
+well before the era can repeat. A stale record is therefore never taken
+for a current one, whatever the number of flushes, strobes or tag reuses,
+and a long idle time changes nothing. The rule depends only on the release
+rule of the timing section, and the checker asserts the 257 cycles between
+two uses of a tag.
+
+The same test decides the hold (an incoming beat's entry) from the hold
+copy. The hold copy is read with the beat's entry on the cycle the beat is
+accepted, and a beat written into that entry on that cycle is taken from
+the holding register instead. The record of the entry a beat waits for
+cannot change while the beat waits, because the holding register is the
+only writer.
 
 Counters
 ~~~~~~~~
@@ -227,13 +301,19 @@ LATE_SAMPLE, DUPLICATE, SEQUENCE and PAST_LIMIT.
 Assertions
 ~~~~~~~~~~
 
-The bound checker ``asd_re_ingest_chk`` asserts that:
+The bound checker ``asd_re_ingest_chk`` keeps its own model of what every
+entry holds, from the writes, the table, the hits and the aborts as the
+entry state above defines them, with a use count per tag that does not
+wrap. It asserts that:
 
-- no entry is written while it holds an RE;
-- a flush or an abort never clears an entry on the cycle it is written;
-- no entry holds a tag whose table entry is not valid;
+- a beat is written only into an entry that holds no RE;
+- after the first cycle out of reset, ``tready`` is low exactly when the
+  holding register has a rule 5 beat whose entry holds an RE;
+- a hit answers exactly a read of an RE that its entry held two cycles
+  earlier and carries the sample written for it, and a miss carries zero;
+- a valid bit that stays set while its entry holds no RE is cleared within
+  ``SCRUB_BOUND`` cycles;
+- two uses of a tag begin at least 257 cycles apart;
 - rotation reads are at least two cycles apart, and no beat is written on
   the cycle its own RE is read;
-- a hit answers only a read made two cycles earlier and carries the sample
-  that was written for that RE, and a miss carries zero;
 - ``tready`` is low during reset.
