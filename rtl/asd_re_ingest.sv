@@ -14,9 +14,12 @@ module asd_re_ingest
     // Timing unit
     input sym_entry_t [NUM_SYM_TAGS-1:0]        tim_sym_table,
     input logic       [NUM_SYM_TAGS-1:0][K_W:0] tim_ing_expired,
+    // The lowered live limit already frees the cut entries, so the flush pulse is not read.
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic                                 tim_flush_valid,
     input sym_tag_t                             tim_flush_tag,
     input re_index_t                            tim_flush_k,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                                 tim_abort,
 
     // Rotation reads
@@ -36,13 +39,23 @@ module asd_re_ingest
   localparam int ENTRY_W = $clog2(RE_BUF_DEPTH);
   localparam int K_HIGH_W = K_W - ENTRY_W;
   localparam int BANK_DEPTH = RE_BUF_DEPTH / 2;
+  localparam int BANK_ADDR_W = ENTRY_W - 1;
   localparam int SAMPLE_W = MAX_PORTS * $bits(iq_t);
-  localparam int SPLIT_W = ENTRY_W / 2;  // entry index split for the flush compare
-  localparam int SPLIT_SIZE = 1 << SPLIT_W;
-  localparam int UPPER_W = ENTRY_W - SPLIT_W;
-  localparam int UPPER_SIZE = 1 << UPPER_W;
+  localparam int ERA_W = 3;
 
   typedef logic [SAMPLE_W-1:0] sample_t;
+  typedef logic [ERA_W-1:0] era_t;
+  typedef logic [ENTRY_W-1:0] entry_t;
+
+  // What an entry was last written with
+  typedef struct packed {
+    era_t                era;
+    sym_tag_t            tag;
+    logic [K_HIGH_W-1:0] k_high;
+  } record_t;
+
+  localparam int RECORD_W = $bits(record_t);
+  localparam int WORD_W = RECORD_W + SAMPLE_W;
 
   typedef enum logic [1:0] {
     BEAT_WRITE      = 2'd0,
@@ -54,16 +67,11 @@ module asd_re_ingest
   typedef struct packed {
     logic        valid;
     beat_class_e kind;
-    logic        missed;  // its rotation read has passed
+    logic        missed;    // its rotation read has passed
+    logic        released;  // its table entry has been released since the accept
     sym_tag_t    tag;
     re_index_t   k;
   } hold_t;
-
-  typedef struct packed {
-    logic      valid;
-    sym_tag_t  tag;
-    re_index_t k;
-  } flush_t;
 
   // RESET RELEASE
   logic live_q;
@@ -199,19 +207,50 @@ module asd_re_ingest
     end
   end
 
-  // ENTRY STATE
+  // ERAS
+  // The era of a tag moves on the cycle its entry becomes valid, so a record of the previous
+  // use is already stale on that cycle.
+  era_t [NUM_SYM_TAGS-1:0] era_q;
+  era_t [NUM_SYM_TAGS-1:0] era;
+
+  always_comb begin
+    for (int tag = 0; tag < NUM_SYM_TAGS; tag++) begin
+      era[tag] = era_q[tag] + era_t'(fresh[tag]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      era_q <= '0;
+    end else begin
+      for (int tag = 0; tag < NUM_SYM_TAGS; tag++) begin
+        era_q[tag] <= era[tag];
+      end
+    end
+  end
+
+  // An entry still holds its RE while its record names the running use of its tag and a k
+  // below the tag's live limit. The scrub keeps an era from coming round before the stale
+  // records of that era are gone.
+  function automatic logic record_current(record_t record, entry_t entry,
+                                          sym_entry_t [NUM_SYM_TAGS-1:0] table_now,
+                                          era_t [NUM_SYM_TAGS-1:0] eras);
+    return table_now[record.tag].valid && (eras[record.tag] == record.era) &&
+        ({1'b0, record.k_high, entry} < table_now[record.tag].live_limit);
+  endfunction
+
+  // ENTRY VALID BITS
   logic [RE_BUF_DEPTH-1:0] entry_valid_q;
-  sym_tag_t [RE_BUF_DEPTH-1:0] entry_tag_q;
-  logic [RE_BUF_DEPTH-1:0][K_HIGH_W-1:0] entry_k_high_q;
   logic [RE_BUF_DEPTH-1:0] entry_clear;
   logic [RE_BUF_DEPTH-1:0] entry_set;
 
   // HOLDING REGISTER
   hold_t hold_q;
   sample_t hold_sample_q;
-  logic [ENTRY_W-1:0] hold_entry;
+  entry_t hold_entry;
   logic hold_bank;
   logic hold_candidate;
+  logic hold_current;
   logic hold_blocked;
   logic hold_leave;
   logic hold_same;
@@ -219,22 +258,87 @@ module asd_re_ingest
   logic hold_read_now;
   logic hold_missed;
   logic write_fire;
+  record_t write_record;
 
   assign hold_entry = hold_q.k[ENTRY_W-1:0];
-  assign hold_bank = hold_q.k[0];
-  assign hold_same = entry_valid_q[hold_entry] && (entry_tag_q[hold_entry] == hold_q.tag) &&
-      (entry_k_high_q[hold_entry] == hold_q.k[K_W-1:ENTRY_W]);
+  assign hold_bank  = hold_q.k[0];
+
+  // OCCUPANT OF THE HOLD ENTRY
+  // The hold copy is read for every offered beat. A beat written into the same entry on the
+  // accept cycle makes the read undefined, so its record is taken from the holding register.
+  entry_t beat_entry;
+  record_t hold_copy_data;
+  logic occupant_fresh_q;
+  logic occupant_bypass_q;
+  record_t occupant_written_q;
+  record_t occupant;
+  record_t occupant_q;
+
+  assign beat_entry = beat_k[ENTRY_W-1:0];
+
+  asd_ram_1r1w #(
+      .DEPTH(RE_BUF_DEPTH),
+      .WIDTH(RECORD_W)
+  ) u_hold_copy (
+      .clk  (clk),
+      .re   (s_axis_re_tvalid),
+      .raddr(beat_entry),
+      .rdata(hold_copy_data),
+      .we   (write_fire),
+      .waddr(hold_entry),
+      .wdata(write_record)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      occupant_fresh_q <= 1'b0;
+    end else begin
+      occupant_fresh_q <= accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      occupant_bypass_q  <= write_fire && (hold_entry == beat_entry);
+      occupant_written_q <= write_record;
+    end
+  end
+
+  always_comb begin
+    if (!occupant_fresh_q) begin
+      occupant = occupant_q;
+    end else if (occupant_bypass_q) begin
+      occupant = occupant_written_q;
+    end else begin
+      occupant = hold_copy_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    occupant_q <= occupant;
+  end
+
+  // HOLD DECISION
+  assign hold_current = entry_valid_q[hold_entry] && record_current(
+      occupant, hold_entry, tim_sym_table, era
+  );
+  assign hold_same = hold_current && (occupant.tag == hold_q.tag) &&
+      (occupant.k_high == hold_q.k[K_W-1:ENTRY_W]);
 
   assign hold_candidate = hold_q.valid && (hold_q.kind == BEAT_WRITE);
-  assign hold_blocked = hold_candidate && entry_valid_q[hold_entry];
+  assign hold_blocked = hold_candidate && hold_current;
   assign hold_leave = hold_q.valid && !hold_blocked;
 
-  assign hold_past_limit = !tim_sym_table[hold_q.tag].valid ||
+  assign hold_past_limit = hold_q.released || !tim_sym_table[hold_q.tag].valid ||
       ({1'b0, hold_q.k} >= tim_sym_table[hold_q.tag].live_limit);
   assign hold_read_now = rot_ing_rd_valid && (rot_ing_rd_tag == hold_q.tag) &&
       (rot_ing_rd_k == hold_q.k);
   assign hold_missed = hold_q.missed || hold_read_now;
   assign write_fire = hold_leave && hold_candidate && !hold_past_limit && !hold_missed;
+
+  assign write_record.era = era[hold_q.tag];
+  assign write_record.tag = hold_q.tag;
+  assign write_record.k_high = hold_q.k[K_W-1:ENTRY_W];
 
   assign s_axis_re_tready = live_q && !hold_blocked;
 
@@ -245,12 +349,18 @@ module asd_re_ingest
       hold_q.valid <= 1'b1;
       hold_q.kind <= beat_kind;
       hold_q.missed <= 1'b0;
+      hold_q.released <= 1'b0;
       hold_q.tag <= beat_tag;
       hold_q.k <= beat_k;
     end else if (hold_leave) begin
       hold_q.valid <= 1'b0;
-    end else if (hold_blocked && hold_read_now) begin
-      hold_q.missed <= 1'b1;
+    end else begin
+      if (hold_read_now) begin
+        hold_q.missed <= 1'b1;
+      end
+      if (!tim_sym_table[hold_q.tag].valid) begin
+        hold_q.released <= 1'b1;
+      end
     end
   end
 
@@ -268,66 +378,122 @@ module asd_re_ingest
   assign ing_regs_duplicate = hold_leave && (hold_q.kind == BEAT_ORDER) && hold_same;
   assign ing_regs_sequence = hold_leave && (hold_q.kind == BEAT_ORDER) && !hold_same;
 
-  // FLUSH AND ABORT
-  // Both are registered before the clear because they fan out to every entry. The live
-  // limits fall before either pulse, so no beat for a cleared RE is written meanwhile.
-  flush_t flush_q;
-  logic abort_q;
-  logic [UPPER_SIZE-1:0] flush_upper_above;
-  logic [UPPER_SIZE-1:0] flush_upper_equal;
-  logic [SPLIT_SIZE-1:0] flush_lower_at_or_above;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_q <= '0;
-      abort_q <= 1'b0;
-    end else begin
-      flush_q.valid <= tim_flush_valid;
-      abort_q <= tim_abort;
-      if (tim_flush_valid) begin
-        flush_q.tag <= tim_flush_tag;
-        flush_q.k   <= tim_flush_k;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int index = 0; index < UPPER_SIZE; index++) begin
-      flush_upper_above[index] = UPPER_W'(index) > flush_q.k[ENTRY_W-1:SPLIT_W];
-      flush_upper_equal[index] = UPPER_W'(index) == flush_q.k[ENTRY_W-1:SPLIT_W];
-    end
-    for (int index = 0; index < SPLIT_SIZE; index++) begin
-      flush_lower_at_or_above[index] = SPLIT_W'(index) >= flush_q.k[SPLIT_W-1:0];
-    end
-  end
-
-  // ROTATION READ LOOKUP
-  logic [ENTRY_W-1:0] read_entry;
+  // ROTATION READ
+  // The request is judged on its own cycle against the table and the valid bit, and the
+  // record that comes out of the bank one cycle later completes the hit.
+  entry_t read_entry;
+  logic read_live;
+  logic read_valid_q;
+  logic read_live_q;
+  logic read_bank_q;
+  entry_t read_entry_q;
+  record_t read_expected_q;
   logic read_hit;
 
   assign read_entry = rot_ing_rd_k[ENTRY_W-1:0];
-  assign read_hit = rot_ing_rd_valid && entry_valid_q[read_entry] &&
-      (entry_tag_q[read_entry] == rot_ing_rd_tag) &&
-      (entry_k_high_q[read_entry] == rot_ing_rd_k[K_W-1:ENTRY_W]);
+  assign read_live = entry_valid_q[read_entry] && !(write_fire && (hold_entry == read_entry)) &&
+      tim_sym_table[rot_ing_rd_tag].valid &&
+      ({1'b0, rot_ing_rd_k} < tim_sym_table[rot_ing_rd_tag].live_limit);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= rot_ing_rd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rot_ing_rd_valid) begin
+      read_live_q <= read_live;
+      read_bank_q <= rot_ing_rd_k[0];
+      read_entry_q <= read_entry;
+      read_expected_q.era <= era[rot_ing_rd_tag];
+      read_expected_q.tag <= rot_ing_rd_tag;
+      read_expected_q.k_high <= rot_ing_rd_k[K_W-1:ENTRY_W];
+    end
+  end
+
+  // SAMPLE BANKS
+  logic [1:0][WORD_W-1:0] bank_read_data;
+  logic [1:0] bank_rotation_read;
+  logic [1:0] scrub_read;
+  logic [1:0][BANK_ADDR_W-1:0] scrub_pointer_q;
+  logic [1:0] scrub_valid_q;
+  logic [1:0][BANK_ADDR_W-1:0] scrub_address_q;
+  logic [1:0] scrub_stale;
+  record_t read_record;
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    assign bank_rotation_read[bank] = rot_ing_rd_valid && (rot_ing_rd_k[0] == bank[0]);
+    assign scrub_read[bank] = !bank_rotation_read[bank];
+
+    asd_re_bank #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(WORD_W)
+    ) u_bank (
+        .clk(clk),
+        .write_valid(write_fire && (hold_bank == bank[0])),
+        .write_addr(hold_q.k[ENTRY_W-1:1]),
+        .write_data({write_record, hold_sample_q}),
+        .read_valid(1'b1),
+        .read_addr(bank_rotation_read[bank] ? rot_ing_rd_k[ENTRY_W-1:1] : scrub_pointer_q[bank]),
+        .read_data(bank_read_data[bank])
+    );
+
+    // SCRUB
+    // Every cycle without a rotation read reads the next word of the bank. A word written on
+    // the cycle of its scrub read comes out undefined and is skipped.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        scrub_pointer_q[bank] <= '0;
+        scrub_valid_q[bank]   <= 1'b0;
+      end else begin
+        scrub_pointer_q[bank] <= scrub_pointer_q[bank] + BANK_ADDR_W'(scrub_read[bank]);
+        scrub_valid_q[bank] <= scrub_read[bank] &&
+            !(write_fire && (hold_bank == bank[0]) &&
+              (hold_q.k[ENTRY_W-1:1] == scrub_pointer_q[bank]));
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      scrub_address_q[bank] <= scrub_pointer_q[bank];
+    end
+
+    assign scrub_stale[bank] = scrub_valid_q[bank] &&
+        entry_valid_q[{scrub_address_q[bank], bank[0]}] &&
+        !record_current(
+        record_t'(bank_read_data[bank][SAMPLE_W+:RECORD_W]),
+        {scrub_address_q[bank], bank[0]},
+        tim_sym_table,
+        era
+    );
+  end
+
+  assign read_record = record_t'(bank_read_data[read_bank_q][SAMPLE_W+:RECORD_W]);
+  assign read_hit = read_valid_q && read_live_q && (read_record == read_expected_q);
 
   // ENTRY UPDATE
-  logic [RE_BUF_DEPTH-1:0] flush_match;
+  // A write wins over every clear of its entry on the same cycle, because each clear was
+  // decided on the entry's previous RE.
+  logic abort_q;
 
-  always_comb begin
-    for (int entry = 0; entry < RE_BUF_DEPTH; entry++) begin
-      logic low_at_or_above;
-      logic k_at_or_above;
-      low_at_or_above = flush_upper_above[entry>>SPLIT_W] ||
-          (flush_upper_equal[entry>>SPLIT_W] && flush_lower_at_or_above[entry%SPLIT_SIZE]);
-      k_at_or_above = (entry_k_high_q[entry] > flush_q.k[K_W-1:ENTRY_W]) ||
-          ((entry_k_high_q[entry] == flush_q.k[K_W-1:ENTRY_W]) && low_at_or_above);
-      flush_match[entry] = (entry_tag_q[entry] == flush_q.tag) && k_at_or_above;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= tim_abort;
     end
   end
 
   always_comb begin
-    entry_clear = {RE_BUF_DEPTH{abort_q}} | ({RE_BUF_DEPTH{flush_q.valid}} & flush_match);
-    entry_clear[read_entry] = entry_clear[read_entry] || read_hit;
+    entry_clear = {RE_BUF_DEPTH{abort_q}};
+    entry_clear[read_entry_q] = entry_clear[read_entry_q] || read_hit;
+    for (int bank = 0; bank < 2; bank++) begin
+      entry_clear[{
+        scrub_address_q[bank], bank[0]
+      }] = entry_clear[{scrub_address_q[bank], bank[0]}] || scrub_stale[bank];
+    end
     entry_set = '0;
     entry_set[hold_entry] = write_fire;
   end
@@ -335,61 +501,19 @@ module asd_re_ingest
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid_q <= '0;
-    end else if (write_fire || read_hit || flush_q.valid || abort_q) begin
-      entry_valid_q <= (entry_valid_q | entry_set) & ~entry_clear;
+    end else begin
+      entry_valid_q <= entry_set | (entry_valid_q & ~entry_clear);
     end
-  end
-
-  // The (tag, k) of an entry is read only while its valid bit is set, so it is not reset.
-  always_ff @(posedge clk) begin
-    if (write_fire) begin
-      entry_tag_q[hold_entry] <= hold_q.tag;
-      entry_k_high_q[hold_entry] <= hold_q.k[K_W-1:ENTRY_W];
-    end
-  end
-
-  // SAMPLE BANKS
-  logic read_bank_q;
-  logic read_hit_q;
-  logic [1:0][SAMPLE_W-1:0] bank_read_data;
-
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    asd_re_bank #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(SAMPLE_W)
-    ) u_bank (
-        .clk(clk),
-        .write_valid(write_fire && (hold_bank == bank[0])),
-        .write_addr(hold_q.k[ENTRY_W-1:1]),
-        .write_data(hold_sample_q),
-        .read_valid(rot_ing_rd_valid && (rot_ing_rd_k[0] == bank[0])),
-        .read_addr(rot_ing_rd_k[ENTRY_W-1:1]),
-        .read_data(bank_read_data[bank])
-    );
   end
 
   // READ ANSWER
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_hit_q <= 1'b0;
       ing_rot_rd_hit <= 1'b0;
-    end else begin
-      read_hit_q <= read_hit;
-      ing_rot_rd_hit <= read_hit_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rot_ing_rd_valid) begin
-      read_bank_q <= rot_ing_rd_k[0];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       ing_rot_rd_sample <= '0;
     end else begin
-      ing_rot_rd_sample <= read_hit_q ? bank_read_data[read_bank_q] : '0;
+      ing_rot_rd_hit <= read_hit;
+      ing_rot_rd_sample <= read_hit ? bank_read_data[read_bank_q][SAMPLE_W-1:0] : '0;
     end
   end
 

@@ -3,6 +3,7 @@ bind asd_re_ingest asd_re_ingest_chk u_asd_re_ingest_chk (
     .rst_n(rst_n),
     .s_axis_re_tready(s_axis_re_tready),
     .tim_sym_table(tim_sym_table),
+    .tim_abort(tim_abort),
     .rot_ing_rd_valid(rot_ing_rd_valid),
     .rot_ing_rd_tag(rot_ing_rd_tag),
     .rot_ing_rd_k(rot_ing_rd_k),
@@ -14,7 +15,5 @@ bind asd_re_ingest asd_re_ingest_chk u_asd_re_ingest_chk (
     .write_tag(hold_q.tag),
     .write_k(hold_q.k),
     .write_sample(hold_sample_q),
-    .entry_valid_q(entry_valid_q),
-    .entry_tag_q(entry_tag_q),
-    .entry_clear(entry_clear)
+    .entry_valid_q(entry_valid_q)
 );

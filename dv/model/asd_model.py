@@ -566,7 +566,7 @@ class TopModel:
             entry = k % RE_BUFFER
             write = max(cycle + 1, holder.get(entry, 0))
             free_at["ready"] = write
-            if k >= symbol.live_limit(write):
+            if k >= symbol.live_limit(write) or not symbol.valid(write):
                 self.counters["PAST_LIMIT"] += 1
                 continue
             if symbol.rotation_slot(k) + 1 <= write:
@@ -577,14 +577,17 @@ class TopModel:
         return self.written
 
     def entry_freed(self, symbol, k, write):
-        """First cycle the entry is free again after holding RE k."""
-        freed = symbol.rotation_slot(k) + 2
-        for cycle in self.control.aborts:
-            if cycle + 1 > write:
-                freed = min(freed, cycle + 1 + 2)
-        for cycle, older, first in self.control.flushes:
-            if older is symbol and k >= first and cycle > write:
-                freed = min(freed, cycle + 2)
+        """First cycle the entry is free again after holding RE k.
+
+        A hit frees it two cycles after the read on R_k + 1. A flush or an abort frees it on
+        the cycle the live limit falls to k or below, and a release on the release cycle.
+        """
+        freed = symbol.rotation_slot(k) + 3
+        for start, value in symbol.live:
+            if value <= k and start > write:
+                freed = min(freed, start)
+        if symbol.release is not None:
+            freed = min(freed, symbol.release)
         return freed
 
     def group_word(self, load, group, bank):

@@ -136,6 +136,7 @@ module tb_re_ingest;
     bit              valid;
     kind_e           kind;
     bit              missed;
+    bit              released;
     int              tag;
     int              k;
     sample_t sample;
@@ -144,6 +145,7 @@ module tb_re_ingest;
   typedef struct {
     bit              valid;
     int              tag;
+    int              id;
     int              k;
     sample_t sample;
   } model_entry_t;
@@ -155,9 +157,8 @@ module tb_re_ingest;
   bit model_valid_before[NUM_SYM_TAGS];
   model_hold_t model_hold;
   model_entry_t model_entry[];
-  bit model_flush_pending;
-  int model_flush_tag;
-  int model_flush_k;
+  bit model_hit_pending;
+  int model_hit_entry;
   bit model_abort_pending;
 
   // TIMELINE HELPERS
@@ -177,6 +178,15 @@ module tb_re_ingest;
     if (distance < 0) return 0;
     count = ((distance + 1) * 65536 + symbols[tag].pacing - 1) / symbols[tag].pacing;
     return (count < longint'(symbols[tag].limit)) ? int'(count) : symbols[tag].limit;
+  endfunction
+
+  // An entry holds its RE while the symbol that wrote it still owns the tag and the RE is
+  // below the tag's live limit. The flush pulse adds nothing to the lowered limit.
+  function automatic bit model_holds(int index);
+    model_entry_t held;
+    held = model_entry[index];
+    return held.valid && tim_sym_table[held.tag].valid && symbols[held.tag].id == held.id &&
+        held.k < int'(tim_sym_table[held.tag].live_limit);
   endfunction
 
   function automatic sample_t random_sample();
@@ -264,6 +274,7 @@ module tb_re_ingest;
     model_hold.valid = 1'b0;
     model_hold.kind = KIND_WRITE;
     model_hold.missed = 1'b0;
+    model_hold.released = 1'b0;
     model_hold.tag = 0;
     model_hold.k = 0;
     model_hold.sample = '0;
@@ -274,7 +285,7 @@ module tb_re_ingest;
       model_valid_before[tag] = 1'b0;
     end
     for (int entry = 0; entry < BUFFER_ENTRIES; entry++) model_entry[entry].valid = 1'b0;
-    model_flush_pending = 1'b0;
+    model_hit_pending   = 1'b0;
     model_abort_pending = 1'b0;
     answers.delete();
   endfunction
@@ -298,8 +309,8 @@ module tb_re_ingest;
     int read_tag;
     int read_k;
     bit flush_valid;
-    int flush_tag;
-    int flush_k;
+    sym_tag_t flush_tag;
+    re_index_t flush_k;
     bit abort;
     int entry;
     bit candidate;
@@ -352,8 +363,8 @@ module tb_re_ingest;
             CMD_LIMIT: symbols[commands[index].tag].limit = commands[index].value;
             CMD_FLUSH: begin
               flush_valid = 1'b1;
-              flush_tag = commands[index].tag;
-              flush_k = commands[index].value;
+              flush_tag = sym_tag_t'(commands[index].tag);
+              flush_k = re_index_t'(commands[index].value);
             end
             CMD_ABORT: begin
               abort = 1'b1;
@@ -406,8 +417,8 @@ module tb_re_ingest;
       rot_ing_rd_tag = sym_tag_t'(read_tag);
       rot_ing_rd_k = re_index_t'(read_k);
       tim_flush_valid = flush_valid;
-      tim_flush_tag = sym_tag_t'(flush_tag);
-      tim_flush_k = re_index_t'(flush_k);
+      tim_flush_tag = flush_tag;
+      tim_flush_k = flush_k;
       tim_abort = abort;
 
       // SOURCE
@@ -426,11 +437,11 @@ module tb_re_ingest;
       // MODEL OUTPUTS
       entry = model_hold.k % BUFFER_ENTRIES;
       candidate = model_hold.valid && model_hold.kind == KIND_WRITE;
-      blocked = candidate && model_entry[entry].valid;
+      blocked = candidate && model_holds(entry);
       leave = model_hold.valid && !blocked;
-      same = model_entry[entry].valid && model_entry[entry].tag == model_hold.tag &&
+      same = model_holds(entry) && model_entry[entry].tag == model_hold.tag &&
           model_entry[entry].k == model_hold.k;
-      limit_now = !tim_sym_table[model_hold.tag].valid ||
+      limit_now = model_hold.released || !tim_sym_table[model_hold.tag].valid ||
           model_hold.k >= int'(tim_sym_table[model_hold.tag].live_limit);
       read_now = read_valid && read_tag == model_hold.tag && read_k == model_hold.k;
       missed = model_hold.missed || read_now;
@@ -499,7 +510,8 @@ module tb_re_ingest;
           answer.due = cycle + 2;
           answer.id = symbols[read_tag].id;
           answer.k = read_k;
-          answer.hit = held.valid && held.tag == read_tag && held.k == read_k;
+          answer.hit = model_holds(read_k % BUFFER_ENTRIES) && held.tag == read_tag &&
+              held.k == read_k;
           answer.sample = answer.hit ? held.sample : '0;
           answers.push_back(answer);
         end
@@ -510,35 +522,31 @@ module tb_re_ingest;
           model_valid_before[tag] = tim_sym_table[tag].valid;
         end
 
-        // Entry updates, with clears winning over the write
-        begin
-          bit clear[BUFFER_ENTRIES];
-          for (int index = 0; index < BUFFER_ENTRIES; index++) begin
-            clear[index] = model_abort_pending ||
-                (model_flush_pending && model_entry[index].valid &&
-                 model_entry[index].tag == model_flush_tag &&
-                 model_entry[index].k >= model_flush_k);
-          end
-          if (read_valid) begin
-            model_entry_t held;
-            held = model_entry[read_k%BUFFER_ENTRIES];
-            if (held.valid && held.tag == read_tag && held.k == read_k)
-              clear[read_k%BUFFER_ENTRIES] = 1'b1;
-          end
-          if (write && !clear[entry]) begin
-            model_entry[entry].valid = 1'b1;
-            model_entry[entry].tag = model_hold.tag;
-            model_entry[entry].k = model_hold.k;
-            model_entry[entry].sample = model_hold.sample;
-          end
-          for (int index = 0; index < BUFFER_ENTRIES; index++) begin
-            if (clear[index]) model_entry[index].valid = 1'b0;
+        // Entry updates
+        // A hit frees its entry two cycles after the read and an abort two cycles after its
+        // pulse. A write on the cycle of either clear stays.
+        if (model_abort_pending) begin
+          for (int index = 0; index < BUFFER_ENTRIES; index++) model_entry[index].valid = 1'b0;
+        end
+        if (model_hit_pending) model_entry[model_hit_entry].valid = 1'b0;
+        model_hit_pending = 1'b0;
+        if (read_valid) begin
+          model_entry_t held;
+          held = model_entry[read_k%BUFFER_ENTRIES];
+          if (model_holds(
+                  read_k % BUFFER_ENTRIES
+              ) && held.tag == read_tag && held.k == read_k) begin
+            model_hit_pending = 1'b1;
+            model_hit_entry   = read_k % BUFFER_ENTRIES;
           end
         end
-
-        model_flush_pending = flush_valid;
-        model_flush_tag = flush_tag;
-        model_flush_k = flush_k;
+        if (write) begin
+          model_entry[entry].valid = 1'b1;
+          model_entry[entry].tag = model_hold.tag;
+          model_entry[entry].id = symbols[model_hold.tag].id;
+          model_entry[entry].k = model_hold.k;
+          model_entry[entry].sample = model_hold.sample;
+        end
         model_abort_pending = abort;
 
         // Holding register and the rules of an accepted beat
@@ -560,6 +568,7 @@ module tb_re_ingest;
           end
           model_hold.valid = 1'b1;
           model_hold.missed = 1'b0;
+          model_hold.released = 1'b0;
           model_hold.tag = tag;
           model_hold.k = k;
           model_hold.sample = beats[0].sample;
@@ -580,8 +589,9 @@ module tb_re_ingest;
           void'(beats.pop_front());
         end else if (leave) begin
           model_hold.valid = 1'b0;
-        end else if (blocked && read_now) begin
-          model_hold.missed = 1'b1;
+        end else if (model_hold.valid) begin
+          if (read_now) model_hold.missed = 1'b1;
+          if (!tim_sym_table[model_hold.tag].valid) model_hold.released = 1'b1;
         end
 
         for (int tag = 0; tag < NUM_SYM_TAGS; tag++) begin
@@ -833,6 +843,62 @@ module tb_re_ingest;
           seen_sequence
       );
     checks++;
+    release_all();
+
+    // QUICK REUSE OF A CUT TAG
+    // The first symbol buffers REs 0 to 1,023 and is cut from RE 0 before any read. Its tag
+    // is released at once and taken by a symbol that omits REs 0 to 99. The old records stay
+    // valid until the scrub passes, so the reads of REs 0 to 99 must miss on the era, and the
+    // newer REs must find their entries free.
+    start_scenario("cut symbol, tag reused at once");
+    base = cycle + 2;
+    id_first = add_symbol(0, 1, base, 2000, P_2, 1100, 1'b0);
+    symbols[0].end_cycle = base + 1110;
+    for (int k = 0; k < 1100; k++) add_beat(base + STROBE_TO_VISIBLE, 1, k);
+    add_command(base + 1100, CMD_LIMIT, 0, 0);
+    add_command(base + 1101, CMD_FLUSH, 0, 0);
+    run_until(base + 1110);
+    id_second = add_symbol(0, 2, base + 1110, 64, P_2, 1100, 1'b0);
+    for (int k = 100; k < 1100; k++) add_beat(symbols[0].visible, 2, k);
+    run_until(slot_of(0, 1099) + 8);
+    if (read_map[id_first].size() != 0) $fatal(1, "a read of the cut symbol was made");
+    expect_hits(id_second, 0, 1099, 0, 99);
+    expect_count("late", seen_late, 0);
+    expect_count("sequence", seen_sequence, 0);
+    release_all();
+
+    // ERA WRAP
+    // The first symbol is cut at RE 600 with REs 600 to 1,023 buffered. Seven symbols of one
+    // RE then take the same tag at the shortest spacing, so the eighth use after the cut has
+    // the cut symbol's era again. By then the scrub has cleared the old records, and the
+    // eighth symbol must get every RE in on time.
+    start_scenario("era wrap after a cut");
+    base = cycle + 2;
+    id_first = add_symbol(0, 3, base, 2000, P_2, 1100, 1'b0);
+    symbols[0].end_cycle = base + 3300;
+    for (int k = 0; k < 1100; k++) add_beat(base + STROBE_TO_VISIBLE, 3, k);
+    add_command(base + 1100, CMD_LIMIT, 0, 600);
+    add_command(base + 1101, CMD_FLUSH, 0, 600);
+    run_until(base + 3300);
+    expect_hits(id_first, 0, 599, -1, -1);
+    if (read_map[id_first].exists(600)) $fatal(1, "RE 600 of the cut symbol was read");
+    for (int round = 0; round < 7; round++) begin
+      longint strobe;
+      int id;
+      strobe = base + 3300 + longint'(round) * 257;
+      run_until(strobe);
+      id = add_symbol(0, 4 + round, strobe, 64, P_2, 1, 1'b0);
+      add_beat(symbols[0].visible, 4 + round, 0);
+      run_until(strobe + 256);
+      expect_hits(id, 0, 0, -1, -1);
+    end
+    run_until(base + 3300 + 7 * 257);
+    id_second = add_symbol(0, 11, base + 3300 + 7 * 257, 128, P_2, 1100, 1'b0);
+    for (int k = 0; k < 1100; k++) add_beat(symbols[0].visible, 11, k);
+    run_until(slot_of(0, 1099) + 8);
+    expect_hits(id_second, 0, 1099, -1, -1);
+    expect_count("late", seen_late, 0);
+    expect_count("sequence", seen_sequence, 0);
     release_all();
 
     run_until(cycle + 20);
