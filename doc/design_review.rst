@@ -261,7 +261,11 @@ case, with its status in the test plan.
      - The scheme is not adopted, and the entries keep (tag, k) in flops
        with the parallel flush compare. A later attempt needs a background
        scrub of stale records and a checker with its own occupant model.
-     - none needed while the entries are flops
+       The records went to RAM later with both: a 3-bit era per tag, a
+       scrub that clears a stale record within 1,025 cycles while an era
+       takes at least 1,848 cycles to come back, and a checker whose use
+       count does not wrap (the ingest section).
+     - ``unit-re-ingest`` (era wrap after a cut)
    * - 25
      - A scheme that kept the reorder buffer's entry state as one record per
        write source in RAM decided a hit by any source whose record held

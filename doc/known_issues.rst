@@ -9,7 +9,7 @@ failures as known.
 - The port checker counts the 256-cycle quiet time before the first channel read from the first edge with ``rst_n`` high, so it accepts a read up to two cycles early, and it checks ``rready`` from one cycle after the other ports leave reset.
 - The port checker and the LLR sink judge nothing on the first clock edge of a run, because flops whose reset is low from time zero see no falling ``rst_n`` edge in simulation and keep random values until that edge. A port that is active on that edge alone is not caught.
 - The sink's cycle rule under backpressure assumes no word is dropped, so random backpressure runs are kept below the rate that fills the egress FIFO, and overflow is tested only with scheduled ``ready`` levels.
-- No test makes a rotation read of an empty RE buffer entry meet an ingest write of that entry on the same cycle (a read of an omitted RE while RE k + 1,024 is written early). The ingest zeroes the sample of every miss, so the RAM's undefined output for that read is not used, but only reading the RTL shows it.
+- No test makes a rotation read of an empty RE buffer entry meet an ingest write of that entry on the same cycle (a read of an omitted RE while RE k + 1,024 is written early). The ingest registers that the entry was written on the read cycle and counts the read as a miss with a zero sample, so the RAM's undefined word for that read is not used, but only reading the RTL shows it. No test makes the scrub clear a stale entry on the cycle a beat is written into it either, so the rule that the write wins is shown by the RTL and the checker's occupant model alone.
 - The RE ingest unit test checks the RTL against a cycle model in its own testbench, written by the designer of the unit from the specification. No independent model of the ingest rules exists yet, and the random error mix runs on one seed.
 - ``make elab`` finds undriven signals from the slang analysis and the Yosys check, which see whole signals only. Partly undriven vectors are caught by the Verilator lint alone.
 - ``make syn-unit`` reports the setup slack at the end of the flow's floorplan stage, after its timing repair, and not that of the raw synthesized netlist.
@@ -43,7 +43,7 @@ failures as known.
 - Mutant M11 (``counts_ok_q <= 1'b1`` in the reset branch of ``asd_timing``) is waived. The register is written at the counts step of every check, before the decision step that alone reads it, and a check cannot start while another runs, so its reset value never reaches an output. An ``eqy`` run on the whole unit did not finish in 10 minutes, so the equivalence is argued, not proved.
 - Mutant M30 (``want`` with the allowance cast to ``POOL_W - 1`` bits in ``asd_dispatch``) is waived. ``head_allowance_q`` is ``BUDGET_W`` bits wide, so the cast only zero-extends it and the sum is unchanged. ``eqy`` on the unit did not finish, and crashed with its partitions merged, so this equivalence is argued, not proved. No further row may be waived.
 - The gate-level check of the synthesized netlist (one top-level test, and leaving reset from X in Icarus) is not built.
-- ``asd_re_ingest`` synthesizes to 56,766 cells and 32 RAM macros with 0.04 ns of setup slack (``make syn-unit UNIT=asd_re_ingest FILES=rtl/asd_re_ingest.f``), above its budget of 40,000 cells, and its slack is thin. Most of it is the (tag, k) flops of the 1,024 buffer entries, their two lookups and the flush compare. A scheme with the entry records in RAM was reviewed and not adopted (row 24 of the design review).
+- The RE buffer keeps its entry records in RAM, one copy beside the samples in each bank and one in a hold copy of 1,024 words of 7 bits, so ``asd_re_ingest`` takes 48 RAM macros (``make syn-unit UNIT=asd_re_ingest FILES=rtl/asd_re_ingest.f``). Sixteen of them hold only records, which use 7 of each macro's 64 bits.
 - ``asd_egress`` synthesizes to 47,123 cells and 25 RAM macros with 1.18 ns of setup slack (``make syn-unit UNIT=asd_egress FILES=rtl/asd_egress.f``), above its budget of 40,000 cells. Most of it is the entry state (valid, erasure and sequence bits of 512 entries in flops, with three write ports) and the six-stage delay line of 306-bit words before the FIFO. A scheme with per-source entry records in RAM was reviewed and not adopted (row 25 of the design review).
 - The egress checker's ``a_word_not_lost`` and ``a_read_takes_port`` restate the RTL's bank enables, so they fail only if those enables change. A lost or misplaced word is caught end to end by ``a_word_data_kept`` and ``a_word_on_its_slot``, which compare the output with the checker's own record of every write.
 - The full design projects to about 3.9 million cells (24 PEs of 109,098, a QR engine of about one million and the other units), so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` does not exist yet.
