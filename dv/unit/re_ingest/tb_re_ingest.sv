@@ -901,6 +901,29 @@ module tb_re_ingest;
     expect_count("sequence", seen_sequence, 0);
     release_all();
 
+    // SCRUB MEETS A WRITE
+    // A symbol fills every entry and is cut from RE 0 before any read, and a symbol on
+    // another tag then writes every entry again at one beat per cycle while the scrub clears
+    // the old records at two entries per cycle. Where the two meet, an entry is written on
+    // the cycle the scrub clears it, and the write must stay. The start of the second symbol
+    // moves by 128 cycles from round to round, so the meeting point moves too.
+    for (int round = 0; round < 4; round++) begin
+      start_scenario($sformatf("scrub meets a write, round %0d", round));
+      base = cycle + 2;
+      id_first = add_symbol(0, 12, base, 2000, P_2, 1024, 1'b0);
+      symbols[0].end_cycle = base + 1110;
+      for (int k = 0; k < 1024; k++) add_beat(base + STROBE_TO_VISIBLE, 12, k);
+      add_command(base + 1100, CMD_LIMIT, 0, 0);
+      add_command(base + 1101, CMD_FLUSH, 0, 0);
+      id_second = add_symbol(1, 13, base + 1051 + 128 * round, 2000, P_2, 1024, 1'b0);
+      for (int k = 0; k < 1024; k++) add_beat(symbols[1].visible, 13, k);
+      run_until(slot_of(1, 1023) + 8);
+      if (read_map[id_first].size() != 0) $fatal(1, "a read of the cut symbol was made");
+      expect_hits(id_second, 0, 1023, -1, -1);
+      expect_count("late", seen_late, 0);
+      release_all();
+    end
+
     run_until(cycle + 20);
     $display("TEST PASSED (%0d checks)", checks);
     $finish;
