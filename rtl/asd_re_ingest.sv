@@ -251,6 +251,9 @@ module asd_re_ingest
   logic hold_bank;
   logic hold_candidate;
   logic hold_current;
+  logic hold_freed_by_hit;
+  logic read_hit;
+  entry_t read_entry_q;
   logic hold_blocked;
   logic hold_leave;
   logic hold_same;
@@ -319,7 +322,10 @@ module asd_re_ingest
   end
 
   // HOLD DECISION
-  assign hold_current = entry_valid_q[hold_entry] && record_current(
+  // A hit frees its entry from the cycle after the read, while the valid bit falls a cycle
+  // later, so the hit itself lets the waiting beat in on that cycle.
+  assign hold_freed_by_hit = read_hit && (read_entry_q == hold_entry);
+  assign hold_current = entry_valid_q[hold_entry] && !hold_freed_by_hit && record_current(
       occupant, hold_entry, tim_sym_table, era
   );
   assign hold_same = hold_current && (occupant.tag == hold_q.tag) &&
@@ -386,9 +392,7 @@ module asd_re_ingest
   logic read_valid_q;
   logic read_live_q;
   logic read_bank_q;
-  entry_t read_entry_q;
   record_t read_expected_q;
-  logic read_hit;
 
   assign read_entry = rot_ing_rd_k[ENTRY_W-1:0];
   assign read_live = entry_valid_q[read_entry] && !(write_fire && (hold_entry == read_entry)) &&

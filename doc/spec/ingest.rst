@@ -120,7 +120,7 @@ An entry holds RE (t, k) on cycle n when all of these are true:
 - entry t of the table was valid on every cycle from w to n, so the tag
   has not been released and reused since the write;
 - k < ``live_limit`` of t on cycle n;
-- no rotation read of (t, k) on a cycle r with r + 2 <= n was a hit, and
+- no rotation read of (t, k) on a cycle r with r + 1 <= n was a hit, and
   no ``tim_abort`` pulse came on a cycle a with w <= a and a + 2 <= n.
 
 An entry that holds no RE is free. The third condition carries every flush
@@ -208,7 +208,7 @@ one beat per cycle as long as the entries are free. The entry of RE k of a
 symbol can be held by RE k - 1,024 of the same symbol or by an RE of an
 older symbol, and each of these is freed by its rotation read, a flush or
 an abort. A beat is therefore held off only while its entry holds an RE
-whose slot has not come, and no longer than two cycles after that slot.
+whose slot has not come, and no longer than one cycle after that slot.
 
 Rotation read
 ~~~~~~~~~~~~~
@@ -221,14 +221,18 @@ request on cycle r:
   exactly (tag, k) on cycle r;
 - ``ing_rot_rd_sample`` on r + 2 is the beat's ``tdata`` on a hit, and zero
   otherwise;
-- on a hit the entry is free from cycle r + 2;
+- on a hit the entry is free from cycle r + 1;
 - without a hit the entry is left as it is. It may hold a later RE
   (k + 1,024 of the same symbol, or an RE of a newer symbol) that was
   written early into the empty entry, and that RE must not be lost.
 
 The read uses the read port of its bank on cycle r, whatever the write
 port does. A beat written into the entry on cycle r found it free, so the
-read is a miss.
+read is a miss. The table, the live limit and the era that decide the hit
+are those of cycle r. The record comes out of the bank on r + 1, where it
+completes the hit. The valid bit of a hit entry falls at the end of r + 1,
+and on r + 1 the hit itself marks the entry free for a beat that waits for
+it, so a beat can be written on r + 1 as before.
 
 Abort and reset
 ~~~~~~~~~~~~~~~
@@ -248,9 +252,11 @@ The valid bit of an entry stays set after the entry stops holding its RE
 by a flush, an abort without a clear, or the release of its tag. The unit
 decides whether an entry holds an RE from the valid bit and the record:
 
-- the era of tag t is a 3-bit count of the cycles on which entry t of the
-  table becomes valid, modulo 8, and a written record carries the era of
-  its tag on the write cycle;
+- the era of tag t on cycle n is a 3-bit count of the cycles up to and
+  including n on which entry t of the table becomes valid, modulo 8, and a
+  written record carries the era of its tag on the write cycle. A record
+  of the previous use is therefore stale on the cycle the entry becomes
+  valid again;
 - a valid entry whose record is (t, e, k[11:10]) is current on cycle n when
   entry t of the table is valid, the era of t is e, and
   {k[11:10], entry} < ``live_limit`` of t, all on cycle n.

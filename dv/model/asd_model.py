@@ -579,10 +579,10 @@ class TopModel:
     def entry_freed(self, symbol, k, write):
         """First cycle the entry is free again after holding RE k.
 
-        A hit frees it two cycles after the read on R_k + 1. A flush or an abort frees it on
+        A hit frees it on the cycle after the read on R_k + 1. A flush or an abort frees it on
         the cycle the live limit falls to k or below, and a release on the release cycle.
         """
-        freed = symbol.rotation_slot(k) + 3
+        freed = symbol.rotation_slot(k) + 2
         for start, value in symbol.live:
             if value <= k and start > write:
                 freed = min(freed, start)

@@ -77,8 +77,6 @@ module asd_re_ingest_chk
   longint model_use_q[RE_BUF_DEPTH];
   sample_t model_sample_q[RE_BUF_DEPTH];
   logic [RE_BUF_DEPTH-1:0] holds;
-  logic hit_pending_q;
-  logic [ENTRY_W-1:0] hit_entry_q;
   logic abort_pending_q;
   logic [ENTRY_W-1:0] write_entry;
   logic [ENTRY_W-1:0] read_entry;
@@ -98,26 +96,23 @@ module asd_re_ingest_chk
   assign read_holds = rot_ing_rd_valid && holds[read_entry] &&
       model_tag_q[read_entry] == rot_ing_rd_tag && model_k_q[read_entry] == rot_ing_rd_k;
 
-  // A hit frees its entry from two cycles after the read and an abort from two cycles after
+  // A hit frees its entry from the cycle after the read and an abort from two cycles after
   // its pulse. A write on the cycle of the clear stays.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hit_pending_q   <= 1'b0;
       abort_pending_q <= 1'b0;
       for (int entry = 0; entry < RE_BUF_DEPTH; entry++) begin
         model_valid_q[entry] <= 1'b0;
       end
     end else begin
-      hit_pending_q <= read_holds;
-      hit_entry_q <= read_entry;
       abort_pending_q <= tim_abort;
       for (int entry = 0; entry < RE_BUF_DEPTH; entry++) begin
         if (abort_pending_q) begin
           model_valid_q[entry] <= 1'b0;
         end
       end
-      if (hit_pending_q) begin
-        model_valid_q[hit_entry_q] <= 1'b0;
+      if (read_holds) begin
+        model_valid_q[read_entry] <= 1'b0;
       end
       if (write_fire) begin
         model_valid_q[write_entry] <= 1'b1;

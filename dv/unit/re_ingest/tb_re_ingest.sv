@@ -157,8 +157,6 @@ module tb_re_ingest;
   bit model_valid_before[NUM_SYM_TAGS];
   model_hold_t model_hold;
   model_entry_t model_entry[];
-  bit model_hit_pending;
-  int model_hit_entry;
   bit model_abort_pending;
 
   // TIMELINE HELPERS
@@ -285,7 +283,6 @@ module tb_re_ingest;
       model_valid_before[tag] = 1'b0;
     end
     for (int entry = 0; entry < BUFFER_ENTRIES; entry++) model_entry[entry].valid = 1'b0;
-    model_hit_pending   = 1'b0;
     model_abort_pending = 1'b0;
     answers.delete();
   endfunction
@@ -523,21 +520,18 @@ module tb_re_ingest;
         end
 
         // Entry updates
-        // A hit frees its entry two cycles after the read and an abort two cycles after its
-        // pulse. A write on the cycle of either clear stays.
+        // A hit frees its entry from the cycle after the read and an abort from two cycles
+        // after its pulse. A write on the cycle of either clear stays.
         if (model_abort_pending) begin
           for (int index = 0; index < BUFFER_ENTRIES; index++) model_entry[index].valid = 1'b0;
         end
-        if (model_hit_pending) model_entry[model_hit_entry].valid = 1'b0;
-        model_hit_pending = 1'b0;
         if (read_valid) begin
           model_entry_t held;
           held = model_entry[read_k%BUFFER_ENTRIES];
           if (model_holds(
                   read_k % BUFFER_ENTRIES
               ) && held.tag == read_tag && held.k == read_k) begin
-            model_hit_pending = 1'b1;
-            model_hit_entry   = read_k % BUFFER_ENTRIES;
+            model_entry[read_k%BUFFER_ENTRIES].valid = 1'b0;
           end
         end
         if (write) begin
