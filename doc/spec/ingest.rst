@@ -261,8 +261,9 @@ decides whether an entry holds an RE from the valid bit and the record:
   entry t of the table is valid, the era of t is e, and
   {k[11:10], entry} < ``live_limit`` of t, all on cycle n.
 
-A current entry holds its RE. A background scrub clears the valid bit of
-every entry that is not current:
+A current entry holds its RE, except on the cycle after a hit, when the
+hit itself frees it. A background scrub clears the valid bit of every
+entry that is not current:
 
 - each bank has a 9-bit scrub pointer. On every cycle on which the bank's
   read port has no rotation read, the scrub reads the word at the pointer
@@ -276,10 +277,10 @@ least once in any two cycles and passes every word of its bank within
 1,024 cycles. An entry that stops being current is therefore cleared
 within 1,025 cycles (``SCRUB_BOUND``).
 
-The era keeps the second condition of the entry state. A tag's table entry becomes
-valid on T + 49 and is released no sooner than T + 257, because L >= F_MIN
-+ W_MIN = 256, and a strobe can take the tag only on or after its
-release. So the eight uses that bring the era of a tag back to the same
+The era keeps the second condition of the entry state. A tag's table
+entry becomes valid on T + 49 and is released no sooner than T + 257,
+because L >= F_MIN + W_MIN = 256, and a strobe can take the tag only on or
+after its release. So the eight uses that bring the era of a tag back to the same
 value take at least 49 + 7 * 257 = 1,848 cycles after the release of the
 first one. An entry written during that first use stops being current by
 its release at the latest, and the scrub clears it within 1,025 cycles,
