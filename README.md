@@ -135,7 +135,7 @@ architecture, in cells besides the RAM macros.
 |---|---|---|---|
 | `asd_regs` | +1.43 ns | 7,645 | |
 | `asd_timing` | +0.68 ns | 37,751 | |
-| `asd_re_ingest` | +0.38 ns | 20,534 and 48 RAM macros | 40,000 |
+| `asd_re_ingest` | +0.40 ns | 20,456 and 48 RAM macros | 40,000 |
 | `asd_chan_fetch` | +0.54 ns | 33,164 and 4 RAM macros | |
 | `asd_chan_store` | +0.38 ns | 27,610 and 54 RAM macros | |
 | `asd_qr_diag` (diagonal cell of the QR array) | +0.49 ns | 21,600 | |
