@@ -41,7 +41,7 @@ module asd_re_ingest
   localparam int BANK_DEPTH = RE_BUF_DEPTH / 2;
   localparam int BANK_ADDR_W = ENTRY_W - 1;
   localparam int SAMPLE_W = MAX_PORTS * $bits(iq_t);
-  localparam int ERA_W = 3;
+  localparam int ERA_W = 3;  // eight uses of a tag outlast a scrub pass
 
   typedef logic [SAMPLE_W-1:0] sample_t;
   typedef logic [ERA_W-1:0] era_t;
