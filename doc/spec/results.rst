@@ -383,39 +383,107 @@ Timed egress
 Reorder buffer
 ^^^^^^^^^^^^^^
 
-The reorder buffer has ``ROB_DEPTH`` (512) entries. RE sequence number seq
-uses entry seq mod 512. The LLR data and keep of an entry sit in two RAM
-banks chosen by bit 0 of seq, each behind the two-port wrapper
-(``asd_ram_1r1w``, one read and one write port), so a write never waits for
-a read and the banks have no write buffer. The entry's state (valid,
-erasure and seq bits 15 to 9) is held in flops, so an erasure record never
-needs a RAM port.
-
-Three sources write the buffer, and each can write on every cycle:
+The reorder buffer has ``ROB_DEPTH`` (512) entries, and RE sequence number
+seq uses entry seq mod 512. Three sources write it, and each can write on
+every cycle:
 
 - ``llr_egr_word_valid`` with ``llr_egr_word``,
 - ``rot_egr_erase_valid`` with ``rot_egr_erase`` (late sample or channel),
 - ``disp_egr_erase_valid`` with ``disp_egr_erase`` (search deadline miss).
 
-A write on cycle c sets the entry valid, stores its seq and erasure flag,
-and is seen by a read on cycle c + 1 or later. Writes from different
-sources on one cycle always name different REs. An LLR word's data and keep
-are written into its bank on cycle c. An erasure record writes no data.
+Writes from different sources on one cycle always name different entries.
+
+Each source keeps its records in a RAM of its own, so every source has its
+own write port and a write never waits. A small state per entry, held in
+flops, names the source that wrote the entry last.
+
+.. list-table:: Reorder-buffer storage
+   :header-rows: 1
+
+   * - Store
+     - Per entry
+     - Implementation
+   * - entry state
+     - empty, LLR word, rotation erasure or dispatcher erasure (2 bits)
+     - flops
+   * - word records
+     - seq, erasure flag, ``keep`` and data of the LLR word (305 bits)
+     - two banks of 256 words chosen by bit 0 of seq, ``asd_ram_1r1w``
+   * - rotation records
+     - seq (16 bits)
+     - ``asd_ram_1r1w``, 512 words
+   * - dispatcher records
+     - seq (16 bits)
+     - ``asd_ram_1r1w``, 512 words
+
+A write on cycle c stores its record at the entry in its source's RAM and
+sets the entry state to its source. Every LLR word is written, with or
+without the erasure flag. The state alone decides which record is current.
+A record in another source's RAM is never read while the state names a
+different source, whatever seq it holds, so the last write to an entry wins
+as it would in one shared record. An old record of a flushed RE therefore
+cannot win over a later write to the same entry, even when it holds the same
+16-bit seq. If two sources named the same entry on one cycle, the LLR word
+would win over the dispatcher erasure and that over the rotation erasure.
 
 Read and output timing
 ^^^^^^^^^^^^^^^^^^^^^^
 
 The timing unit pulses ``tim_egr_slot_valid`` with ``tim_egr_slot`` (tag,
 k, seq, last) on cycle O_k - EGRESS_LEAD for every RE that is not flushed.
-On that cycle the egress reads entry seq mod 512 through the read port of
-its bank.
+On that cycle the egress reads the state of entry e = seq mod 512 and the
+record at e in each of the three RAMs (the word record from the bank of
+bit 0 of seq).
 
-- Hit: the entry is valid and holds exactly seq. The word is the entry's
-  data and keep, or an erasure word if the erasure flag is set. The entry's
-  valid flag is cleared.
-- Miss: the entry is not valid or holds another seq. The word is an erasure
-  word, and the egress pulses ``egr_regs_fatal`` and ``egr_tim_fatal`` on
-  cycle O_k - EGRESS_LEAD + 1.
+- Hit: the state names a source, that source's record holds exactly seq,
+  and that source does not write entry e on the read cycle. The word is the
+  record's data and ``keep``, or an erasure word if the state names an
+  erasure source or the word record has its erasure flag set.
+- Miss: otherwise. The word is an erasure word, and the egress pulses
+  ``egr_regs_fatal`` and ``egr_tim_fatal`` on cycle O_k - EGRESS_LEAD + 1.
+
+The read sets the entry state to empty. This wins over a write of the same
+entry on the read cycle, so such a write is lost. A write on cycle c is seen
+by a read on cycle c + 1 or later, and a read on cycle c sees the state as
+it was before c.
+
+The third condition of a hit is there because the RAM's output for an
+address written on the same cycle is undefined. In legal operation the only
+write that an entry can get on its read cycle is the RE's own late write,
+and that read misses in any case, because the entry then holds an older
+record or none. A write of another RE to the entry on the read cycle would
+break the reorder-buffer capacity check of the timing section.
+
+The outcome of a read of RE seq on cycle c for every order of the writes to
+its entry:
+
+.. list-table:: Read outcomes
+   :header-rows: 1
+
+   * - Writes to entry e
+     - Read on c
+   * - the RE's own write on c - 1 or earlier, and no write since
+     - hit on the RE's own record
+   * - an old record of a flushed RE, then the RE's own write
+     - hit on the RE's own record, whichever sources wrote them
+   * - the RE's own write, then a write of another RE before c
+     - miss, because the current record holds another seq
+   * - the RE's own write on c only
+     - miss, and the write is lost
+   * - the RE's own write on c + 1 or later
+     - miss, and the entry holds the late record afterwards
+   * - the RE's own write, then an abort on c - 1 or earlier
+     - miss
+   * - no write since the entry's last read or an abort
+     - miss
+
+The seq compare tells REs apart only within 65,536 sequence numbers. A
+record of a flushed RE stays current until its entry is written or read
+again. If no RE wrote or read that entry for the next 128 passes through
+the buffer, and the RE 65,536 places later then reached its read without
+its own write, that read would hit on the old record. Every RE that gets a
+slot is written before it (see Result collection and E_TAIL), so this needs
+a missing write as well.
 
 A word whose search accepted no leaf (``erasure`` set in the LLR word) is
 an erasure word too, and so is every word read from an erasure record.
@@ -442,9 +510,10 @@ Aborts and flushes
 ^^^^^^^^^^^^^^^^^^
 
 A flushed RE gets no slot pulse and therefore never leaves. An abort
-(``tim_abort`` on cycle a) clears every entry's valid flag and empties the
-write buffers on cycle a, so a read on cycle a + 1 or later finds only
-writes made after a. Words already read, and words in the FIFO, still
+(``tim_abort`` on cycle a) sets every entry state to empty on cycle a. This
+wins over the writes of cycle a, so a read on cycle a + 1 or later finds
+only writes made after a, and a read on cycle a still sees the entry as it
+was before. Words already read, and words in the FIFO, still
 leave. A miss asks for an abort but its own erasure word still leaves on
 O_k.
 
@@ -562,8 +631,8 @@ one word on every cycle on which the bank is read while a word for it
 arrives, and shrinks only on a cycle with neither. The worst case comes
 from the rates:
 
-- the LLR unit writes at most one word per cycle, and erasure records
-  write no data;
+- the LLR unit writes at most one word per cycle into the word banks,
+  and erasure records go to RAMs of their own;
 - the searches of one parity can end together, for example hard REs of
   one parity after a run of easy REs has filled the budget pool, so their
   shares shrink alike, and the collector can then hand over their results
@@ -575,15 +644,15 @@ from the rates:
 A run of 96 words for one bank at P = 2.0 meets about 24 reads of that
 bank, and a longer run meets more. An eight-word buffer overflows after
 about 32 cycles of such a run, and a buffer sized for the whole run would
-need well over 24 words of 288 bits in each bank. The two-port banks take
+need well over 24 words of 305 bits in each bank. The two-port banks take
 every word on the cycle it arrives, so no word can be lost.
 
-The banks add no drain time. A word written on cycle c is read from the RAM
-by a read on c + 1 or later, as the entry state is, so the egress needs
-nothing in E_TAIL beyond the one cycle and the read lead that the E_TAIL
-budget of the dispatcher section already holds. A bound checker asserts
-that every LLR word with data is written into its bank on its arrival
-cycle.
+The record RAMs add no drain time. A record written on cycle c is read
+from its RAM by a read on c + 1 or later, as the entry state is, so the
+egress needs nothing in E_TAIL beyond the one cycle and the read lead that
+the E_TAIL budget of the dispatcher section already holds. A bound checker
+asserts that every write goes into its source's RAM and the entry state on
+its arrival cycle.
 
 Test vectors
 ~~~~~~~~~~~~
