@@ -48,14 +48,27 @@ module asd_egress
   localparam int ROB_INDEX_W = $clog2(ROB_ENTRIES);
   localparam int BANK_DEPTH = ROB_ENTRIES / 2;
   localparam int BANK_ADDR_W = ROB_INDEX_W - 1;
-  localparam int LAP_W = SEQ_W - ROB_INDEX_W;
   localparam int NUM_BANKS = 2;
   localparam int DELAY_STAGES = EGRESS_LEAD - 2;  // read and select take the first two
+  localparam int LOW_W = (ROB_INDEX_W + 1) / 2;
+  localparam int HIGH_W = ROB_INDEX_W - LOW_W;
+  localparam int LOW_LINES = 2 ** LOW_W;
+  localparam int HIGH_LINES = 2 ** HIGH_W;
+
+  // Source of an entry's last write
+  typedef enum logic [1:0] {
+    SOURCE_EMPTY = 2'd0,
+    SOURCE_WORD  = 2'd1,
+    SOURCE_ROT   = 2'd2,
+    SOURCE_DISP  = 2'd3
+  } source_e;
 
   typedef struct packed {
+    re_seq_t seq;
+    logic erasure;
     logic [KEEP_W-1:0] keep;
     logic [AXI_DATA_W-1:0] data;
-  } payload_t;
+  } word_record_t;
 
   typedef struct packed {
     logic erasure;
@@ -82,80 +95,91 @@ module asd_egress
     return keep;
   endfunction
 
+  // One-hot entry select from two predecoded halves of the index
+  function automatic logic [ROB_ENTRIES-1:0] entry_select(input logic [ROB_INDEX_W-1:0] index);
+    logic [  LOW_LINES-1:0] low_line;
+    logic [ HIGH_LINES-1:0] high_line;
+    logic [ROB_ENTRIES-1:0] select;
+    for (int line = 0; line < LOW_LINES; line++) begin
+      low_line[line] = (index[LOW_W-1:0] == LOW_W'(line));
+    end
+    for (int line = 0; line < HIGH_LINES; line++) begin
+      high_line[line] = (index[ROB_INDEX_W-1:LOW_W] == HIGH_W'(line));
+    end
+    for (int entry = 0; entry < ROB_ENTRIES; entry++) begin
+      select[entry] = low_line[entry%LOW_LINES] && high_line[entry/LOW_LINES];
+    end
+    return select;
+  endfunction
+
   // WRITE REQUESTS
-  logic word_write;
-  logic word_data_write;
   logic [ROB_INDEX_W-1:0] word_index;
   logic [ROB_INDEX_W-1:0] rot_index;
   logic [ROB_INDEX_W-1:0] disp_index;
+  logic [ROB_INDEX_W-1:0] read_index;
+  logic [ROB_ENTRIES-1:0] word_select;
+  logic [ROB_ENTRIES-1:0] rot_select;
+  logic [ROB_ENTRIES-1:0] disp_select;
+  logic [ROB_ENTRIES-1:0] read_select;
 
-  assign word_write = llr_egr_word_valid;
-  assign word_data_write = llr_egr_word_valid && !llr_egr_word.erasure;
-  assign word_index = llr_egr_word.seq[ROB_INDEX_W-1:0];
-  assign rot_index = rot_egr_erase.seq[ROB_INDEX_W-1:0];
-  assign disp_index = disp_egr_erase.seq[ROB_INDEX_W-1:0];
+  assign word_index  = llr_egr_word.seq[ROB_INDEX_W-1:0];
+  assign rot_index   = rot_egr_erase.seq[ROB_INDEX_W-1:0];
+  assign disp_index  = disp_egr_erase.seq[ROB_INDEX_W-1:0];
+  assign read_index  = tim_egr_slot.seq[ROB_INDEX_W-1:0];
+
+  assign word_select = llr_egr_word_valid ? entry_select(word_index) : '0;
+  assign rot_select  = rot_egr_erase_valid ? entry_select(rot_index) : '0;
+  assign disp_select = disp_egr_erase_valid ? entry_select(disp_index) : '0;
+  assign read_select = tim_egr_slot_valid ? entry_select(read_index) : '0;
 
   // ENTRY STATE
-  logic [ROB_ENTRIES-1:0] entry_valid_q;
-  logic [ROB_ENTRIES-1:0] entry_erasure_q;
-  logic [ROB_ENTRIES-1:0][LAP_W-1:0] entry_lap_q;
-  logic [ROB_INDEX_W-1:0] read_index;
-
-  assign read_index = tim_egr_slot.seq[ROB_INDEX_W-1:0];
+  // A read or an abort empties the entry and wins over a write on the same cycle.
+  source_e [ROB_ENTRIES-1:0] entry_source_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entry_valid_q <= '0;
+      entry_source_q <= {ROB_ENTRIES{SOURCE_EMPTY}};
     end else if (tim_abort) begin
-      entry_valid_q <= '0;
+      entry_source_q <= {ROB_ENTRIES{SOURCE_EMPTY}};
     end else begin
       for (int entry = 0; entry < ROB_ENTRIES; entry++) begin
-        if ((word_write && word_index == ROB_INDEX_W'(entry)) ||
-            (rot_egr_erase_valid && rot_index == ROB_INDEX_W'(entry)) ||
-            (disp_egr_erase_valid && disp_index == ROB_INDEX_W'(entry))) begin
-          entry_valid_q[entry] <= 1'b1;
+        if (read_select[entry]) begin
+          entry_source_q[entry] <= SOURCE_EMPTY;
+        end else if (word_select[entry]) begin
+          entry_source_q[entry] <= SOURCE_WORD;
+        end else if (disp_select[entry]) begin
+          entry_source_q[entry] <= SOURCE_DISP;
+        end else if (rot_select[entry]) begin
+          entry_source_q[entry] <= SOURCE_ROT;
         end
       end
-      if (tim_egr_slot_valid) begin
-        entry_valid_q[read_index] <= 1'b0;
-      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int entry = 0; entry < ROB_ENTRIES; entry++) begin
-      if (word_write && word_index == ROB_INDEX_W'(entry)) begin
-        entry_erasure_q[entry] <= llr_egr_word.erasure;
-        entry_lap_q[entry] <= llr_egr_word.seq[SEQ_W-1:ROB_INDEX_W];
-      end else if (disp_egr_erase_valid && disp_index == ROB_INDEX_W'(entry)) begin
-        entry_erasure_q[entry] <= 1'b1;
-        entry_lap_q[entry] <= disp_egr_erase.seq[SEQ_W-1:ROB_INDEX_W];
-      end else if (rot_egr_erase_valid && rot_index == ROB_INDEX_W'(entry)) begin
-        entry_erasure_q[entry] <= 1'b1;
-        entry_lap_q[entry] <= rot_egr_erase.seq[SEQ_W-1:ROB_INDEX_W];
-      end
-    end
-  end
-
-  // BANKS
+  // WORD RECORDS
   logic read_bank;
   logic [BANK_ADDR_W-1:0] read_addr;
-  payload_t [NUM_BANKS-1:0] bank_rdata;
+  word_record_t [NUM_BANKS-1:0] bank_rdata;
   logic [NUM_BANKS-1:0] bank_read;
   logic [NUM_BANKS-1:0] bank_write;
-  payload_t write_payload;
+  word_record_t write_record;
 
-  assign write_payload = '{keep: llr_egr_word.keep, data: llr_egr_word.data};
+  assign write_record = '{
+          seq: llr_egr_word.seq,
+          erasure: llr_egr_word.erasure,
+          keep: llr_egr_word.keep,
+          data: llr_egr_word.data
+      };
   assign read_bank = tim_egr_slot.seq[0];
   assign read_addr = tim_egr_slot.seq[ROB_INDEX_W-1:1];
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     assign bank_read[bank]  = tim_egr_slot_valid && (read_bank == 1'(bank));
-    assign bank_write[bank] = word_data_write && (llr_egr_word.seq[0] == 1'(bank));
+    assign bank_write[bank] = llr_egr_word_valid && (llr_egr_word.seq[0] == 1'(bank));
 
     asd_ram_1r1w #(
         .DEPTH(BANK_DEPTH),
-        .WIDTH($bits(payload_t))
+        .WIDTH($bits(word_record_t))
     ) u_ram (
         .clk  (clk),
         .re   (bank_read[bank]),
@@ -163,23 +187,65 @@ module asd_egress
         .rdata(bank_rdata[bank]),
         .we   (bank_write[bank]),
         .waddr(llr_egr_word.seq[ROB_INDEX_W-1:1]),
-        .wdata(write_payload)
+        .wdata(write_record)
     );
   end
 
+  // ERASURE RECORDS
+  re_seq_t rot_rdata;
+  re_seq_t disp_rdata;
+
+  asd_ram_1r1w #(
+      .DEPTH(ROB_ENTRIES),
+      .WIDTH(SEQ_W)
+  ) u_rot_ram (
+      .clk  (clk),
+      .re   (tim_egr_slot_valid),
+      .raddr(read_index),
+      .rdata(rot_rdata),
+      .we   (rot_egr_erase_valid),
+      .waddr(rot_index),
+      .wdata(rot_egr_erase.seq)
+  );
+
+  asd_ram_1r1w #(
+      .DEPTH(ROB_ENTRIES),
+      .WIDTH(SEQ_W)
+  ) u_disp_ram (
+      .clk  (clk),
+      .re   (tim_egr_slot_valid),
+      .raddr(read_index),
+      .rdata(disp_rdata),
+      .we   (disp_egr_erase_valid),
+      .waddr(disp_index),
+      .wdata(disp_egr_erase.seq)
+  );
+
   // READ
+  // A RAM returns nothing defined for an address written on the read cycle, so a read whose
+  // current record is being overwritten on that cycle misses.
+  source_e read_source;
+  logic read_clash;
   logic r1_valid;
   re_index_t r1_k;
   logic r1_last;
   logic r1_bank;
-  logic r1_hit;
-  logic r1_erasure;
+  source_e r1_source;
+  logic r1_clash;
+  re_seq_t r1_seq;
   logic [KEEP_W-1:0] r1_erase_keep;
   logic [SYMIDX_W-1:0] r1_symbol;
-  logic read_hit;
 
-  assign read_hit = entry_valid_q[read_index] &&
-      (entry_lap_q[read_index] == tim_egr_slot.seq[SEQ_W-1:ROB_INDEX_W]);
+  assign read_source = entry_source_q[read_index];
+
+  always_comb begin
+    case (read_source)
+      SOURCE_WORD: read_clash = llr_egr_word_valid && (word_index == read_index);
+      SOURCE_ROT: read_clash = rot_egr_erase_valid && (rot_index == read_index);
+      SOURCE_DISP: read_clash = disp_egr_erase_valid && (disp_index == read_index);
+      default: read_clash = 1'b0;
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,8 +260,9 @@ module asd_egress
       r1_k <= tim_egr_slot.k;
       r1_last <= tim_egr_slot.last;
       r1_bank <= read_bank;
-      r1_hit <= read_hit;
-      r1_erasure <= entry_erasure_q[read_index];
+      r1_source <= read_source;
+      r1_clash <= read_clash;
+      r1_seq <= tim_egr_slot.seq;
       r1_erase_keep <= layout_keep(
           tim_sym_table[tim_egr_slot.tag].cfg.layers, tim_sym_table[tim_egr_slot.tag].cfg.mods
       );
@@ -203,20 +270,37 @@ module asd_egress
     end
   end
 
+  // HIT
+  word_record_t r1_record;
+  re_seq_t r1_record_seq;
+  logic r1_hit;
+  logic r1_data_hit;
+
+  assign r1_record = bank_rdata[r1_bank];
+
+  always_comb begin
+    case (r1_source)
+      SOURCE_WORD: r1_record_seq = r1_record.seq;
+      SOURCE_ROT: r1_record_seq = rot_rdata;
+      SOURCE_DISP: r1_record_seq = disp_rdata;
+      default: r1_record_seq = '0;
+    endcase
+  end
+
+  assign r1_hit = (r1_source != SOURCE_EMPTY) && !r1_clash && (r1_record_seq == r1_seq);
+  assign r1_data_hit = r1_hit && (r1_source == SOURCE_WORD) && !r1_record.erasure;
+
   // SELECT
   out_word_t r1_word;
-  payload_t  r1_payload;
-
-  assign r1_payload = bank_rdata[r1_bank];
 
   always_comb begin
     r1_word.symbol = r1_symbol;
     r1_word.k = r1_k;
     r1_word.last = r1_last;
-    if (r1_hit && !r1_erasure) begin
+    if (r1_data_hit) begin
       r1_word.erasure = 1'b0;
-      r1_word.keep = r1_payload.keep;
-      r1_word.data = r1_payload.data;
+      r1_word.keep = r1_record.keep;
+      r1_word.data = r1_record.data;
     end else begin
       r1_word.erasure = 1'b1;
       r1_word.keep = r1_erase_keep;

@@ -391,7 +391,9 @@ every cycle:
 - ``rot_egr_erase_valid`` with ``rot_egr_erase`` (late sample or channel),
 - ``disp_egr_erase_valid`` with ``disp_egr_erase`` (search deadline miss).
 
-Writes from different sources on one cycle always name different entries.
+The reorder-buffer capacity check of the timing section keeps two live REs
+that share an entry apart in time, so writes from different sources on one
+cycle name different entries.
 
 Each source keeps its records in a RAM of its own, so every source has its
 own write port and a write never waits. A small state per entry, held in
@@ -423,8 +425,9 @@ A record in another source's RAM is never read while the state names a
 different source, whatever seq it holds, so the last write to an entry wins
 as it would in one shared record. An old record of a flushed RE therefore
 cannot win over a later write to the same entry, even when it holds the same
-16-bit seq. If two sources named the same entry on one cycle, the LLR word
-would win over the dispatcher erasure and that over the rotation erasure.
+16-bit seq. If two sources named the same entry on one cycle, which needs
+that check to be broken, the LLR word would win over the dispatcher erasure
+and that over the rotation erasure.
 
 Read and output timing
 ^^^^^^^^^^^^^^^^^^^^^^

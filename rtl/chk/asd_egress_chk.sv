@@ -42,18 +42,37 @@ module asd_egress_chk
   assign rot_index  = rot_egr_erase.seq[ROB_INDEX_W-1:0];
   assign disp_index = disp_egr_erase.seq[ROB_INDEX_W-1:0];
 
-  // ENTRIES WRITTEN SINCE THEIR LAST READ
+  // LAST WRITE OF EACH ENTRY SINCE ITS LAST READ
+  typedef enum logic [1:0] {
+    WRITER_WORD,
+    WRITER_ROT,
+    WRITER_DISP
+  } writer_e;
+
   logic [ROB_ENTRIES-1:0] written_q;
   logic [ROB_ENTRIES-1:0] data_written_q;
+  writer_e writer_q[ROB_ENTRIES];
   re_seq_t written_seq_q[ROB_ENTRIES];
   logic [AXI_DATA_W-1:0] written_data_q[ROB_ENTRIES];
   logic [ROB_INDEX_W-1:0] read_index;
+  logic slot_clash;
   logic slot_hit;
   logic slot_data;
 
   assign read_index = tim_egr_slot.seq[ROB_INDEX_W-1:0];
-  assign slot_hit   = written_q[read_index] && written_seq_q[read_index] == tim_egr_slot.seq;
-  assign slot_data  = slot_hit && data_written_q[read_index];
+
+  // The last writer overwriting its own record on the read cycle makes the read a miss
+  always_comb begin
+    case (writer_q[read_index])
+      WRITER_WORD: slot_clash = llr_egr_word_valid && word_index == read_index;
+      WRITER_ROT: slot_clash = rot_egr_erase_valid && rot_index == read_index;
+      default: slot_clash = disp_egr_erase_valid && disp_index == read_index;
+    endcase
+  end
+
+  assign slot_hit = written_q[read_index] && written_seq_q[read_index] == tim_egr_slot.seq &&
+      !slot_clash;
+  assign slot_data = slot_hit && data_written_q[read_index];
 
   // An LLR word takes precedence over an erasure of the same entry on one cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -65,16 +84,19 @@ module asd_egress_chk
       if (rot_egr_erase_valid) begin
         written_q[rot_index] <= 1'b1;
         data_written_q[rot_index] <= 1'b0;
+        writer_q[rot_index] <= WRITER_ROT;
         written_seq_q[rot_index] <= rot_egr_erase.seq;
       end
       if (disp_egr_erase_valid) begin
         written_q[disp_index] <= 1'b1;
         data_written_q[disp_index] <= 1'b0;
+        writer_q[disp_index] <= WRITER_DISP;
         written_seq_q[disp_index] <= disp_egr_erase.seq;
       end
       if (llr_egr_word_valid) begin
         written_q[word_index] <= 1'b1;
         data_written_q[word_index] <= !llr_egr_word.erasure;
+        writer_q[word_index] <= WRITER_WORD;
         written_seq_q[word_index] <= llr_egr_word.seq;
         written_data_q[word_index] <= llr_egr_word.data;
       end
@@ -187,7 +209,7 @@ module asd_egress_chk
   // WRITES
   a_word_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
-    llr_egr_word_valid && !llr_egr_word.erasure |-> bank_write[llr_egr_word.seq[0]]);
+    llr_egr_word_valid |-> bank_write[llr_egr_word.seq[0]]);
 
   a_word_rot_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -525,6 +525,139 @@ module tb_egress;
     run("errors");
   endtask
 
+  // Source order for the record tests: two word sources, then the two erasure sources
+  function automatic source_e source_of(input int pick);
+    case (pick % 4)
+      0: return SOURCE_LLR;
+      1: return SOURCE_ROT;
+      2: return SOURCE_DISP;
+      default: return SOURCE_LLR_ERASURE;
+    endcase
+  endfunction
+
+  // Symbol 0 is never read and stands for a flushed symbol 65,536 REs back, so its records
+  // hold the same sequence numbers as symbol 1. Every pair of sources meets on one entry.
+  task automatic scenario_stale_records();
+    int old_first;
+    int new_first;
+    clear_plan();
+    set_tag(0, 4, 32'hE4, 2);
+    set_tag(1, 2, 32'h05, 7);
+    old_first = add_symbol(0, 10, 300, 32'h0002_0000, 64, 3000);
+    new_first = add_symbol(1, 400, 300, 32'h0002_0000, 64, 3000);
+    for (int index = old_first; index < new_first; index++) begin
+      slot_at.delete(plan[index].out_cycle - LEAD);
+      plan[index].read = 1'b0;
+      place_write(index, source_of(plan[index].k), 0, 150);
+    end
+    for (int index = new_first; index < plan.size(); index++) begin
+      place_write(index, source_of(plan[index].k + 1 + plan[index].k / 16), 200,
+                  plan[index].out_cycle - LEAD - 1);
+    end
+    run("stale_records");
+  endtask
+
+  // Unread records 512 REs back, then the RE's own write on its read cycle, on the cycle
+  // before, or earlier. Late writes come from the source of the old record on REs 0 and 6 and
+  // from another source on REs 3 and 9.
+  task automatic scenario_read_cycle_writes();
+    int old_first;
+    int new_first;
+    int late;
+    int fatals_before;
+    clear_plan();
+    set_tag(2, 3, 32'h1B, 4);
+    set_tag(3, 1, 32'h03, 8);
+    old_first = add_symbol(2, 10, 300, 32'h0002_0000, 48, 5000);
+    new_first = add_symbol(3, 400, 300, 32'h0003_0000, 48, 5512);
+    late = 0;
+    for (int index = old_first; index < new_first; index++) begin
+      slot_at.delete(plan[index].out_cycle - LEAD);
+      plan[index].read = 1'b0;
+      place_write(index, source_of(plan[index].k), 0, 150);
+    end
+    for (int index = new_first; index < plan.size(); index++) begin
+      longint  read_cycle;
+      source_e source;
+      read_cycle = plan[index].out_cycle - LEAD;
+      source = source_of(plan[index].k / 3);
+      case (plan[index].k % 3)
+        0: begin
+          place_write(index, source, read_cycle, read_cycle);
+          late++;
+        end
+        1: place_write(index, source, read_cycle - 1, read_cycle - 1);
+        default: place_write(index, source, 200, read_cycle - 2);
+      endcase
+    end
+    fatals_before = total_fatals;
+    run("read_cycle_writes");
+    if (total_fatals - fatals_before != late) begin
+      fail($sformatf(
+           "read_cycle_writes: %0d fatal pulses, expected %0d", total_fatals - fatals_before, late
+           ));
+    end
+  endtask
+
+  // RE 88 of symbol 0 and RE 0 of symbol 1 share an entry and are read two cycles apart,
+  // because the 511 REs between them are flushed. RE 0 is written on the cycle between.
+  task automatic scenario_entry_twice();
+    int old_first;
+    int new_first;
+    longint shared_read;
+    clear_plan();
+    set_tag(0, 4, 32'hFF, 1);
+    set_tag(1, 4, 32'hAA, 2);
+    old_first = add_symbol(0, 10, 400, 32'h0002_0000, 600, 7000);
+    shared_read = plan[old_first+88].out_cycle - LEAD;
+    new_first = add_symbol(1, plan[old_first+88].out_cycle + 2 - 400, 400, 32'h0002_0000, 40, 7600);
+    for (int index = old_first; index < new_first; index++) begin
+      longint read_cycle;
+      read_cycle = plan[index].out_cycle - LEAD;
+      if (plan[index].k <= 88) begin
+        place_write(index, source_of(plan[index].k), read_cycle - 300, read_cycle - 1);
+      end else begin
+        if (slot_at[read_cycle] == index) slot_at.delete(read_cycle);
+        plan[index].read = 1'b0;
+        if (plan[index].k < 128) place_write(index, source_of(plan[index].k), 0, 50);
+      end
+    end
+    place_write(new_first, SOURCE_LLR, shared_read + 1, shared_read + 1);
+    for (int index = new_first + 1; index < plan.size(); index++) begin
+      place_write(index, source_of(plan[index].k), 100, plan[index].out_cycle - LEAD - 1);
+    end
+    run("entry_twice");
+  endtask
+
+  // An abort on the read cycle of RE 5 leaves its word, and one on the write cycle of RE 20
+  // loses that write
+  task automatic scenario_abort_edges();
+    int first;
+    longint first_abort;
+    longint second_abort;
+    clear_plan();
+    set_tag(1, 2, 32'h0F, 3);
+    first = add_symbol(1, 10, 300, 32'h0008_0000, 40, 9000);
+    first_abort = plan[first+5].out_cycle - LEAD;
+    second_abort = plan[first+20].out_cycle - LEAD - 3;
+    abort_at[first_abort] = 1'b1;
+    abort_at[second_abort] = 1'b1;
+    for (int index = first; index < plan.size(); index++) begin
+      longint read_cycle;
+      read_cycle = plan[index].out_cycle - LEAD;
+      if (plan[index].k <= 5) begin
+        place_write(index, source_of(plan[index].k), read_cycle - 200, read_cycle - 1);
+      end else if (plan[index].k < 20) begin
+        place_write(index, source_of(plan[index].k), first_abort + 1, read_cycle - 1);
+      end else if (plan[index].k == 20) begin
+        place_write(index, SOURCE_LLR, second_abort, second_abort);
+      end else begin
+        place_write(index, source_of(plan[index].k), second_abort + 1, read_cycle - 1);
+      end
+    end
+    run("abort_edges");
+  endtask
+
   // The sink stalls long enough to fill the FIFO, then takes words at random
   task automatic scenario_backpressure();
     int first;
@@ -622,6 +755,10 @@ module tb_egress;
     scenario_backpressure();
     scenario_random_ready();
     scenario_abort();
+    scenario_stale_records();
+    scenario_read_cycle_writes();
+    scenario_entry_twice();
+    scenario_abort_edges();
     scenario_reset();
 
     if (errors != 0) $fatal(1, "%0d errors", errors);

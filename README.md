@@ -145,7 +145,7 @@ architecture, in cells besides the RAM macros.
 | `asd_pe` (one PE, with K-best) | +0.03 ns | 109,098 and 4 RAM macros (missed) | 80,000 |
 | `asd_pe_array` at `NUM_PE` = 24 with port shells for the PEs (`syn/shell/asd_pe_array.f`) | +1.27 ns | 112,850, of which about 13,900 outside the 24 shells | |
 | `asd_llr` | +0.68 ns | 77,206 (missed) | 60,000 |
-| `asd_egress` | +1.18 ns | 47,123 and 25 RAM macros (missed) | 40,000 |
+| `asd_egress` | +1.18 ns | 19,100 and 33 RAM macros | 40,000 |
 
 Synthesis of the whole QR engine (`make syn-unit UNIT=asd_qr
 FILES=rtl/asd_qr.f`) was started but has not finished, so it has no figure
