@@ -269,10 +269,13 @@ case, with its status in the test plan.
        erasure of the RE with the same 16-bit seq 65,536 REs later, and the
        word left with old data and no erasure flag.
      - minor
-     - The scheme is not adopted, and the entry state stays in flops, where
-       the last write of an entry wins. A later attempt must clear the other
-       sources' records on every write.
-     - none needed while the entry state is in flops
+     - The scheme was not adopted. The records are now kept per source in
+       RAM with a two-bit state per entry in flops that names the source of
+       the last write, and a read compares only that source's record, so the
+       last write of an entry wins and a stale record of another source is
+       never read.
+     - ``unit-egress`` (stale records with the same seq from every pair of
+       sources), the egress proof (any source may write an RE again)
 
 Noted and not a fault: at L = 1,024 the time limit keeps budgets at about 220
 nodes or less, so the cap of 256 takes effect only above an L of about 1,150.

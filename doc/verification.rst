@@ -697,7 +697,8 @@ units, keeps its own record of what went in, and states each property as a
 labelled one-expression assertion about what comes out. The dispatcher
 harness has one PE, a four-entry ready-queue RAM and up to nine jobs
 pending. The egress harness has eight reorder-buffer entries and a
-four-word FIFO. Each property is also a concurrent assertion in the unit's
+four-word FIFO, and any source can write an RE again, also on its read
+cycle. Each property is also a concurrent assertion in the unit's
 bound checker, so it runs in the unit test and in every top-level test.
 
 .. list-table:: Dispatcher properties
@@ -744,7 +745,8 @@ bound checker, so it runs in the unit test and in every top-level test.
      - Bound checker assertion
    * - ``p_miss_iff_not_written``
      - a read misses exactly when its entry was not written since its last
-       read or an abort, so a word written before its slot is never missed
+       read or an abort, or when the entry's last writer writes it again on
+       the read cycle, so a word written before its slot is never missed
      - ``a_miss_iff_not_written``
    * - ``p_drop_only_when_full``
      - a word is dropped only at a full FIFO
@@ -753,7 +755,8 @@ bound checker, so it runs in the unit test and in every top-level test.
      - no word leaves without a read behind it
      - ``a_word_was_read``
    * - ``p_word_in_read_order``, ``p_erasure_flag_kept``
-     - words leave once, in read order, with the erasure flag of their entry
+     - words leave once, in read order, with the erasure flag of the last
+       write of their entry
      - ``a_word_in_read_order``
    * - ``p_word_data_kept``
      - a word leaves with the data it was written with
@@ -768,8 +771,10 @@ in a pass. A time-out, an undecided proof or a missing tool is a failure.
 - ``prove`` checks every property by bounded model checking from reset
   (smtbmc with Bitwuzla).
 - ``reach`` covers a dispatch with six jobs queued, an erasure, a budget
-  above A, a taken data word, a drop and a miss, so that the assumptions
-  leave the properties something to check.
+  above A, a taken data word, a drop, a miss, a read whose last writer
+  writes its entry again on the read cycle and a hit on an entry that two
+  sources wrote, so that the assumptions leave the properties something to
+  check.
 - ``unbounded`` proves the properties that abc pdr closes within its
   300-second limit. Every other assertion is removed from that task by
   label.
@@ -789,10 +794,12 @@ in a pass. A time-out, an undecided proof or a missing tool is a failure.
 
 The other properties hold to the bound only. abc pdr did not close them
 within the task's 300-second limit, so they are left out of the
-``unbounded`` task. The bounded proofs
-take most of the time of ``make formal``. With two jobs on a loaded
-8-core machine the dispatcher proof took 1,440 seconds and the egress proof
-1,195 seconds, and the four other runs under a minute each.
+``unbounded`` task. The dispatcher's bounded proof takes most of the time
+of ``make formal``, 1,440 seconds with two jobs on a loaded 8-core machine.
+The egress harness turns its RAM models into registers before the proof
+(``memory_map``), because the solver took far longer on the reorder buffer's
+RAMs as arrays, and its bounded proof then took 53 seconds. The four other
+runs take under a minute each.
 
 Mutants
 -------

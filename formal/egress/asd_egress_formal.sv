@@ -56,7 +56,7 @@ module asd_egress_formal
     slot.last = last_in;
   end
 
-  // WRITES, EACH RE ONCE, INSIDE THE WINDOW OF ENTRIES NOT YET READ
+  // WRITES INSIDE THE WINDOW OF ENTRIES NOT YET READ, ANY NUMBER PER RE
   re_seq_t word_seq;
   re_seq_t rot_seq;
   logic word_valid;
@@ -132,7 +132,11 @@ module asd_egress_formal
 
   // EXPECTED ENTRY CONTENTS
   logic [ENTRIES-1:0] data_entry_q = '0;  // written as an LLR word without the erasure flag
+  logic [ENTRIES-1:0][1:0] writer_q;  // source of the last write, coded as source_in
   logic [ENTRIES-1:0][7:0] byte_q;
+  logic [ENTRIES-1:0] rewritten_q = '0;  // written again by another source before the read
+  logic clash;
+  logic hit;
   logic [2:0] read_index;
   logic [2:0] word_index;
   logic [2:0] rot_index;
@@ -140,6 +144,17 @@ module asd_egress_formal
   assign read_index = read_seq_q[2:0];
   assign word_index = word_seq[2:0];
   assign rot_index  = rot_seq[2:0];
+
+  // The last writer rewriting the entry on the read cycle makes the read a miss
+  always_comb begin
+    case (writer_q[read_index])
+      2'd1: clash = word_valid && word_index == read_index;
+      2'd2: clash = rot_valid && rot_index == read_index;
+      default: clash = erase_valid && word_index == read_index;
+    endcase
+  end
+
+  assign hit = written_q[read_index] && !clash;
 
   always_ff @(posedge clk) begin
     read_before_q <= slot_valid;
@@ -150,11 +165,15 @@ module asd_egress_formal
       if (word_valid || erase_valid) begin
         written_q[word_index] <= 1'b1;
         data_entry_q[word_index] <= word_valid && !word_erasure_in;
+        writer_q[word_index] <= source_in;
         byte_q[word_index] <= byte_in;
+        rewritten_q[word_index] <= written_q[word_index] && writer_q[word_index] != source_in;
       end
       if (rot_valid) begin
         written_q[rot_index] <= 1'b1;
         data_entry_q[rot_index] <= 1'b0;
+        writer_q[rot_index] <= 2'd2;
+        rewritten_q[rot_index] <= written_q[rot_index] && writer_q[rot_index] != 2'd2;
       end
       if (slot_valid) written_q[read_index] <= 1'b0;
     end
@@ -171,8 +190,8 @@ module asd_egress_formal
   always_ff @(posedge clk) begin
     read_pipe_q <= {read_pipe_q[LEAD-2:0], slot_valid};
     k_pipe_q <= {k_pipe_q[LEAD-2:0], slot.k};
-    hit_pipe_q <= {hit_pipe_q[LEAD-2:0], written_q[read_index]};
-    data_pipe_q <= {data_pipe_q[LEAD-2:0], written_q[read_index] && data_entry_q[read_index]};
+    hit_pipe_q <= {hit_pipe_q[LEAD-2:0], hit};
+    data_pipe_q <= {data_pipe_q[LEAD-2:0], hit && data_entry_q[read_index]};
     byte_pipe_q <= {byte_pipe_q[LEAD-2:0], byte_q[read_index]};
   end
 
@@ -219,18 +238,15 @@ module asd_egress_formal
   // ASSUMPTIONS
   always_comb begin
     if (rst_n) begin
-      assume (!(word_valid || erase_valid) || !written_q[word_index]);
-      assume (!rot_valid || !written_q[rot_index]);
       assume (!(rot_valid && (word_valid || erase_valid)) || rot_index != word_index);
-      assume (!slot_valid || !((word_valid || erase_valid) && write_ahead_in == '0));
-      assume (!slot_valid || !(rot_valid && rot_ahead_in == '0));
     end
   end
 
   // PROPERTIES
   always_ff @(posedge clk) begin
     if (rst_n && reset_count_q == 2'd3) begin
-      // A miss is reported exactly when the entry was not written since its last read
+      // A miss is reported exactly when the entry was not written since its last read, or its
+      // last writer writes it again on the read cycle
       p_miss_iff_not_written : assert (egr_tim_fatal == (read_pipe_q[0] && !hit_pipe_q[0]));
       // Drops only at a full FIFO, so no accepted word is lost
       p_drop_only_when_full : assert (egr_regs_drop == (offer && held_q == 3'(FIFO_DEPTH)));
@@ -255,6 +271,8 @@ module asd_egress_formal
       cover (take && model_data_q[0]);
       cover (egr_regs_drop);
       cover (egr_tim_fatal);
+      cover (slot_valid && clash);
+      cover (slot_valid && hit && rewritten_q[read_index]);
     end
   end
 
