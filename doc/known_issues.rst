@@ -46,7 +46,7 @@ failures as known.
 - ``asd_re_ingest`` synthesizes to 56,766 cells and 32 RAM macros with 0.04 ns of setup slack (``make syn-unit UNIT=asd_re_ingest FILES=rtl/asd_re_ingest.f``), above its budget of 40,000 cells, and its slack is thin. Most of it is the (tag, k) flops of the 1,024 buffer entries, their two lookups and the flush compare. A scheme with the entry records in RAM was reviewed and not adopted (row 24 of the design review).
 - The reorder buffer tells REs apart by their 16-bit seq. A record written by a flushed RE stays current until its entry is written or read again, so if no RE writes or reads that entry for the next 65,536 sequence numbers and the RE with the same seq then reaches its read without its own write, the read hits on the old record instead of missing. Every RE that gets a slot is written before it, so this needs a missing write as well. No test reaches it.
 - A reorder-buffer read misses when the entry's last writer writes that entry again on the read cycle, because the RAM's output for that address is undefined. The behavioural RAM gives random data there, so the unit test would rarely notice if this rule were removed. The egress proof reaches the case, and it fails at step 6 when the rule is taken out.
-- An overlap flush that cuts fewer than 512 REs of a symbol leaves its last kept REs in reorder-buffer entries that the first REs of the next symbol use, because ``seq_base`` advances by the whole RE count. With F REs flushed and one pacing P for both symbols, the next symbol can write such an entry before the kept RE's read when W > 10 + (511 - F) * P, which at the default L, F and P is a cut of about 268 to 511 REs. The kept RE's read then misses and raises a fatal error. The dispatcher's budget table reuses entries 512 REs apart in the same way. No test makes such a cut (``top_flush_mid_symbol`` cuts about 790 REs), and the strobe check does not exclude it.
+- An overlap flush that cuts fewer than 512 REs of a symbol leaves its last kept REs in reorder-buffer entries that the first REs of the next symbol use, because ``seq_base`` advances by the whole RE count. With F REs flushed and one pacing P for both symbols, the next symbol can write such an entry before the kept RE's read when W > 10 + (511 - F) * P, which at the default L, F and P is a cut of about 268 to 511 REs. The kept RE's read then misses and raises a fatal error. The dispatcher's budget table reuses entries 512 REs apart in the same way. The strobe check does not exclude such a cut. ``top_flush_mid_symbol`` cuts about 790 REs and does not reach it.
 - The egress checker's ``a_word_not_lost`` and ``a_read_takes_port`` restate the RTL's bank enables, so they fail only if those enables change. A lost or misplaced word is caught end to end by ``a_word_data_kept`` and ``a_word_on_its_slot``, which compare the output with the checker's own record of every write.
 - The full design projects to about 3.9 million cells (24 PEs of 109,098, a QR engine of about one million and the other units), so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` does not exist yet.
 - ``.ci/run`` took 23 minutes (1,386 seconds) on a clean clone on this 8-core machine. It has not been run on a 2-core machine. Nearly all of it is parallel simulation, so a 2-core machine should take three to four times as long, 70 to 95 minutes by that estimate, which is inside the two-hour limit but not well inside it.
