@@ -18,14 +18,64 @@ module asd_rotate_mac
 );
 
   localparam int HALF_LEVELS = MAX_LAYERS / 2;
-  localparam int NUM_PARTS = 2;
-  localparam int PORTS_PER_PART = MAX_PORTS / NUM_PARTS;
-  localparam int ACC_W = IQ_W + PRE_W + 2;  // four products
-  localparam int SUM_W = 38;  // sixteen products and the rounding constant
+  localparam int PRE_DIGITS = (PRE_W + 1) / 2;  // radix-4 digits of a pre-added sample
+  localparam int B_DIGITS = (IQ_W + 1) / 2;
+  localparam int ACC_W = 36;  // eight products
+  localparam int SUM_W = 37;  // sixteen products and the rounding constant
   localparam int ROUND_SHIFT = 15;  // LSB 2^-27 to 2^-12
 
   typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic signed [SUM_W-1:0] sum_t;
+
+  typedef struct packed {
+    logic neg;
+    logic two;
+    logic one;
+  } digit_t;
+
+  typedef digit_t [PRE_DIGITS-1:0] pre_digits_t;
+  typedef digit_t [B_DIGITS-1:0] b_digits_t;
+
+  // The sign of every partial product is inverted and its weight subtracted once as a constant,
+  // so no row is sign-extended across the tree.
+  function automatic acc_t row_offset(input int multiplicand_w, input int digits);
+    acc_t offset;
+    offset = '0;
+    for (int digit = 0; digit < digits; digit++) begin
+      offset -= acc_t'(1) <<< (multiplicand_w + 2 * digit);
+    end
+    return offset;
+  endfunction
+
+  localparam acc_t PRE_OFFSET = acc_t'(MAX_PORTS) * row_offset(QH_W, PRE_DIGITS);
+  localparam acc_t B_OFFSET = acc_t'(MAX_PORTS) * row_offset(
+      PRE_W, B_DIGITS
+  ) + (acc_t'(1) <<< (ROUND_SHIFT - 1));
+
+  function automatic digit_t booth_digit(input logic [2:0] bits);
+    digit_t digit;
+    digit.neg = bits[2];
+    digit.one = bits[1] ^ bits[0];
+    digit.two = (bits[2] & ~bits[1] & ~bits[0]) | (~bits[2] & bits[1] & bits[0]);
+    return digit;
+  endfunction
+
+  function automatic logic [QH_W:0] select_qh(input digit_t digit, input logic [QH_W-1:0] value);
+    logic [QH_W:0] multiple;
+    multiple = ({(QH_W + 1) {digit.one}} & {value[QH_W-1], value}) |
+        ({(QH_W + 1) {digit.two}} & {value, 1'b0});
+    multiple ^= {(QH_W + 1) {digit.neg}};
+    return {~multiple[QH_W], multiple[QH_W-1:0]};
+  endfunction
+
+  function automatic logic [PRE_W:0] select_diff(input digit_t digit,
+                                                 input logic [PRE_W-1:0] value);
+    logic [PRE_W:0] multiple;
+    multiple = ({(PRE_W + 1) {digit.one}} & {value[PRE_W-1], value}) |
+        ({(PRE_W + 1) {digit.two}} & {value, 1'b0});
+    multiple ^= {(PRE_W + 1) {digit.neg}};
+    return {~multiple[PRE_W], multiple[PRE_W-1:0]};
+  endfunction
 
   function automatic logic signed [YT_W-1:0] saturate_yt(input sum_t value);
     sum_t shifted;
@@ -38,13 +88,37 @@ module asd_rotate_mac
     return YT_W'(shifted);
   endfunction
 
+  // SAMPLE RECODING
+  // Radix-4 Booth digits of the three sample operands, shared by every level.
+  pre_digits_t [MAX_PORTS-1:0] minus_digits;
+  pre_digits_t [MAX_PORTS-1:0] plus_digits;
+  b_digits_t   [MAX_PORTS-1:0] b_digits;
+
+  always_comb begin
+    for (int port = 0; port < MAX_PORTS; port++) begin
+      logic [PRE_W+1:0] minus_bits;
+      logic [PRE_W+1:0] plus_bits;
+      logic [ IQ_W+1:0] b_bits;
+      minus_bits = {sample_minus[port][PRE_W-1], sample_minus[port], 1'b0};
+      plus_bits = {sample_plus[port][PRE_W-1], sample_plus[port], 1'b0};
+      b_bits = {sample_b[port][IQ_W-1], sample_b[port], 1'b0};
+      for (int digit = 0; digit < PRE_DIGITS; digit++) begin
+        minus_digits[port][digit] = booth_digit(minus_bits[2*digit+:3]);
+        plus_digits[port][digit]  = booth_digit(plus_bits[2*digit+:3]);
+      end
+      for (int digit = 0; digit < B_DIGITS; digit++) begin
+        b_digits[port][digit] = booth_digit(b_bits[2*digit+:3]);
+      end
+    end
+  end
+
   // PRODUCT SUMS
-  // Each sum of four products is one adder tree, so no product is rounded or registered alone.
+  // One tree per sum of eight products, with the rounding constant in the common sum.
   logic acc_first_q;
   logic acc_second_q;
-  acc_t [HALF_LEVELS-1:0][NUM_PARTS-1:0] acc_real_q;  // c(a - b)
-  acc_t [HALF_LEVELS-1:0][NUM_PARTS-1:0] acc_imag_q;  // d(a + b)
-  acc_t [HALF_LEVELS-1:0][NUM_PARTS-1:0] acc_common_q;  // b(c - d)
+  acc_t [HALF_LEVELS-1:0] acc_real_q;  // c(a - b)
+  acc_t [HALF_LEVELS-1:0] acc_imag_q;  // d(a + b)
+  acc_t [HALF_LEVELS-1:0] acc_common_q;  // b(c - d)
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -57,35 +131,40 @@ module asd_rotate_mac
   end
 
   always_ff @(posedge clk) begin
-    if (mac_first || mac_second) begin
-      for (int half_level = 0; half_level < HALF_LEVELS; half_level++) begin
-        for (int part = 0; part < NUM_PARTS; part++) begin
-          acc_t real_sum;
-          acc_t imag_sum;
-          acc_t common_sum;
-          real_sum   = '0;
-          imag_sum   = '0;
-          common_sum = '0;
-          for (int offset = 0; offset < PORTS_PER_PART; offset++) begin
-            int port;
-            qh_cplx_t coeff;
-            logic signed [PRE_W-1:0] coeff_diff;
-            port = part * PORTS_PER_PART + offset;
-            coeff = set_qh[mac_second?half_level+HALF_LEVELS : half_level][port];
-            coeff_diff = set_qh_diff[mac_second?half_level+HALF_LEVELS : half_level][port];
-            real_sum += ACC_W'(coeff.i) * ACC_W'($signed(sample_minus[port]));
-            imag_sum += ACC_W'(coeff.q) * ACC_W'($signed(sample_plus[port]));
-            common_sum += ACC_W'($signed(sample_b[port])) * ACC_W'(coeff_diff);
-          end
-          acc_real_q[half_level][part]   <= real_sum;
-          acc_imag_q[half_level][part]   <= imag_sum;
-          acc_common_q[half_level][part] <= common_sum;
+    for (int half_level = 0; half_level < HALF_LEVELS; half_level++) begin
+      acc_t real_sum;
+      acc_t imag_sum;
+      acc_t common_sum;
+      int   level;
+      level = mac_second ? half_level + HALF_LEVELS : half_level;
+      real_sum = PRE_OFFSET;
+      imag_sum = PRE_OFFSET;
+      common_sum = B_OFFSET;
+      for (int port = 0; port < MAX_PORTS; port++) begin
+        for (int digit = 0; digit < PRE_DIGITS; digit++) begin
+          real_sum += acc_t'(select_qh(
+              minus_digits[port][digit], set_qh[level][port].i
+          )) <<< (2 * digit);
+          real_sum += acc_t'(minus_digits[port][digit].neg) <<< (2 * digit);
+          imag_sum += acc_t'(select_qh(
+              plus_digits[port][digit], set_qh[level][port].q
+          )) <<< (2 * digit);
+          imag_sum += acc_t'(plus_digits[port][digit].neg) <<< (2 * digit);
+        end
+        for (int digit = 0; digit < B_DIGITS; digit++) begin
+          common_sum += acc_t'(select_diff(
+              b_digits[port][digit], set_qh_diff[level][port]
+          )) <<< (2 * digit);
+          common_sum += acc_t'(b_digits[port][digit].neg) <<< (2 * digit);
         end
       end
+      acc_real_q[half_level]   <= real_sum;
+      acc_imag_q[half_level]   <= imag_sum;
+      acc_common_q[half_level] <= common_sum;
     end
   end
 
-  // TOTALS WITH ROUNDING CONSTANT
+  // TOTALS
   logic total_first_q;
   logic total_second_q;
   sum_t [HALF_LEVELS-1:0][1:0] total_q;  // [level][i/q]
@@ -101,16 +180,9 @@ module asd_rotate_mac
   end
 
   always_ff @(posedge clk) begin
-    if (acc_first_q || acc_second_q) begin
-      for (int half_level = 0; half_level < HALF_LEVELS; half_level++) begin
-        sum_t common;
-        common = SUM_W'(acc_common_q[half_level][0]) + SUM_W'(acc_common_q[half_level][1]) +
-            (SUM_W'(1) <<< (ROUND_SHIFT - 1));
-        total_q[half_level][0] <= SUM_W'(acc_real_q[half_level][0]) +
-            SUM_W'(acc_real_q[half_level][1]) + common;
-        total_q[half_level][1] <= SUM_W'(acc_imag_q[half_level][0]) +
-            SUM_W'(acc_imag_q[half_level][1]) + common;
-      end
+    for (int half_level = 0; half_level < HALF_LEVELS; half_level++) begin
+      total_q[half_level][0] <= SUM_W'(acc_real_q[half_level]) + SUM_W'(acc_common_q[half_level]);
+      total_q[half_level][1] <= SUM_W'(acc_imag_q[half_level]) + SUM_W'(acc_common_q[half_level]);
     end
   end
 
