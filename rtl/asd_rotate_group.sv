@@ -27,13 +27,23 @@ module asd_rotate_group
 );
 
   localparam int HALF_ENTRIES = 8;  // scaled entries formed per cycle
+  localparam int FACTOR_DIGITS = 9;  // radix-4 digits of an unsigned 16-bit factor
   localparam int R_PROD_W = R_W + 17;  // R times an unsigned 16-bit factor
   localparam int R_SHIFT = 14;  // Q5.10 times UQ0.16 to Q5.12
+  localparam int R_KEEP_W = R_PROD_W - R_SHIFT;  // rounded product before saturation
   localparam int BIAS_PROD_W = NOISE_W + 16;
   localparam int BIAS_SHIFT = 12;
   localparam int WIDEN_TERM_W = BIAS_W + 9;
   localparam int WIDEN_SUM_W = WIDEN_TERM_W + 2;
   localparam int CLIP_PROD_W = NOISE_W + 8;
+
+  typedef struct packed {
+    logic neg;
+    logic two;
+    logic one;
+  } digit_t;
+
+  typedef digit_t [FACTOR_DIGITS-1:0] factor_digits_t;
 
   // Entries 0 to 3 are the diagonal, 4 to 9 the real and 10 to 15 the imaginary upper parts.
   function automatic int entry_column(input int entry);
@@ -55,15 +65,55 @@ module asd_rotate_group
     return r.upper[entry-MAX_LAYERS-NUM_UPPER].q;
   endfunction
 
-  function automatic logic signed [RS_W-1:0] round_scaled(input logic signed [R_PROD_W-1:0] value);
-    logic signed [R_PROD_W-1:0] shifted;
-    shifted = (value + (R_PROD_W'(1) <<< (R_SHIFT - 1))) >>> R_SHIFT;
-    if (shifted > R_PROD_W'((1 <<< (RS_W - 1)) - 1)) begin
+  function automatic factor_digits_t recode_factor(input logic [15:0] factor);
+    factor_digits_t digits;
+    logic [18:0] bits;
+    bits = {2'b00, factor, 1'b0};
+    for (int digit = 0; digit < FACTOR_DIGITS; digit++) begin
+      digits[digit].neg = bits[2*digit+2];
+      digits[digit].one = bits[2*digit+1] ^ bits[2*digit];
+      digits[digit].two = (bits[2*digit+2] & ~bits[2*digit+1] & ~bits[2*digit]) |
+          (~bits[2*digit+2] & bits[2*digit+1] & bits[2*digit]);
+    end
+    return digits;
+  endfunction
+
+  // The rounding constant joins the partial products, and the sign of every partial product is
+  // inverted with its weight subtracted in the same constant.
+  function automatic logic [R_PROD_W-1:0] scale_offset();
+    logic [R_PROD_W-1:0] offset;
+    offset = R_PROD_W'(1) << (R_SHIFT - 1);
+    for (int digit = 0; digit < FACTOR_DIGITS; digit++) begin
+      offset -= R_PROD_W'(1) << (R_W + 2 * digit);
+    end
+    return offset;
+  endfunction
+
+  localparam logic [R_PROD_W-1:0] SCALE_OFFSET = scale_offset();
+
+  function automatic logic [R_KEEP_W-1:0] scale_rounded(input factor_digits_t digits,
+                                                        input logic [R_W-1:0] value);
+    logic [R_PROD_W-1:0] sum;
+    sum = SCALE_OFFSET;
+    for (int digit = 0; digit < FACTOR_DIGITS; digit++) begin
+      logic [R_W:0] multiple;
+      multiple = ({(R_W + 1) {digits[digit].one}} & {value[R_W-1], value}) |
+          ({(R_W + 1) {digits[digit].two}} & {value, 1'b0});
+      multiple ^= {(R_W + 1) {digits[digit].neg}};
+      sum += R_PROD_W'({~multiple[R_W], multiple[R_W-1:0]}) << (2 * digit);
+      sum += R_PROD_W'(digits[digit].neg) << (2 * digit);
+    end
+    return sum[R_PROD_W-1:R_SHIFT];
+  endfunction
+
+  function automatic logic signed [RS_W-1:0] saturate_scaled(
+      input logic signed [R_KEEP_W-1:0] value);
+    if (value > R_KEEP_W'((1 <<< (RS_W - 1)) - 1)) begin
       return RS_W'((1 <<< (RS_W - 1)) - 1);
-    end else if (shifted < -R_PROD_W'(1 <<< (RS_W - 1))) begin
+    end else if (value < -R_KEEP_W'(1 <<< (RS_W - 1))) begin
       return RS_W'(-(1 <<< (RS_W - 1)));
     end
-    return RS_W'(shifted);
+    return RS_W'(value);
   endfunction
 
   // FORMING SEQUENCE
@@ -101,9 +151,13 @@ module asd_rotate_group
   end
 
   // PRODUCTS
-  // Half of the scaled entries and bias levels on each of the two cycles the set is stable.
-  logic [1:0][HALF_ENTRIES-1:0][R_PROD_W-1:0] scale_prod_q;
-  logic [MAX_LAYERS-1:0][BIAS_PROD_W-1:0] bias_prod_q;
+  // Half of the scaled entries and bias levels on each of the two cycles the set is stable. The
+  // products pass through two registers without enable, so on the rounding cycle the first half
+  // is in the second register and the second half in the first.
+  logic [HALF_ENTRIES-1:0][R_KEEP_W-1:0] scale_q;
+  logic [HALF_ENTRIES-1:0][R_KEEP_W-1:0] scale_d;
+  logic [MAX_LAYERS/2-1:0][BIAS_W-1:0] bias_round_q;
+  logic [MAX_LAYERS/2-1:0][BIAS_W-1:0] bias_round_d;
   logic [MAX_LAYERS-1:0][8:0] max_energy_q;
   logic [CLIP_PROD_W-1:0] clip_q;
   mod_e [MAX_LAYERS-1:0] level_mods_q;
@@ -112,32 +166,34 @@ module asd_rotate_group
   logic [2:0] layers_q;
   logic regularize_q;
   logic half;
+  factor_digits_t [MAX_LAYERS-1:0] level_digits;
 
   assign half = form_second;
 
-  always_ff @(posedge clk) begin
-    if (form_start || form_second) begin
-      for (int offset = 0; offset < HALF_ENTRIES; offset++) begin
-        logic signed [R_W-1:0] value;
-        logic [15:0] factor;
-        value = half ? entry_value(set_r, HALF_ENTRIES + offset) : entry_value(set_r, offset);
-        factor = half ? level_factor[entry_column(HALF_ENTRIES+offset)] :
-            level_factor[entry_column(offset)];
-        scale_prod_q[half][offset] <= R_PROD_W'(value) * $signed({1'b0, factor});
-      end
-      for (int offset = 0; offset < MAX_LAYERS / 2; offset++) begin
-        logic [15:0] factor_square;
-        logic [BIAS_PROD_W-1:0] bias_prod;
-        factor_square = half ? level_factor_square[MAX_LAYERS/2+offset] :
-            level_factor_square[offset];
-        bias_prod = set_noise * factor_square;
-        if (half) begin
-          bias_prod_q[MAX_LAYERS/2+offset] <= bias_prod;
-        end else begin
-          bias_prod_q[offset] <= bias_prod;
-        end
-      end
+  always_comb begin
+    for (int level = 0; level < MAX_LAYERS; level++) begin
+      level_digits[level] = recode_factor(level_factor[level]);
     end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int offset = 0; offset < HALF_ENTRIES; offset++) begin
+      logic [R_W-1:0] value;
+      factor_digits_t digits;
+      value = half ? entry_value(set_r, HALF_ENTRIES + offset) : entry_value(set_r, offset);
+      digits = half ? level_digits[entry_column(HALF_ENTRIES+offset)] :
+          level_digits[entry_column(offset)];
+      scale_q[offset] <= scale_rounded(digits, value);
+    end
+    for (int offset = 0; offset < MAX_LAYERS / 2; offset++) begin
+      logic [15:0] factor_square;
+      logic [BIAS_PROD_W-1:0] bias_prod;
+      factor_square = half ? level_factor_square[MAX_LAYERS/2+offset] : level_factor_square[offset];
+      bias_prod = set_noise * factor_square + BIAS_PROD_W'(1 << (BIAS_SHIFT - 1));
+      bias_round_q[offset] <= BIAS_W'(bias_prod >> BIAS_SHIFT);
+    end
+    scale_d <= scale_q;
+    bias_round_d <= bias_round_q;
   end
 
   always_ff @(posedge clk) begin
@@ -168,8 +224,10 @@ module asd_rotate_group
     if (form_round) begin
       for (int entry = 0; entry < 2 * HALF_ENTRIES; entry++) begin
         logic signed [RS_W-1:0] scaled;
-        scaled = (entry_column(entry) < int'(layers_q)) ?
-            round_scaled(scale_prod_q[entry/HALF_ENTRIES][entry%HALF_ENTRIES]) : '0;
+        logic [R_KEEP_W-1:0] rounded;
+        rounded = (entry < HALF_ENTRIES) ? scale_d[entry%HALF_ENTRIES] :
+            scale_q[entry%HALF_ENTRIES];
+        scaled = (entry_column(entry) < int'(layers_q)) ? saturate_scaled(rounded) : '0;
         if (entry < MAX_LAYERS) begin
           r_q.diag[entry] <= scaled;
         end else if (entry < MAX_LAYERS + NUM_UPPER) begin
@@ -180,7 +238,7 @@ module asd_rotate_group
       end
       for (int level = 0; level < MAX_LAYERS; level++) begin
         bias_q[level] <= (regularize_q && (level < int'(layers_q))) ?
-            BIAS_W'((bias_prod_q[level] + BIAS_PROD_W'(1 << (BIAS_SHIFT - 1))) >> BIAS_SHIFT) :
+            ((level < MAX_LAYERS / 2) ? bias_round_d[level] : bias_round_q[level-MAX_LAYERS/2]) :
             '0;
       end
       group_clip_q <= PED_W'(clip_q);
