@@ -47,9 +47,7 @@ module asd_rotate
 
   localparam int PRE_W = IQ_W + 1;  // pre-added operand
 
-  localparam logic [15:0] RECIP_GROUP_4 = 16'd16384;
   localparam logic [15:0] RECIP_GROUP_6 = 16'd10923;
-  localparam logic [15:0] RECIP_GROUP_12 = 16'd5462;
 
   typedef struct packed {
     re_slot_t slot;
@@ -82,19 +80,17 @@ module asd_rotate
   end
 
   always_ff @(posedge clk) begin
-    if (tim_rot_slot_valid) begin
-      slot_s1 <= tim_rot_slot;
-      now_s1 <= tim_now;
-      layers_s1 <= tim_sym_table[tim_rot_slot.tag].cfg.layers;
-      ports_s1 <= tim_sym_table[tim_rot_slot.tag].cfg.ports;
-      mods_s1 <= tim_sym_table[tim_rot_slot.tag].cfg.mods;
-      group_size_s1 <= tim_sym_table[tim_rot_slot.tag].cfg.group_size;
-      latency_s1 <= tim_sym_table[tim_rot_slot.tag].cfg.latency;
-      search_clip_s1 <= tim_sym_table[tim_rot_slot.tag].cfg.search_clip;
-      lead_s1 <= tim_sym_table[tim_rot_slot.tag].input_lead;
-      bank_s1 <= tim_sym_table[tim_rot_slot.tag].bank;
-      miss_s1 <= tim_sym_table[tim_rot_slot.tag].channel_miss;
-    end
+    slot_s1 <= tim_rot_slot;
+    now_s1 <= tim_now;
+    layers_s1 <= tim_sym_table[tim_rot_slot.tag].cfg.layers;
+    ports_s1 <= tim_sym_table[tim_rot_slot.tag].cfg.ports;
+    mods_s1 <= tim_sym_table[tim_rot_slot.tag].cfg.mods;
+    group_size_s1 <= tim_sym_table[tim_rot_slot.tag].cfg.group_size;
+    latency_s1 <= tim_sym_table[tim_rot_slot.tag].cfg.latency;
+    search_clip_s1 <= tim_sym_table[tim_rot_slot.tag].cfg.search_clip;
+    lead_s1 <= tim_sym_table[tim_rot_slot.tag].input_lead;
+    bank_s1 <= tim_sym_table[tim_rot_slot.tag].bank;
+    miss_s1 <= tim_sym_table[tim_rot_slot.tag].channel_miss;
   end
 
   // RE BUFFER REQUEST
@@ -103,19 +99,21 @@ module asd_rotate
   assign rot_ing_rd_k = slot_s1.k;
 
   // GROUP INDEX AND DEADLINE
-  logic [15:0] group_recip;
+  // k / 12 is taken as (k / 6) / 2, so one constant product serves both larger sizes.
+  logic [K_W-1:0] sixth_s1;
   group_t group_s1;
   cycle_t deadline_s1;
 
+  assign sixth_s1 = K_W'((32'(slot_s1.k) * 32'(RECIP_GROUP_6)) >> 16);
+
   always_comb begin
     unique case (group_size_s1)
-      GROUP_6:  group_recip = RECIP_GROUP_6;
-      GROUP_12: group_recip = RECIP_GROUP_12;
-      default:  group_recip = RECIP_GROUP_4;
+      GROUP_6:  group_s1 = GROUP_W'(sixth_s1);
+      GROUP_12: group_s1 = GROUP_W'(sixth_s1 >> 1);
+      default:  group_s1 = GROUP_W'(slot_s1.k >> 2);
     endcase
   end
 
-  assign group_s1 = GROUP_W'((32'(slot_s1.k) * 32'(group_recip)) >> 16);
   assign deadline_s1 = now_s1 + cycle_t'(latency_s1) - cycle_t'(lead_s1) - cycle_t'(E_TAIL);
 
   logic valid_s2;
@@ -138,17 +136,15 @@ module asd_rotate
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s1) begin
-      slot_s2 <= slot_s1;
-      group_s2 <= group_s1;
-      deadline_s2 <= deadline_s1;
-      bank_s2 <= bank_s1;
-      miss_s2 <= miss_s1;
-      layers_s2 <= layers_s1;
-      ports_s2 <= ports_s1;
-      mods_s2 <= mods_s1;
-      search_clip_s2 <= search_clip_s1;
-    end
+    slot_s2 <= slot_s1;
+    group_s2 <= group_s1;
+    deadline_s2 <= deadline_s1;
+    bank_s2 <= bank_s1;
+    miss_s2 <= miss_s1;
+    layers_s2 <= layers_s1;
+    ports_s2 <= ports_s1;
+    mods_s2 <= mods_s1;
+    search_clip_s2 <= search_clip_s1;
   end
 
   // GROUP READ
@@ -194,17 +190,15 @@ module asd_rotate
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s2) begin
-      slot_s3 <= slot_s2;
-      group_s3 <= group_s2;
-      deadline_s3 <= deadline_s2;
-      bank_s3 <= bank_s2;
-      miss_s3 <= miss_s2;
-      layers_s3 <= layers_s2;
-      ports_s3 <= ports_s2;
-      mods_s3 <= mods_s2;
-      search_clip_s3 <= search_clip_s2;
-    end
+    slot_s3 <= slot_s2;
+    group_s3 <= group_s2;
+    deadline_s3 <= deadline_s2;
+    bank_s3 <= bank_s2;
+    miss_s3 <= miss_s2;
+    layers_s3 <= layers_s2;
+    ports_s3 <= ports_s2;
+    mods_s3 <= mods_s2;
+    search_clip_s3 <= search_clip_s2;
   end
 
   // GROUP REGISTER SET
@@ -271,12 +265,16 @@ module asd_rotate
   end
 
   always_ff @(posedge clk) begin
+    ctl_s4.slot <= slot_s3;
+    ctl_s4.deadline <= deadline_s3;
+    ctl_s4.layers <= layers_s3;
+    ctl_s4.sample_ok <= ing_rot_rd_hit;
+    ctl_s4.channel_ok <= !miss_s3 && (!read_s3 || store_rot_rd_group_valid);
+  end
+
+  // The sample operands and the symbol fields of the group values are held for two cycles.
+  always_ff @(posedge clk) begin
     if (valid_s3) begin
-      ctl_s4.slot <= slot_s3;
-      ctl_s4.deadline <= deadline_s3;
-      ctl_s4.layers <= layers_s3;
-      ctl_s4.sample_ok <= ing_rot_rd_hit;
-      ctl_s4.channel_ok <= !miss_s3 && (!read_s3 || store_rot_rd_group_valid);
       layers_s4 <= layers_s3;
       mods_s4 <= mods_s3;
       search_clip_s4 <= search_clip_s3;
@@ -383,18 +381,10 @@ module asd_rotate
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s4) begin
-      ctl_s5 <= ctl_s4;
-    end
-    if (valid_s5) begin
-      ctl_s6 <= ctl_s5;
-    end
-    if (valid_s6) begin
-      ctl_s7 <= ctl_s6;
-    end
-    if (valid_s7) begin
-      ctl_s8 <= ctl_s7;
-    end
+    ctl_s5 <= ctl_s4;
+    ctl_s6 <= ctl_s5;
+    ctl_s7 <= ctl_s6;
+    ctl_s8 <= ctl_s7;
   end
 
   // JOB AND ERASURE
