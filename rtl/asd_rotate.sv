@@ -206,7 +206,6 @@ module asd_rotate
   // ahead still multiplies with the previous group.
   logic set_load;
   qh_row_t [MAX_LAYERS-1:0] set_qh_q;
-  logic [MAX_LAYERS-1:0][MAX_PORTS-1:0][PRE_W-1:0] set_qh_diff_q;  // c - d
   r_tri_t set_r_q;
   logic [INV_NOISE_W-1:0] set_inv_noise_q;
   logic [NOISE_W-1:0] set_noise_q;
@@ -237,12 +236,6 @@ module asd_rotate
       set_noise_q <= store_rot_rd_data.noise;
       set_perm_q <= store_rot_rd_data.perm;
       set_regularize_q <= store_rot_rd_regularize;
-      for (int level = 0; level < MAX_LAYERS; level++) begin
-        for (int port = 0; port < MAX_PORTS; port++) begin
-          set_qh_diff_q[level][port] <= PRE_W'(store_rot_rd_data.qh[level][port].i) -
-              PRE_W'(store_rot_rd_data.qh[level][port].q);
-        end
-      end
     end
   end
 
@@ -315,7 +308,6 @@ module asd_rotate
       .sample_minus(sample_minus_s4),
       .sample_plus (sample_plus_s4),
       .set_qh      (set_qh_q),
-      .set_qh_diff (set_qh_diff_q),
       .mac_y       (mac_y)
   );
 
@@ -412,24 +404,23 @@ module asd_rotate
     end
   end
 
+  // The dispatcher takes the job only with its valid, so the register has no enable.
   always_ff @(posedge clk) begin
-    if (job_s8) begin
-      rot_disp_job.seq <= ctl_s8.slot.seq;
-      rot_disp_job.tag <= ctl_s8.slot.tag;
-      rot_disp_job.k <= ctl_s8.slot.k;
-      rot_disp_job.deadline <= ctl_s8.deadline;
-      rot_disp_job.layers <= ctl_s8.layers;
-      rot_disp_job.level_mods <= group_level_mods;
-      for (int level = 0; level < MAX_LAYERS; level++) begin
-        rot_disp_job.y[level] <= (level < int'(ctl_s8.layers)) ? mac_y[level] : '0;
-      end
-      rot_disp_job.r <= group_r;
-      rot_disp_job.clip <= group_clip;
-      rot_disp_job.bias <= group_bias;
-      rot_disp_job.widen <= group_widen;
-      rot_disp_job.inv_noise <= group_inv_noise;
-      rot_disp_job.perm <= group_perm;
+    rot_disp_job.seq <= ctl_s8.slot.seq;
+    rot_disp_job.tag <= ctl_s8.slot.tag;
+    rot_disp_job.k <= ctl_s8.slot.k;
+    rot_disp_job.deadline <= ctl_s8.deadline;
+    rot_disp_job.layers <= ctl_s8.layers;
+    rot_disp_job.level_mods <= group_level_mods;
+    for (int level = 0; level < MAX_LAYERS; level++) begin
+      rot_disp_job.y[level] <= (level < int'(ctl_s8.layers)) ? mac_y[level] : '0;
     end
+    rot_disp_job.r <= group_r;
+    rot_disp_job.clip <= group_clip;
+    rot_disp_job.bias <= group_bias;
+    rot_disp_job.widen <= group_widen;
+    rot_disp_job.inv_noise <= group_inv_noise;
+    rot_disp_job.perm <= group_perm;
   end
 
   always_ff @(posedge clk) begin

@@ -7,14 +7,13 @@ module asd_rotate_mac
     input logic clk,
     input logic rst_n,
 
-    input  logic                                               mac_first,     // R_k + 4
-    input  logic                                               mac_second,    // R_k + 5
-    input  logic    [ MAX_PORTS-1:0][     IQ_W-1:0]            sample_b,      // y.q
-    input  logic    [ MAX_PORTS-1:0][    PRE_W-1:0]            sample_minus,  // y.i - y.q
-    input  logic    [ MAX_PORTS-1:0][    PRE_W-1:0]            sample_plus,   // y.i + y.q
-    input  qh_row_t [MAX_LAYERS-1:0]                           set_qh,
-    input  logic    [MAX_LAYERS-1:0][MAX_PORTS-1:0][PRE_W-1:0] set_qh_diff,   // c - d
-    output yt_t     [MAX_LAYERS-1:0]                           mac_y          // on R_k + 8
+    input  logic                                mac_first,     // R_k + 4
+    input  logic                                mac_second,    // R_k + 5
+    input  logic    [ MAX_PORTS-1:0][ IQ_W-1:0] sample_b,      // y.q
+    input  logic    [ MAX_PORTS-1:0][PRE_W-1:0] sample_minus,  // y.i - y.q
+    input  logic    [ MAX_PORTS-1:0][PRE_W-1:0] sample_plus,   // y.i + y.q
+    input  qh_row_t [MAX_LAYERS-1:0]            set_qh,
+    output yt_t     [MAX_LAYERS-1:0]            mac_y          // on R_k + 8
 );
 
   localparam int HALF_LEVELS = MAX_LAYERS / 2;
@@ -130,6 +129,8 @@ module asd_rotate_mac
     end
   end
 
+  // The coefficient difference is formed after the level select, once per product instead of once
+  // per stored coefficient.
   always_ff @(posedge clk) begin
     for (int half_level = 0; half_level < HALF_LEVELS; half_level++) begin
       acc_t real_sum;
@@ -141,20 +142,18 @@ module asd_rotate_mac
       imag_sum = PRE_OFFSET;
       common_sum = B_OFFSET;
       for (int port = 0; port < MAX_PORTS; port++) begin
+        qh_cplx_t coeff;
+        logic [PRE_W-1:0] coeff_diff;
+        coeff = set_qh[level][port];
+        coeff_diff = PRE_W'(coeff.i) - PRE_W'(coeff.q);
         for (int digit = 0; digit < PRE_DIGITS; digit++) begin
-          real_sum += acc_t'(select_qh(
-              minus_digits[port][digit], set_qh[level][port].i
-          )) <<< (2 * digit);
+          real_sum += acc_t'(select_qh(minus_digits[port][digit], coeff.i)) <<< (2 * digit);
           real_sum += acc_t'(minus_digits[port][digit].neg) <<< (2 * digit);
-          imag_sum += acc_t'(select_qh(
-              plus_digits[port][digit], set_qh[level][port].q
-          )) <<< (2 * digit);
+          imag_sum += acc_t'(select_qh(plus_digits[port][digit], coeff.q)) <<< (2 * digit);
           imag_sum += acc_t'(plus_digits[port][digit].neg) <<< (2 * digit);
         end
         for (int digit = 0; digit < B_DIGITS; digit++) begin
-          common_sum += acc_t'(select_diff(
-              b_digits[port][digit], set_qh_diff[level][port]
-          )) <<< (2 * digit);
+          common_sum += acc_t'(select_diff(b_digits[port][digit], coeff_diff)) <<< (2 * digit);
           common_sum += acc_t'(b_digits[port][digit].neg) <<< (2 * digit);
         end
       end
@@ -165,9 +164,11 @@ module asd_rotate_mac
   end
 
   // TOTALS
+  // The totals are rounded and saturated on the cycle they are added, and the results wait one
+  // cycle before they are kept per level.
   logic total_first_q;
   logic total_second_q;
-  sum_t [HALF_LEVELS-1:0][1:0] total_q;  // [level][i/q]
+  yt_t [HALF_LEVELS-1:0] total_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -181,25 +182,25 @@ module asd_rotate_mac
 
   always_ff @(posedge clk) begin
     for (int half_level = 0; half_level < HALF_LEVELS; half_level++) begin
-      total_q[half_level][0] <= SUM_W'(acc_real_q[half_level]) + SUM_W'(acc_common_q[half_level]);
-      total_q[half_level][1] <= SUM_W'(acc_imag_q[half_level]) + SUM_W'(acc_common_q[half_level]);
+      total_q[half_level].i <= saturate_yt(
+          SUM_W'(acc_real_q[half_level]) + SUM_W'(acc_common_q[half_level])
+      );
+      total_q[half_level].q <= saturate_yt(
+          SUM_W'(acc_imag_q[half_level]) + SUM_W'(acc_common_q[half_level])
+      );
     end
   end
 
-  // SHIFT AND SATURATE
+  // LEVEL RESULTS
   yt_t [HALF_LEVELS-1:0] low_q;
   yt_t [HALF_LEVELS-1:0] high_q;
 
   always_ff @(posedge clk) begin
-    for (int half_level = 0; half_level < HALF_LEVELS; half_level++) begin
-      if (total_first_q) begin
-        low_q[half_level].i <= saturate_yt(total_q[half_level][0]);
-        low_q[half_level].q <= saturate_yt(total_q[half_level][1]);
-      end
-      if (total_second_q) begin
-        high_q[half_level].i <= saturate_yt(total_q[half_level][0]);
-        high_q[half_level].q <= saturate_yt(total_q[half_level][1]);
-      end
+    if (total_first_q) begin
+      low_q <= total_q;
+    end
+    if (total_second_q) begin
+      high_q <= total_q;
     end
   end
 

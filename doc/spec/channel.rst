@@ -323,8 +323,8 @@ request is made for every slot, including one that is later flushed, so
 every entry is freed at its slot.
 
 The group index is g = floor(k / size) for a group size of 4, 6 or 12. The
-hardware forms it as (k * 16384) >> 16, (k * 10923) >> 16 or
-(k * 5462) >> 16, which is exact for every k below 4096.
+hardware forms it as k >> 2, (k * 10923) >> 16 or ((k * 10923) >> 16) >> 1,
+which is exact for every k below 4096.
 
 Group register set
 ^^^^^^^^^^^^^^^^^^
@@ -404,7 +404,9 @@ sat18 clamps to -131072 .. 131071. With y = a + jb and Q^H = c + jd, the
 hardware forms each product as [c(a - b) + b(c - d)] + j[d(a + b) +
 b(c - d)] (the three-multiplier complex product, section 6.2.2 of the
 dissertation), which equals the exact product above. The 96 real products
-of an RE are spread over 48 multipliers in two cycles.
+of an RE are spread over 48 radix-4 Booth multipliers in two cycles, with the
+sample operands (a - b, a + b and b) recoded once and shared by every level.
+Each sum of eight products, with its rounding constant, is one adder tree.
 
 Constellation factors, one table entry per modulation:
 
