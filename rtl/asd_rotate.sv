@@ -245,9 +245,9 @@ module asd_rotate
   logic [2:0] layers_s4;
   mod_vec_t mods_s4;
   logic [7:0] search_clip_s4;
-  logic [MAX_PORTS-1:0][IQ_W-1:0] sample_b_s4;
-  logic [MAX_PORTS-1:0][PRE_W-1:0] sample_minus_s4;
-  logic [MAX_PORTS-1:0][PRE_W-1:0] sample_plus_s4;
+  logic [MAX_PORTS-1:0][IQ_W-1:0] sample_b_s3;
+  logic [MAX_PORTS-1:0][PRE_W-1:0] sample_minus_s3;
+  logic [MAX_PORTS-1:0][PRE_W-1:0] sample_plus_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -265,24 +265,27 @@ module asd_rotate
     ctl_s4.channel_ok <= !miss_s3 && (!read_s3 || store_rot_rd_group_valid);
   end
 
-  // The sample operands and the symbol fields of the group values are held for two cycles.
+  // The symbol fields of the group values are held for two cycles.
   always_ff @(posedge clk) begin
     if (valid_s3) begin
       layers_s4 <= layers_s3;
       mods_s4 <= mods_s3;
       search_clip_s4 <= search_clip_s3;
-      for (int port = 0; port < MAX_PORTS; port++) begin
-        if (port < int'(ports_s3)) begin
-          sample_b_s4[port] <= ing_rot_rd_sample[port].q;
-          sample_minus_s4[port] <= PRE_W'(ing_rot_rd_sample[port].i) -
-              PRE_W'(ing_rot_rd_sample[port].q);
-          sample_plus_s4[port] <= PRE_W'(ing_rot_rd_sample[port].i) +
-              PRE_W'(ing_rot_rd_sample[port].q);
-        end else begin
-          sample_b_s4[port] <= '0;
-          sample_minus_s4[port] <= '0;
-          sample_plus_s4[port] <= '0;
-        end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < MAX_PORTS; port++) begin
+      if (port < int'(ports_s3)) begin
+        sample_b_s3[port] = ing_rot_rd_sample[port].q;
+        sample_minus_s3[port] = PRE_W'(ing_rot_rd_sample[port].i) -
+            PRE_W'(ing_rot_rd_sample[port].q);
+        sample_plus_s3[port] = PRE_W'(ing_rot_rd_sample[port].i) +
+            PRE_W'(ing_rot_rd_sample[port].q);
+      end else begin
+        sample_b_s3[port] = '0;
+        sample_minus_s3[port] = '0;
+        sample_plus_s3[port] = '0;
       end
     end
   end
@@ -304,9 +307,10 @@ module asd_rotate
       .rst_n       (rst_n),
       .mac_first   (valid_s4),
       .mac_second  (valid_s5),
-      .sample_b    (sample_b_s4),
-      .sample_minus(sample_minus_s4),
-      .sample_plus (sample_plus_s4),
+      .sample_load (valid_s3),
+      .sample_b    (sample_b_s3),
+      .sample_minus(sample_minus_s3),
+      .sample_plus (sample_plus_s3),
       .set_qh      (set_qh_q),
       .mac_y       (mac_y)
   );

@@ -7,11 +7,12 @@ module asd_rotate_mac
     input logic clk,
     input logic rst_n,
 
-    input  logic                                mac_first,     // R_k + 4
-    input  logic                                mac_second,    // R_k + 5
+    input  logic                                sample_load,   // R_k + 3
     input  logic    [ MAX_PORTS-1:0][ IQ_W-1:0] sample_b,      // y.q
     input  logic    [ MAX_PORTS-1:0][PRE_W-1:0] sample_minus,  // y.i - y.q
     input  logic    [ MAX_PORTS-1:0][PRE_W-1:0] sample_plus,   // y.i + y.q
+    input  logic                                mac_first,     // R_k + 4
+    input  logic                                mac_second,    // R_k + 5
     input  qh_row_t [MAX_LAYERS-1:0]            set_qh,
     output yt_t     [MAX_LAYERS-1:0]            mac_y          // on R_k + 8
 );
@@ -88,25 +89,30 @@ module asd_rotate_mac
   endfunction
 
   // SAMPLE RECODING
-  // Radix-4 Booth digits of the three sample operands, shared by every level.
+  // Radix-4 Booth digits of the three sample operands, shared by every level. The digits are
+  // registered and held for the two product cycles. Registering the samples instead lets the
+  // mapper fold the recoding into every partial-product gate, which loads each sample bit with
+  // about a hundred gates.
   pre_digits_t [MAX_PORTS-1:0] minus_digits;
   pre_digits_t [MAX_PORTS-1:0] plus_digits;
   b_digits_t   [MAX_PORTS-1:0] b_digits;
 
-  always_comb begin
-    for (int port = 0; port < MAX_PORTS; port++) begin
-      logic [PRE_W+1:0] minus_bits;
-      logic [PRE_W+1:0] plus_bits;
-      logic [ IQ_W+1:0] b_bits;
-      minus_bits = {sample_minus[port][PRE_W-1], sample_minus[port], 1'b0};
-      plus_bits = {sample_plus[port][PRE_W-1], sample_plus[port], 1'b0};
-      b_bits = {sample_b[port][IQ_W-1], sample_b[port], 1'b0};
-      for (int digit = 0; digit < PRE_DIGITS; digit++) begin
-        minus_digits[port][digit] = booth_digit(minus_bits[2*digit+:3]);
-        plus_digits[port][digit]  = booth_digit(plus_bits[2*digit+:3]);
-      end
-      for (int digit = 0; digit < B_DIGITS; digit++) begin
-        b_digits[port][digit] = booth_digit(b_bits[2*digit+:3]);
+  always_ff @(posedge clk) begin
+    if (sample_load) begin
+      for (int port = 0; port < MAX_PORTS; port++) begin
+        logic [PRE_W+1:0] minus_bits;
+        logic [PRE_W+1:0] plus_bits;
+        logic [ IQ_W+1:0] b_bits;
+        minus_bits = {sample_minus[port][PRE_W-1], sample_minus[port], 1'b0};
+        plus_bits = {sample_plus[port][PRE_W-1], sample_plus[port], 1'b0};
+        b_bits = {sample_b[port][IQ_W-1], sample_b[port], 1'b0};
+        for (int digit = 0; digit < PRE_DIGITS; digit++) begin
+          minus_digits[port][digit] <= booth_digit(minus_bits[2*digit+:3]);
+          plus_digits[port][digit]  <= booth_digit(plus_bits[2*digit+:3]);
+        end
+        for (int digit = 0; digit < B_DIGITS; digit++) begin
+          b_digits[port][digit] <= booth_digit(b_bits[2*digit+:3]);
+        end
       end
     end
   end
