@@ -16,7 +16,7 @@ module asd_rotate_group
     input mod_vec_t                   form_mods,
     input logic     [            7:0] form_search_clip,
 
-    // Held values, valid from the fourth cycle after form_start until the next group's
+    // Held values, valid from the third cycle after form_start until the next group's
     output rs_tri_t                               group_r,
     output logic    [ MAX_LAYERS-1:0][BIAS_W-1:0] group_bias,
     output logic    [      PED_W-1:0]             group_widen,
@@ -119,17 +119,14 @@ module asd_rotate_group
   // FORMING SEQUENCE
   logic form_second;
   logic form_round;
-  logic form_widen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       form_second <= 1'b0;
       form_round  <= 1'b0;
-      form_widen  <= 1'b0;
     end else begin
       form_second <= form_start;
       form_round  <= form_second;
-      form_widen  <= form_round;
     end
   end
 
@@ -218,7 +215,6 @@ module asd_rotate_group
   mod_e [MAX_LAYERS-1:0] group_level_mods_q;
   logic [INV_NOISE_W-1:0] group_inv_noise_q;
   perm_t group_perm_q;
-  logic [MAX_LAYERS-1:0][8:0] widen_energy_q;
 
   always_ff @(posedge clk) begin
     if (form_round) begin
@@ -245,22 +241,33 @@ module asd_rotate_group
       group_level_mods_q <= level_mods_q;
       group_inv_noise_q <= inv_noise_q;
       group_perm_q <= perm_q;
-      widen_energy_q <= max_energy_q;
     end
   end
 
   // WIDEN
+  // Two levels per cycle on the same two products. The first bias register holds levels 0 and 1
+  // on the second product cycle and levels 2 and 3 on the rounding cycle.
+  logic [WIDEN_SUM_W-1:0] widen_pair;
+  logic [WIDEN_SUM_W-1:0] widen_pair_q;
   logic [WIDEN_SUM_W-1:0] widen_sum;
 
   always_comb begin
-    widen_sum = '0;
-    for (int level = 0; level < MAX_LAYERS; level++) begin
-      widen_sum += WIDEN_SUM_W'(WIDEN_TERM_W'(bias_q[level]) * WIDEN_TERM_W'(widen_energy_q[level]));
+    widen_pair = '0;
+    for (int offset = 0; offset < MAX_LAYERS / 2; offset++) begin
+      int level;
+      level = form_round ? MAX_LAYERS / 2 + offset : offset;
+      if (regularize_q && (level < int'(layers_q))) begin
+        widen_pair += WIDEN_SUM_W'(WIDEN_TERM_W'(bias_round_q[offset]) *
+                                   WIDEN_TERM_W'(max_energy_q[level]));
+      end
     end
   end
 
+  assign widen_sum = widen_pair_q + widen_pair;
+
   always_ff @(posedge clk) begin
-    if (form_widen) begin
+    widen_pair_q <= widen_pair;
+    if (form_round) begin
       widen_q <= (widen_sum > WIDEN_SUM_W'(PED_MAX)) ? PED_MAX : PED_W'(widen_sum);
     end
   end

@@ -346,12 +346,13 @@ The per-group values (scaled R, clip, bias, widen, level modulations,
 1/sigma^2 and the permutation) are formed once for each loaded set and
 held for the REs of the group:
 
-- R_k + 4 and R_k + 5: the products for one half of the scaled R entries and
-  bias levels each, from the set and the loading RE's symbol entry, which
-  are both stable on these two cycles;
-- R_k + 6: rounding, and the held values except widen are replaced at the
-  end of the cycle;
-- R_k + 7: widen is replaced at the end of the cycle.
+- R_k + 4 and R_k + 5: the rounded products for one half of the scaled R
+  entries and bias levels each, from the set and the loading RE's symbol
+  entry, which are both stable on these two cycles;
+- R_k + 5 and R_k + 6: the widen products of levels 0 and 1, then 2 and 3,
+  from the rounded bias;
+- R_k + 6: saturation and the layer limits, and every held value is
+  replaced at the end of the cycle.
 
 The RE ahead reads the held values on its own R + 8, at the latest the new
 RE's R_k + 6, before they change. Every later RE of the group matches the
