@@ -34,7 +34,6 @@ failures as known.
 - The PE's hard-decision assertion is checked only for jobs whose ``widen`` covers the largest bias sum, so the model's raw jobs with a smaller ``widen`` are compared with the model but not checked against the invariant.
 - ``asd_llr`` synthesizes to 77,206 cells (``make syn-unit UNIT=asd_llr FILES=rtl/asd_llr.f``, +0.68 ns at 3.0 ns), above its budget of 60,000. Its 32 exact products per result are 16 x 24-bit Booth products with a saturation test, and most of the area is in them. A gain rounded to 12 significant bits, which changes the arithmetic, gave only 75,037 cells, so the arithmetic was kept.
 - ``make elab`` keeps the hierarchy at NUM_PE=24 and leaves ``asd_pe`` as a black box there. A combinational loop through module ports is found by the flat NUM_PE=1 run only, and at full size by the Verilator lint alone.
-- ``asd_rotate`` synthesizes to 134,102 cells with 0.62 ns of setup slack at the slow corner (``make syn-unit UNIT=asd_rotate FILES=rtl/asd_rotate.f JOBS=2``), above its budget of 100,000. The per-group values are formed once per loaded set on half as many multipliers, and the y~ products are summed four at a time without a register per product. Most of what remains is the 48 multipliers of y~ (about 15,000 full adders and 17,500 partial-product gates in the whole unit), which the three-multiplier product needs at one RE every two cycles. Booth-recoded products have not been tried.
 - Most properties of the dispatcher and egress proofs hold only to a bound, 16 and 20 cycles from reset (``make formal``), with one PE, a four-entry ready-queue RAM, eight reorder-buffer entries and a four-word FIFO. abc pdr proves three properties of each harness without a bound (listed in the verification plan), and it did not close the others within the 300 seconds that ``make formal`` allows.
 - ``make synth`` has not been run in full. The five small units (``asd_regs``, ``asd_timing``, ``asd_dispatch``, ``asd_chan_fetch``, ``asd_chan_store``) have been run, and ``asd_pe`` before its rework for area, and the black-box path was checked with ``syn/units_check.list``. The other large units and the top-level step, which needs a model of every unit, have not been run, so there is no whole-design figure and the paths between units are not timed yet.
 - ``make synth`` drops the parameters of a black-boxed instance without comparing them with the defaults its unit was built with. A top level at another ``NUM_PE`` would be timed against units built for 24.

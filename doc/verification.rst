@@ -603,7 +603,7 @@ the mutant table.
      - Test
      - Result
    * - ``asd_rotate``
-     - ``(SUM_W'(1) <<< (ROUND_SHIFT - 1))``
+     - ``(SUM_W'(1) <<< (ROUND_SHIFT - 1))`` (the earlier array products)
      - ``(SUM_W'(1) <<< (ROUND_SHIFT - 2))``
      - ``unit-rotate``
      - fails (wrong y~ rounding)
@@ -612,6 +612,11 @@ the mutant table.
      - as above
      - ``top_one_pe``
      - passes, the LLRs of that test do not depend on the last bit of y~
+   * - ``asd_rotate``
+     - ``) + (acc_t'(1) <<< (ROUND_SHIFT - 1));`` (the Booth products)
+     - ``) + (acc_t'(1) <<< (ROUND_SHIFT - 2));``
+     - ``unit-rotate``
+     - fails (wrong y~ rounding)
    * - ``asd_llr``
      - ``pack_data[5'(offset+6'(j))] =``
      - ``pack_data[5'(offset+6'(j ^ 1))] =``

@@ -48,8 +48,8 @@ hand-written SystemVerilog for one 333 MHz clock on ASAP7.
 
 - Sorted MMSE QR per channel group on a CORDIC Givens array, one 8x4
   matrix every 8 cycles, with the layer permutation recorded.
-- Rotation of one RE every two cycles on 48 multipliers with the
-  three-multiplier complex product.
+- Rotation of one RE every two cycles on 48 radix-4 Booth multipliers with
+  the three-multiplier complex product.
 - Depth-first single-tree search with soft output, or K-best (K up to 8), on
   four interleaved contexts per PE. The regularization bias sigma^2 |s|^2 is
   removed from the leaf metric.
@@ -140,7 +140,7 @@ architecture, in cells besides the RAM macros.
 | `asd_chan_store` | +0.38 ns | 27,610 and 54 RAM macros | |
 | `asd_qr_diag` (diagonal cell of the QR array) | +0.49 ns | 21,600 | |
 | `asd_qr_rot` (24-bit R rotation cell of the QR array) | +0.61 ns | 32,604 | |
-| `asd_rotate` | +0.62 ns | 134,102 (missed) | 100,000 |
+| `asd_rotate` | +0.80 ns | 79,424 | 100,000 |
 | `asd_dispatch` | +0.29 ns | 30,968 and 48 RAM macros | |
 | `asd_pe` (one PE, with K-best) | +0.03 ns | 109,098 and 4 RAM macros (missed) | 80,000 |
 | `asd_pe_array` at `NUM_PE` = 24 with port shells for the PEs (`syn/shell/asd_pe_array.f`) | +1.27 ns | 112,850, of which about 13,900 outside the 24 shells | |
