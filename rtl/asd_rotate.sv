@@ -47,9 +47,7 @@ module asd_rotate
 
   localparam int PRE_W = IQ_W + 1;  // pre-added operand
 
-  localparam logic [15:0] RECIP_GROUP_4 = 16'd16384;
   localparam logic [15:0] RECIP_GROUP_6 = 16'd10923;
-  localparam logic [15:0] RECIP_GROUP_12 = 16'd5462;
 
   typedef struct packed {
     re_slot_t slot;
@@ -82,19 +80,17 @@ module asd_rotate
   end
 
   always_ff @(posedge clk) begin
-    if (tim_rot_slot_valid) begin
-      slot_s1 <= tim_rot_slot;
-      now_s1 <= tim_now;
-      layers_s1 <= tim_sym_table[tim_rot_slot.tag].cfg.layers;
-      ports_s1 <= tim_sym_table[tim_rot_slot.tag].cfg.ports;
-      mods_s1 <= tim_sym_table[tim_rot_slot.tag].cfg.mods;
-      group_size_s1 <= tim_sym_table[tim_rot_slot.tag].cfg.group_size;
-      latency_s1 <= tim_sym_table[tim_rot_slot.tag].cfg.latency;
-      search_clip_s1 <= tim_sym_table[tim_rot_slot.tag].cfg.search_clip;
-      lead_s1 <= tim_sym_table[tim_rot_slot.tag].input_lead;
-      bank_s1 <= tim_sym_table[tim_rot_slot.tag].bank;
-      miss_s1 <= tim_sym_table[tim_rot_slot.tag].channel_miss;
-    end
+    slot_s1 <= tim_rot_slot;
+    now_s1 <= tim_now;
+    layers_s1 <= tim_sym_table[tim_rot_slot.tag].cfg.layers;
+    ports_s1 <= tim_sym_table[tim_rot_slot.tag].cfg.ports;
+    mods_s1 <= tim_sym_table[tim_rot_slot.tag].cfg.mods;
+    group_size_s1 <= tim_sym_table[tim_rot_slot.tag].cfg.group_size;
+    latency_s1 <= tim_sym_table[tim_rot_slot.tag].cfg.latency;
+    search_clip_s1 <= tim_sym_table[tim_rot_slot.tag].cfg.search_clip;
+    lead_s1 <= tim_sym_table[tim_rot_slot.tag].input_lead;
+    bank_s1 <= tim_sym_table[tim_rot_slot.tag].bank;
+    miss_s1 <= tim_sym_table[tim_rot_slot.tag].channel_miss;
   end
 
   // RE BUFFER REQUEST
@@ -103,19 +99,21 @@ module asd_rotate
   assign rot_ing_rd_k = slot_s1.k;
 
   // GROUP INDEX AND DEADLINE
-  logic [15:0] group_recip;
+  // k / 12 is taken as (k / 6) / 2, so one constant product serves both larger sizes.
+  logic [K_W-1:0] sixth_s1;
   group_t group_s1;
   cycle_t deadline_s1;
 
+  assign sixth_s1 = K_W'((32'(slot_s1.k) * 32'(RECIP_GROUP_6)) >> 16);
+
   always_comb begin
     unique case (group_size_s1)
-      GROUP_6:  group_recip = RECIP_GROUP_6;
-      GROUP_12: group_recip = RECIP_GROUP_12;
-      default:  group_recip = RECIP_GROUP_4;
+      GROUP_6:  group_s1 = GROUP_W'(sixth_s1);
+      GROUP_12: group_s1 = GROUP_W'(sixth_s1 >> 1);
+      default:  group_s1 = GROUP_W'(slot_s1.k >> 2);
     endcase
   end
 
-  assign group_s1 = GROUP_W'((32'(slot_s1.k) * 32'(group_recip)) >> 16);
   assign deadline_s1 = now_s1 + cycle_t'(latency_s1) - cycle_t'(lead_s1) - cycle_t'(E_TAIL);
 
   logic valid_s2;
@@ -138,17 +136,15 @@ module asd_rotate
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s1) begin
-      slot_s2 <= slot_s1;
-      group_s2 <= group_s1;
-      deadline_s2 <= deadline_s1;
-      bank_s2 <= bank_s1;
-      miss_s2 <= miss_s1;
-      layers_s2 <= layers_s1;
-      ports_s2 <= ports_s1;
-      mods_s2 <= mods_s1;
-      search_clip_s2 <= search_clip_s1;
-    end
+    slot_s2 <= slot_s1;
+    group_s2 <= group_s1;
+    deadline_s2 <= deadline_s1;
+    bank_s2 <= bank_s1;
+    miss_s2 <= miss_s1;
+    layers_s2 <= layers_s1;
+    ports_s2 <= ports_s1;
+    mods_s2 <= mods_s1;
+    search_clip_s2 <= search_clip_s1;
   end
 
   // GROUP READ
@@ -194,17 +190,15 @@ module asd_rotate
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s2) begin
-      slot_s3 <= slot_s2;
-      group_s3 <= group_s2;
-      deadline_s3 <= deadline_s2;
-      bank_s3 <= bank_s2;
-      miss_s3 <= miss_s2;
-      layers_s3 <= layers_s2;
-      ports_s3 <= ports_s2;
-      mods_s3 <= mods_s2;
-      search_clip_s3 <= search_clip_s2;
-    end
+    slot_s3 <= slot_s2;
+    group_s3 <= group_s2;
+    deadline_s3 <= deadline_s2;
+    bank_s3 <= bank_s2;
+    miss_s3 <= miss_s2;
+    layers_s3 <= layers_s2;
+    ports_s3 <= ports_s2;
+    mods_s3 <= mods_s2;
+    search_clip_s3 <= search_clip_s2;
   end
 
   // GROUP REGISTER SET
@@ -212,7 +206,6 @@ module asd_rotate
   // ahead still multiplies with the previous group.
   logic set_load;
   qh_row_t [MAX_LAYERS-1:0] set_qh_q;
-  logic [MAX_LAYERS-1:0][MAX_PORTS-1:0][PRE_W-1:0] set_qh_diff_q;  // c - d
   r_tri_t set_r_q;
   logic [INV_NOISE_W-1:0] set_inv_noise_q;
   logic [NOISE_W-1:0] set_noise_q;
@@ -243,12 +236,6 @@ module asd_rotate
       set_noise_q <= store_rot_rd_data.noise;
       set_perm_q <= store_rot_rd_data.perm;
       set_regularize_q <= store_rot_rd_regularize;
-      for (int level = 0; level < MAX_LAYERS; level++) begin
-        for (int port = 0; port < MAX_PORTS; port++) begin
-          set_qh_diff_q[level][port] <= PRE_W'(store_rot_rd_data.qh[level][port].i) -
-              PRE_W'(store_rot_rd_data.qh[level][port].q);
-        end
-      end
     end
   end
 
@@ -258,9 +245,9 @@ module asd_rotate
   logic [2:0] layers_s4;
   mod_vec_t mods_s4;
   logic [7:0] search_clip_s4;
-  logic [MAX_PORTS-1:0][IQ_W-1:0] sample_b_s4;
-  logic [MAX_PORTS-1:0][PRE_W-1:0] sample_minus_s4;
-  logic [MAX_PORTS-1:0][PRE_W-1:0] sample_plus_s4;
+  logic [MAX_PORTS-1:0][IQ_W-1:0] sample_b_s3;
+  logic [MAX_PORTS-1:0][PRE_W-1:0] sample_minus_s3;
+  logic [MAX_PORTS-1:0][PRE_W-1:0] sample_plus_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,27 +258,34 @@ module asd_rotate
   end
 
   always_ff @(posedge clk) begin
+    ctl_s4.slot <= slot_s3;
+    ctl_s4.deadline <= deadline_s3;
+    ctl_s4.layers <= layers_s3;
+    ctl_s4.sample_ok <= ing_rot_rd_hit;
+    ctl_s4.channel_ok <= !miss_s3 && (!read_s3 || store_rot_rd_group_valid);
+  end
+
+  // The symbol fields of the group values are held for two cycles.
+  always_ff @(posedge clk) begin
     if (valid_s3) begin
-      ctl_s4.slot <= slot_s3;
-      ctl_s4.deadline <= deadline_s3;
-      ctl_s4.layers <= layers_s3;
-      ctl_s4.sample_ok <= ing_rot_rd_hit;
-      ctl_s4.channel_ok <= !miss_s3 && (!read_s3 || store_rot_rd_group_valid);
       layers_s4 <= layers_s3;
       mods_s4 <= mods_s3;
       search_clip_s4 <= search_clip_s3;
-      for (int port = 0; port < MAX_PORTS; port++) begin
-        if (port < int'(ports_s3)) begin
-          sample_b_s4[port] <= ing_rot_rd_sample[port].q;
-          sample_minus_s4[port] <= PRE_W'(ing_rot_rd_sample[port].i) -
-              PRE_W'(ing_rot_rd_sample[port].q);
-          sample_plus_s4[port] <= PRE_W'(ing_rot_rd_sample[port].i) +
-              PRE_W'(ing_rot_rd_sample[port].q);
-        end else begin
-          sample_b_s4[port] <= '0;
-          sample_minus_s4[port] <= '0;
-          sample_plus_s4[port] <= '0;
-        end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < MAX_PORTS; port++) begin
+      if (port < int'(ports_s3)) begin
+        sample_b_s3[port] = ing_rot_rd_sample[port].q;
+        sample_minus_s3[port] = PRE_W'(ing_rot_rd_sample[port].i) -
+            PRE_W'(ing_rot_rd_sample[port].q);
+        sample_plus_s3[port] = PRE_W'(ing_rot_rd_sample[port].i) +
+            PRE_W'(ing_rot_rd_sample[port].q);
+      end else begin
+        sample_b_s3[port] = '0;
+        sample_minus_s3[port] = '0;
+        sample_plus_s3[port] = '0;
       end
     end
   end
@@ -313,11 +307,11 @@ module asd_rotate
       .rst_n       (rst_n),
       .mac_first   (valid_s4),
       .mac_second  (valid_s5),
-      .sample_b    (sample_b_s4),
-      .sample_minus(sample_minus_s4),
-      .sample_plus (sample_plus_s4),
+      .sample_load (valid_s3),
+      .sample_b    (sample_b_s3),
+      .sample_minus(sample_minus_s3),
+      .sample_plus (sample_plus_s3),
       .set_qh      (set_qh_q),
-      .set_qh_diff (set_qh_diff_q),
       .mac_y       (mac_y)
   );
 
@@ -383,18 +377,10 @@ module asd_rotate
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s4) begin
-      ctl_s5 <= ctl_s4;
-    end
-    if (valid_s5) begin
-      ctl_s6 <= ctl_s5;
-    end
-    if (valid_s6) begin
-      ctl_s7 <= ctl_s6;
-    end
-    if (valid_s7) begin
-      ctl_s8 <= ctl_s7;
-    end
+    ctl_s5 <= ctl_s4;
+    ctl_s6 <= ctl_s5;
+    ctl_s7 <= ctl_s6;
+    ctl_s8 <= ctl_s7;
   end
 
   // JOB AND ERASURE
@@ -422,24 +408,23 @@ module asd_rotate
     end
   end
 
+  // The dispatcher takes the job only with its valid, so the register has no enable.
   always_ff @(posedge clk) begin
-    if (job_s8) begin
-      rot_disp_job.seq <= ctl_s8.slot.seq;
-      rot_disp_job.tag <= ctl_s8.slot.tag;
-      rot_disp_job.k <= ctl_s8.slot.k;
-      rot_disp_job.deadline <= ctl_s8.deadline;
-      rot_disp_job.layers <= ctl_s8.layers;
-      rot_disp_job.level_mods <= group_level_mods;
-      for (int level = 0; level < MAX_LAYERS; level++) begin
-        rot_disp_job.y[level] <= (level < int'(ctl_s8.layers)) ? mac_y[level] : '0;
-      end
-      rot_disp_job.r <= group_r;
-      rot_disp_job.clip <= group_clip;
-      rot_disp_job.bias <= group_bias;
-      rot_disp_job.widen <= group_widen;
-      rot_disp_job.inv_noise <= group_inv_noise;
-      rot_disp_job.perm <= group_perm;
+    rot_disp_job.seq <= ctl_s8.slot.seq;
+    rot_disp_job.tag <= ctl_s8.slot.tag;
+    rot_disp_job.k <= ctl_s8.slot.k;
+    rot_disp_job.deadline <= ctl_s8.deadline;
+    rot_disp_job.layers <= ctl_s8.layers;
+    rot_disp_job.level_mods <= group_level_mods;
+    for (int level = 0; level < MAX_LAYERS; level++) begin
+      rot_disp_job.y[level] <= (level < int'(ctl_s8.layers)) ? mac_y[level] : '0;
     end
+    rot_disp_job.r <= group_r;
+    rot_disp_job.clip <= group_clip;
+    rot_disp_job.bias <= group_bias;
+    rot_disp_job.widen <= group_widen;
+    rot_disp_job.inv_noise <= group_inv_noise;
+    rot_disp_job.perm <= group_perm;
   end
 
   always_ff @(posedge clk) begin
