@@ -6,6 +6,7 @@ one bullet each. The test runner reads the test entries and reports their
 failures as known.
 
 - ``accuracy``: 0.807 of the default-budget LLR bits are within 2 LSB of clipped max-log, pooled over 15 to 35 dB, below the required 0.95 (the cause is given below)
+- ``top_rob_seq_alias``: an overlap flush that cuts fewer than about 512 REs leaves the next symbol's first sequence numbers 512 above kept REs of the cut symbol, so their reorder-buffer writes land before those REs are read, and the first such read misses and aborts the block (row 27 of the design review). The sequence base of the next symbol does not yet account for the cut.
 - The port checker counts the 256-cycle quiet time before the first channel read from the first edge with ``rst_n`` high, so it accepts a read up to two cycles early, and it checks ``rready`` from one cycle after the other ports leave reset.
 - The port checker and the LLR sink judge nothing on the first clock edge of a run, because flops whose reset is low from time zero see no falling ``rst_n`` edge in simulation and keep random values until that edge. A port that is active on that edge alone is not caught.
 - The sink's cycle rule under backpressure assumes no word is dropped, so random backpressure runs are kept below the rate that fills the egress FIFO, and overflow is tested only with scheduled ``ready`` levels.

@@ -445,6 +445,45 @@ it covers, by number.
        and 16-QAM on layers 0 to 3
      -
      - passes
+   * - ``top_ingest_flush_write``
+     - P = 2.0, beats of a cut symbol written on the cycle before the flush
+       and dropped at the write on the flush cycle, the new symbol's beats
+       in entries that held cut REs
+     - 24
+     - passes
+   * - ``top_ingest_tag_reuse``
+     - a cut tag taken again on its release cycle while ignored strobes
+       hold two tags, REs omitted over the stale entries, REs 2,024 to
+       2,047 written early into entries of omitted REs
+     - 24
+     - passes
+   * - ``top_ingest_boundary_entry``
+     - RE 0 of a symbol two cycles after the last kept RE of the previous
+       one in the same entry, its beat waiting for that entry
+     - 26
+     - passes
+   * - ``top_ingest_long_run``
+     - 1,102 symbols, 275 on tag 0 after a cut with 600 buffered REs, 272
+       flushes, the last symbol on tag 0 reads over the stale entries
+       (definition written by ``dv/tests/gen_long_runs.py``)
+     - 24
+     - passes
+   * - ``top_egress_write_pairs``
+     - P = 2.3, LLR words and erasures of both sources for one bank on one
+       and on neighbouring cycles in both orders, LLR words of cut REs left
+       in the buffer and one after the flush
+     - 25
+     - passes
+   * - ``top_egress_seq_wrap``
+     - stale LLR words of cut REs, then 20 symbols of erasures carry the seq
+       past 65,536 onto the same 16-bit seq
+     - 25
+     - passes
+   * - ``top_rob_seq_alias``
+     - an early strobe cuts 300 REs, the new symbol's first REs are 512
+       seq above kept REs of the old one
+     - 27
+     - fails, see the known issues
 
 Finding 11 (the PE loop timing) is covered by synthesis and timing of one
 PE, not by simulation. Finding 4 also has the dispatcher's unit test.
@@ -907,6 +946,9 @@ three case files, and the testbench reads only those.
    * - ``parity_burst``
      - least length of the longest run of LLR words of one seq parity that
        reach the egress at most two cycles apart
+   * - ``model_counts``
+     - least number of times each named case of the RE buffer or the
+       reorder buffer occurs in the model's run (table below)
 
 .. list-table:: Symbol keys
    :header-rows: 1
@@ -944,7 +986,8 @@ three case files, and the testbench reads only those.
        beat per cycle as ``tready`` allows), ``start`` (first beat relative
        to the strobe), ``count``, ``omit``, ``on_deadline``,
        ``one_cycle_late``, ``late_run`` (first k and count), ``stride`` (only
-       every n-th k is sent), ``garbage_ports``, ``points`` and ``noise`` for
+       every n-th k is sent), ``at`` (pairs of k and a cycle after the strobe
+       on which that beat is offered), ``garbage_ports``, ``points`` and ``noise`` for
        directed samples, and ``noisy_parity``, ``noisy_from`` and
        ``noisy_snr_db`` to add noise only to REs of one parity from a given
        k on, at another SNR
@@ -958,8 +1001,55 @@ stimulus, or if a sample named in ``on_deadline``, ``one_cycle_late``,
 R_k - X_ING. It also fails the test when the model's summary shows that a
 reset does not fall where its ``during`` says (a load being fetched, at
 least 24 searches running, or 64 words in the egress FIFO), when an
-offset of ``arrival_offsets`` does not occur, or when the run of
-``parity_burst`` is shorter.
+offset of ``arrival_offsets`` does not occur, when the run of
+``parity_burst`` is shorter, when a case of ``model_counts`` occurs fewer
+times than intended, or when a beat named in ``at`` is not both offered and
+taken on its cycle.
+
+The model counts these cases, per run, in ``model_counts`` of its summary.
+They describe entry histories of the RE buffer (entries of 1,024 by k) and
+the reorder buffer (entries of 512 by seq) that break a scheme which keeps
+entry records apart from the entries.
+
+.. list-table:: Model counts
+   :header-rows: 1
+
+   * - Name
+     - Case
+   * - ``write_on_free_by_read``, ``write_on_free_by_cut``
+     - a beat that waited is written on the first cycle its entry is free,
+       after the occupant's hit or after a flush or an abort cut it
+   * - ``flush_1_after_write``, ``flush_2_after_write``
+     - a beat of a cut RE is written one or two cycles before the flush
+       pulse of its tag
+   * - ``write_on_rotation_slot``
+     - a beat is written on its own rotation slot, the last cycle that is
+       still on time
+   * - ``miss_over_same_tag``, ``miss_over_flushed_same_tag``
+     - a rotation read that must miss finds its entry last written by an
+       earlier symbol on the same tag, or by a cut RE of one
+   * - ``miss_over_same_tag_symbols_apart``
+     - the largest number of uses of the tag between that write and the read
+   * - ``miss_over_own_symbol``
+     - a read that must miss finds RE k + 1,024 of its own symbol, written
+       early
+   * - ``symbols_on_one_tag``
+     - the largest number of symbols that one tag carried
+   * - ``<word>_and_<erasure>_same_cycle``, ``<a>_then_<b>_next_cycle``
+     - an LLR word and an erasure (``rotation_erasure`` or
+       ``search_erasure``) for one reorder-buffer bank on one cycle, or on
+       neighbouring cycles in that order
+   * - ``stale_<kind>``, ``stale_<kind>_after_cut``
+     - a record that is never read, and one of them written after its RE
+       was cut
+   * - ``<kind>_over_stale_<kind>``, ``..._same_seq``
+     - a read record whose entry's previous write is a record never read,
+       and one with the same 16-bit seq
+   * - ``<kind>_over_older_stale_<other>_same_seq``
+     - a read record whose entry's last write of the other kind is a record
+       never read with the same 16-bit seq, whatever came in between
+   * - ``seq_wraps``
+     - how often the sequence number wrapped at 2^16 in the run
 
 With ``access_after_reset`` the case offers, on the first cycle with
 ``rst_n`` high again, a stale RE beat of the interrupted symbol, the first
@@ -1100,6 +1190,8 @@ How to run
      - the self-test of the bus-functional models
    * - ``python3 dv/tb/run_top.py <test>``
      - one top-level test
+   * - ``python3 dv/tb/run_top.py <test> --definition <file>``
+     - a top-level test whose definition a generator wrote
    * - ``python3 dv/tb/run_accuracy.py``
      - the accuracy figures
    * - ``make test``

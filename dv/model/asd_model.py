@@ -68,6 +68,7 @@ class SymbolState:
         self.cfg = cfg
         self.input_lead = input_lead
         self.seq_base = 0
+        self.seq_unwrapped = 0
         self.ignored = False
         self.failures = []
         self.reloads = False
@@ -113,6 +114,10 @@ class SymbolState:
     def seq(self, k):
         return (self.seq_base + k) & 0xFFFF
 
+    def rob_key(self, k):
+        """RE number counted from reset, which tells apart REs whose 16-bit seq is equal."""
+        return self.seq_unwrapped + k
+
 
 class TopModel:
     def __init__(self, definition):
@@ -136,6 +141,7 @@ class TopModel:
         self.fetch_end = 0
         self.memory_latency = definition.get("memory", {}).get("latency")
         self.word_arrivals = []
+        self.model_counts = {}
         self.store_reads = {0: set(), 1: set()}
         self.arrival_offsets = {}
         self.reset_state = {}
@@ -413,13 +419,16 @@ class TopModel:
         fast = samples.get("timing", "paced") == "fast"
         start = strobe + int(samples.get("start", CHECK_CYCLES + 1))
         stride = int(samples.get("stride", 1))
+        placed = {int(k): int(offset) for k, offset in samples.get("at", [])}
         previous_cycle = None
         for k in range(count):
             indices, sample = plan.symbol_samples(self.rng, load, cfg, samples, k)
             if k in omit or k % stride:
                 continue
             rotation = strobe + plan.INPUT_LEAD_DEFAULT + timing.pace(k, cfg["pacing"])
-            if fast:
+            if k in placed:
+                cycle = strobe + placed[k]
+            elif fast:
                 cycle = start
             elif k in on_deadline:
                 cycle = rotation - X_ING
@@ -479,13 +488,11 @@ class TopModel:
             self.reset_state["fetching"] = any(
                 held.pop <= self.epoch_end and self.epoch_end + 300 <= held.pop + fetch_fast(held.load.groups)
                 for held in fast.loads_held)
-        total = sum(symbol.cfg["re_count"] for symbol in self.symbols if not symbol.ignored)
-        if total > 65536:
-            raise Unsupported("more REs than the 16-bit sequence number can tell apart")
         self.ingest()
         jobs, erasures = self.rotate_all()
         rob = self.dispatch(jobs, erasures)
         self.egress(rob)
+        self.count_buffer_cases()
 
     def axi_errors(self):
         """Error bursts counted by the fetch unit.
@@ -531,6 +538,7 @@ class TopModel:
         """Beat classification and RE buffer writes; sets the written cycle of each RE."""
         self.written = {}
         holder = {}
+        previous_slot = {}
         highest = {}
         accepted = None
         free_at = {}
@@ -573,6 +581,17 @@ class TopModel:
                 self.counters["LATE_SAMPLE"] += 1
                 continue
             self.written[(symbol.index, k)] = (write, beat)
+
+            # Cases of the RE buffer: a write on the cycle the entry comes free after a wait,
+            # by a read or a cut, and a write on the RE's own rotation slot
+            if write == holder.get(entry) and write > cycle + 1:
+                self.count("write_on_free_by_" + ("read" if write >= previous_slot.get(entry, write) + 2 else "cut"))
+            if write == symbol.rotation_slot(k):
+                self.count("write_on_rotation_slot")
+            previous_slot[entry] = symbol.rotation_slot(k)
+            for flush, older, first in self.control.flushes:
+                if older is symbol and k >= first and 1 <= flush - write <= 2:
+                    self.count(f"flush_{flush - write}_after_write")
             holder[entry] = self.entry_freed(symbol, k, write)
         return self.written
 
@@ -683,8 +702,10 @@ class TopModel:
 
     def dispatch(self, jobs, erasures):
         rob = {}
+        self.rob_writes = []
         for present, record, symbol in erasures:
-            rob[record["seq"]] = (present, record["seq"], None)
+            rob[symbol.rob_key(record["k"])] = (present, record["seq"], None)
+            self.rob_writes.append((present, symbol.rob_key(record["k"]), "rotation_erasure", symbol, record["k"]))
 
         contexts = self.num_pe * 4
         dispatcher = schedule.Dispatcher(self.num_pe)
@@ -718,7 +739,8 @@ class TopModel:
             if result is not None:
                 symbol = self.entry_at(result["tag"], t)
                 word = llr.llr_word(result, symbol.cfg)
-                rob[result["seq"]] = (t + LLR_LATENCY, result["seq"], word)
+                rob[symbol.rob_key(result["k"])] = (t + LLR_LATENCY, result["seq"], word)
+                self.rob_writes.append((t + LLR_LATENCY, symbol.rob_key(result["k"]), "word", symbol, result["k"]))
                 self.word_arrivals.append((t + LLR_LATENCY, result["seq"] & 1))
                 self.counters["NODES"] += result["nodes"]
                 dispatcher.take_result(t - offset, result["seq"], result["nodes"])
@@ -761,7 +783,9 @@ class TopModel:
                     collector.start(context, t + cycles, dict(result, finished=t + cycles))
             elif event and event[0] == "erase":
                 job = event[1]
-                rob[job["seq"]] = (t, job["seq"], None)
+                symbol = self.entry_at(job["tag"], t - 1)
+                rob[symbol.rob_key(job["k"])] = (t, job["seq"], None)
+                self.rob_writes.append((t, symbol.rob_key(job["k"]), "search_erasure", symbol, job["k"]))
                 self.counters["DEADLINE_MISS"] += 1
         return rob
 
@@ -769,6 +793,7 @@ class TopModel:
 
     def egress(self, rob):
         offers = []
+        self.rob_reads = set()
         for symbol in self.symbols:
             if symbol.ignored:
                 continue
@@ -778,10 +803,11 @@ class TopModel:
                 limit = symbol.live_limit(pulse)
                 if k >= limit or not symbol.valid(pulse):
                     continue
-                entry = rob.get(symbol.seq(k))
+                entry = rob.get(symbol.rob_key(k))
                 cleared = entry is not None and any(entry[0] <= cycle + 1 < pulse for cycle in self.control.aborts)
                 if entry is None or entry[1] != symbol.seq(k) or entry[0] > pulse - 1 or cleared:
                     raise Unsupported(f"reorder-buffer miss for symbol {symbol.index} k {k}")
+                self.rob_reads.add(symbol.rob_key(k))
                 word = entry[2]
                 if word is None:
                     data, keep, erasure = 0, llr.erasure_keep(cfg["layers"], cfg["mods"]), 1
@@ -822,6 +848,102 @@ class TopModel:
         self.counters["RES_OUT"] += words
         if self.epoch_end is not None:
             self.reset_state["fifo"] = sum(1 for offer, taken in admitted if offer < self.epoch_end <= taken)
+
+    # CASES OF THE RE BUFFER AND THE REORDER BUFFER
+
+    def count(self, name, value=1):
+        self.model_counts[name] = self.model_counts.get(name, 0) + value
+
+    def count_max(self, name, value):
+        self.model_counts[name] = max(self.model_counts.get(name, 0), value)
+
+    def count_buffer_cases(self):
+        """Entry histories that break schemes which keep entry records apart from the entries."""
+        # Symbols per tag, in strobe order
+        ordinal = {}
+        uses = {}
+        for symbol in self.symbols:
+            ordinal[symbol.index] = uses.get(symbol.tag, 0)
+            uses[symbol.tag] = ordinal[symbol.index] + 1
+        self.count_max("symbols_on_one_tag", max(uses.values(), default=0))
+
+        # RE buffer: a rotation read that must miss, against the last RE written into its entry
+        writes = {}
+        for (index, k), (write, _) in self.written.items():
+            writes.setdefault(k % RE_BUFFER, []).append((write, index, k))
+        for entry in writes.values():
+            entry.sort()
+        by_index = {symbol.index: symbol for symbol in self.symbols}
+        for symbol in self.symbols:
+            if symbol.ignored:
+                continue
+            for k in range(symbol.cfg["re_count"]):
+                slot = symbol.rotation_slot(k)
+                if k >= symbol.live_limit(slot):
+                    continue
+                written = self.written.get((symbol.index, k))
+                if written is not None and written[0] <= slot:
+                    continue
+                before = [item for item in writes.get(k % RE_BUFFER, []) if item[0] <= slot]
+                if not before:
+                    continue
+                _, index, old_k = before[-1]
+                old = by_index[index]
+                if old.tag == symbol.tag and index != symbol.index:
+                    self.count("miss_over_same_tag")
+                    self.count_max("miss_over_same_tag_symbols_apart", ordinal[symbol.index] - ordinal[index])
+                    if old_k >= old.final_limit():
+                        self.count("miss_over_flushed_same_tag")
+                if old.index == symbol.index:
+                    self.count("miss_over_own_symbol")
+
+        # Reorder buffer: an erasure and an LLR word for one bank on one cycle or on neighbouring
+        # cycles, by the source of the erasure
+        by_cycle = {}
+        for cycle, key, kind, _, _ in self.rob_writes:
+            by_cycle.setdefault(cycle, []).append((key % 2, kind))
+        for cycle, items in by_cycle.items():
+            for later_cycle, name in ((cycle, "same_cycle"), (cycle + 1, "next_cycle")):
+                for bank, kind in items:
+                    for other_bank, other_kind in by_cycle.get(later_cycle, []):
+                        if bank != other_bank or (kind == "word") == (other_kind == "word"):
+                            continue
+                        if name == "same_cycle":
+                            if kind == "word":
+                                self.count(f"word_and_{other_kind}_same_cycle")
+                        else:
+                            self.count(f"{kind}_then_{other_kind}_next_cycle")
+
+        # Reorder buffer: writes never read, and a read entry whose previous write is one of them
+        cut = {}
+        for key_cycle, key, kind, symbol, k in self.rob_writes:
+            if key not in self.rob_reads:
+                self.count(f"stale_{kind}")
+                if k >= symbol.live_limit(key_cycle):
+                    self.count(f"stale_{kind}_after_cut")
+        per_entry = {}
+        for item in sorted(self.rob_writes, key=lambda item: item[0]):
+            per_entry.setdefault(item[1] % ROB_DEPTH, []).append(item)
+        for items in per_entry.values():
+            for previous, current in zip(items, items[1:]):
+                if current[1] not in self.rob_reads or previous[1] in self.rob_reads:
+                    continue
+                if (current[1] - previous[1]) % 65536 == 0:
+                    self.count(f"{current[2]}_over_stale_{previous[2]}_same_seq")
+                else:
+                    self.count(f"{current[2]}_over_stale_{previous[2]}")
+        # Reorder buffer: a read entry whose last write of the other kind is a record never read
+        # with the same 16-bit seq, whatever was written in between
+        for items in per_entry.values():
+            last = {}
+            for cycle, key, kind, _, _ in items:
+                family = "word" if kind == "word" else "erasure"
+                other = last.get("erasure" if family == "word" else "word")
+                if (key in self.rob_reads and other is not None and other != key and other not in self.rob_reads
+                        and (key - other) % 65536 == 0):
+                    self.count(f"{family}_over_older_stale_{'erasure' if family == 'word' else 'word'}_same_seq")
+                last[family] = key
+        self.count_max("seq_wraps", max((key for _, key, _, _, _ in self.rob_writes), default=0) // 65536)
 
     def output_slot(self, index, k):
         for symbol in self.all_symbols:
@@ -916,6 +1038,7 @@ class TopModel:
                    "longest_collection": max(self.collection_delays, default=0),
                    "reset_state": self.reset_state,
                    "parity_burst": self.parity_burst(),
+                   "model_counts": dict(sorted(self.model_counts.items())),
                    "arrival_offsets": {str(group): offset for group, offset in sorted(self.arrival_offsets.items())}}
         (out / "model_summary.json").write_text(json.dumps(summary, indent=2) + "\n")
 

@@ -60,6 +60,7 @@ class Control:
         self.symbols = []
         self.by_tag = {}
         self.seq_next = 0
+        self.seq_unwrapped = 0
         self.queue = []
         self.held = {}
         self.fetching = None
@@ -208,12 +209,15 @@ class Control:
             symbol.live = [(cycle + 1, 0)]
             symbol.release = symbol.strobe + IGNORED_HOLD
             symbol.seq_base = self.seq_next
+            symbol.seq_unwrapped = self.seq_unwrapped
             self.counters["CFG_ERRORS"] += 1
             if symbol.bound is not None and symbol.bound.hit and not self.holds(symbol.bound):
                 self.discard_hit(cycle, symbol.bound)
         else:
             symbol.seq_base = self.seq_next
+            symbol.seq_unwrapped = self.seq_unwrapped
             self.seq_next = (self.seq_next + cfg["re_count"]) & 0xFFFF
+            self.seq_unwrapped += cfg["re_count"]
             symbol.release = (symbol.strobe + cfg["latency"]
                               + timing.pace(cfg["re_count"] - 1, cfg["pacing"]) + 1)
             self.counters["SYMBOLS"] += 1

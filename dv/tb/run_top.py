@@ -97,6 +97,10 @@ def check_intent(test, definition, case):
     if burst < definition.get("parity_burst", 0):
         fail(test, f"the longest run of LLR words of one parity is {burst}, "
              f"the test intends {definition['parity_burst']}")
+    counts = summary.get("model_counts", {})
+    for name, least in definition.get("model_counts", {}).items():
+        if counts.get(name, 0) < least:
+            fail(test, f"the model counts {counts.get(name, 0)} of {name}, the test intends at least {least}")
     for offset in definition.get("arrival_offsets", []):
         if offset not in offsets:
             fail(test, f"no channel group reaches the store {offset} cycles after its first rotation read")
@@ -123,6 +127,9 @@ def check_intent(test, definition, case):
     offered = {}
     for fields in records(case / "stimulus.txt", "re"):
         offered.setdefault(int(fields[2], 16), []).append(int(fields[1]))
+    taken = {}
+    for fields in records(case / "stimulus.txt", "take"):
+        taken.setdefault(int(fields[2], 16), []).append(int(fields[1]))
     pacing = P_DEFAULT
     lead = int(definition.get("input_lead", F_DEFAULT))
     for index, symbol in enumerate(definition["symbols"]):
@@ -136,6 +143,14 @@ def check_intent(test, definition, case):
                 user = symbol["symbol"] << 12 | k
                 if due not in offered.get(user, []):
                     fail(test, f"RE {k} of symbol {index} is not offered on cycle {due}")
+        # A beat placed by the definition must be taken on the cycle it is offered
+        for k, offset in samples.get("at", []):
+            if index >= len(strobes):
+                fail(test, f"no strobe for symbol {index}")
+            due = strobes[index] + offset
+            user = symbol["symbol"] << 12 | k
+            if due not in offered.get(user, []) or due not in taken.get(user, []):
+                fail(test, f"RE {k} of symbol {index} is not offered and taken on cycle {due}")
         unique = [other["symbol"] for other in definition["symbols"]].count(symbol["symbol"]) == 1
         for k in samples.get("omit", []):
             if unique and offered.get(symbol["symbol"] << 12 | k):
@@ -228,12 +243,14 @@ def main():
     parser.add_argument("--top-files", type=Path, default=TOP_FILES,
                         help="file list of the design, for example a netlist")
     parser.add_argument("--case", type=Path, help="replay this case directory instead of the model's")
+    parser.add_argument("--definition", type=Path, help="definition written by a generator, instead of "
+                        "the one in dv/tests/top/")
     args = parser.parse_args()
     test = args.test
 
-    definition_path = DEFINITIONS / f"{test}.json"
+    definition_path = args.definition.resolve() if args.definition else DEFINITIONS / f"{test}.json"
     if not definition_path.exists():
-        fail(test, f"no definition {definition_path.relative_to(ROOT)}")
+        fail(test, f"no definition {definition_path}")
     definition = json.loads(definition_path.read_text())
     num_pe = int(definition.get("num_pe", 24))
 
