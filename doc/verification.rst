@@ -463,9 +463,10 @@ it covers, by number.
      - 26
      - passes
    * - ``top_ingest_long_run``
-     - 1,102 symbols, 275 on tag 0 after a cut with 600 buffered REs, 272
-       flushes, the last symbol on tag 0 reads over the stale entries
-       (definition written by ``dv/tests/gen_long_runs.py``)
+     - 1,101 symbols in 138,000 cycles, 273 on tag 0 after a cut with
+       499 buffered REs, 544 flushes, the last symbol on tag 0 reads over
+       the stale entries (definition written by
+       ``dv/tests/gen_long_runs.py``)
      - 24
      - passes
    * - ``top_egress_write_pairs``
