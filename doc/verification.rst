@@ -449,7 +449,7 @@ it covers, by number.
      - P = 2.0, beats of a cut symbol written on the cycle before the flush
        and dropped at the write on the flush cycle, the new symbol's beats
        in entries that held cut REs
-     - 24
+     - 28
      - passes
    * - ``top_ingest_tag_reuse``
      - a cut tag taken again on its release cycle while ignored strobes
@@ -460,6 +460,11 @@ it covers, by number.
    * - ``top_ingest_boundary_entry``
      - RE 0 of a symbol two cycles after the last kept RE of the previous
        one in the same entry, its beat waiting for that entry
+     - 26
+     - passes
+   * - ``top_ingest_read_phase``
+     - beats offered on the cycle of the hit read of their entry's
+       occupant, one cycle before and one cycle after it
      - 26
      - passes
    * - ``top_ingest_long_run``
@@ -987,8 +992,9 @@ three case files, and the testbench reads only those.
        beat per cycle as ``tready`` allows), ``start`` (first beat relative
        to the strobe), ``count``, ``omit``, ``on_deadline``,
        ``one_cycle_late``, ``late_run`` (first k and count), ``stride`` (only
-       every n-th k is sent), ``at`` (pairs of k and a cycle after the strobe
-       on which that beat is offered), ``garbage_ports``, ``points`` and ``noise`` for
+       every n-th k is sent), ``skip`` (runs of first k and count that are
+       not sent), ``at`` (pairs of k and a cycle after the strobe on which
+       that beat is offered), ``garbage_ports``, ``points`` and ``noise`` for
        directed samples, and ``noisy_parity``, ``noisy_from`` and
        ``noisy_snr_db`` to add noise only to REs of one parity from a given
        k on, at another SNR

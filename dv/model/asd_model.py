@@ -411,6 +411,8 @@ class TopModel:
         strobe = self.strobe_cycles[index]
         count = int(samples.get("count", cfg["re_count"]))
         omit = set(samples.get("omit", []))
+        for first, length in samples.get("skip", []):
+            omit |= set(range(first, first + length))
         on_deadline = set(samples.get("on_deadline", []))
         late = set(samples.get("one_cycle_late", []))
         run = samples.get("late_run")

@@ -111,7 +111,7 @@ def main():
         definition = {
             "num_pe": 24,
             "description": (f"Written by dv/tests/gen_long_runs.py. Tag 0 is cut at RE 500 with REs "
-                            f"500 to 999 buffered, then carries {uses[0] - 2} one-RE symbols while "
+                            f"500 to 998 buffered, then carries {uses[0] - 2} one-RE symbols while "
                             f"the other tags carry one-RE symbols and 80-RE symbols cut at RE 60 by "
                             f"the next strobe, and the last symbol on tag 0 omits REs whose entries "
                             f"held the cut REs of the first."),
