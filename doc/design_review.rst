@@ -9,6 +9,12 @@ recomputed its budgets. A second review of the revised plan added rows 13 to
 the two-port RAM banks of the ingest and the egress, and the QR arithmetic
 with a shorter Q part, and rows 24 and 25 from the review of two storage
 schemes for the RE buffer and the reorder buffer that were then not adopted.
+Rows 26 to 31 come from the review of the two schemes that were adopted
+later, with top-level tests written against the specification before the
+schemes were known. Those tests also drive the cases of rows 24 and 25 at
+the top level (``top_ingest_long_run``, ``top_ingest_tag_reuse`` and
+``top_egress_seq_wrap``). Each of these rows says whether it is settled or
+still open.
 Every fix below is in the specification or, for row 21, in the RTL, and none
 of them eases a requirement.
 The last column names the test or run in ``dv/`` that covers the
@@ -273,6 +279,73 @@ case, with its status in the test plan.
        the last write of an entry wins. A later attempt must clear the other
        sources' records on every write.
      - none needed while the entry state is in flops
+   * - 26
+     - With the RE buffer records in RAM, a hit first freed its entry from
+       r + 2. RE 0 of a symbol whose rotation slot is two cycles after the
+       last kept RE of the previous symbol, in the same entry (RE 1,024,
+       2,048 or 3,072 of it), waits for that entry when its beat comes early,
+       and it was then written on the cycle of its own read and dropped as
+       late, although accepted long before R_0 - X_ING.
+     - major
+     - Settled. A hit frees the entry from r + 1 again, and a beat that waits
+       for it takes the hit as the free and is written on r + 1.
+     - ``top_ingest_boundary_entry``, ``top_ingest_read_phase``
+   * - 27
+     - The sequence base advances by the RE count of a cut symbol, so after a
+       cut of c REs the next symbol's RE i is 512 seq above the cut symbol's
+       RE count - 512 + i, which is kept when c < 512, and it rotates only
+       about (511 - c) * P cycles later. At the default L and P a cut of 300
+       REs lets the new symbol's first erasures overwrite the reorder-buffer
+       entries of kept REs before they are read. The first such read misses
+       and aborts the block. The dispatcher's budget table aliases the same
+       way. Cuts of about 270 to 511 REs do it at the default settings, and
+       cuts just under a multiple of 512 when words arrive late.
+     - major
+     - Open. The timing unit should start the next symbol's sequence base
+       at the cut (base + kf) or refuse a strobe whose first seq values
+       alias onto kept REs. No scheme of the reorder buffer can hold two
+       live REs in one entry.
+     - ``top_rob_seq_alias`` (fails, listed in the known issues)
+   * - 28
+     - The RE buffer records scheme frees the entry of a cut RE when its
+       live limit falls (T + 49) instead of two cycles after the flush pulse
+       (T + 51 + tag), and after an abort from the pulse instead of two
+       cycles later. Both move the take cycle of a waiting beat at the
+       ports, so the reference model and every test with take records had
+       to follow.
+     - minor
+     - Settled. The model frees entries on the new cycles, and the top-level
+       tests with waiting beats were run again on it.
+     - ``top_ingest_flush_write``, ``top_omitted_re``, ``top_flush_mid_symbol``
+   * - 29
+     - The era of a tag was defined as a count of the cycles on which its
+       table entry becomes valid, without saying whether the count on that
+       cycle already includes it. If it does not, a not yet scrubbed record
+       of the tag's previous use looks current for one cycle, and a beat
+       accepted on T + 48 into that entry waits one cycle.
+     - minor
+     - Settled. The era counts up to and including the current cycle, and a
+       record of the previous use is stale from the cycle the entry becomes
+       valid again.
+     - ``unit-re-ingest`` (the checker's occupant model)
+   * - 30
+     - The RE buffer record comes out of its RAM on r + 1, but the hit is
+       defined on r. With the live limit of r + 1, an RE cut on the output
+       timeline only, whose limit falls on r + 1, would miss instead of hit.
+       Such an RE never leaves, so it is not visible at the ports.
+     - minor
+     - Settled. The table, the live limit and the era of cycle r are
+       registered on r, and only the record compare is made on r + 1.
+     - ``unit-re-ingest`` (the checker's occupant model)
+   * - 31
+     - With one record RAM per source, the results section said that writes
+       of different sources on one cycle always name different entries.
+       That holds only through the reorder-buffer capacity check, which
+       row 27 breaks.
+     - minor
+     - Settled. The section gives it as a consequence of the capacity check
+       and applies the priority order only when that check is broken.
+     - ``top_rob_seq_alias``
 
 Noted and not a fault: at L = 1,024 the time limit keeps budgets at about 220
 nodes or less, so the cap of 256 takes effect only above an L of about 1,150.
