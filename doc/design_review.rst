@@ -16,7 +16,7 @@ the top level (``top_ingest_long_run``, ``top_ingest_tag_reuse`` and
 ``top_egress_seq_wrap``). Each of these rows says whether it is settled or
 still open.
 Every fix below is in the specification or, for row 21, in the RTL, and none
-of them eases a requirement.
+of them eases a requirement. Row 27 has no fix yet.
 The last column names the test or run in ``dv/`` that covers the
 case, with its status in the test plan.
 
