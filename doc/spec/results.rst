@@ -157,8 +157,9 @@ the queue is never full when a job arrives.
 
 The budget table entry of seq is written at dispatch and read when the
 result is taken. The entry of seq + 512 cannot be written before that,
-because the reorder-buffer check of the timing section keeps every RE's
-result collection ahead of the rotation slot of the RE 512 places later.
+because the reorder-buffer and joint checks of the timing section keep every
+RE's result collection ahead of the rotation slot of the RE whose seq is 512
+higher.
 
 Result collection and E_TAIL
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^

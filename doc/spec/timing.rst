@@ -54,10 +54,13 @@ and is broadcast to every unit as ``tim_sym_table``.
   (so it already holds a commit made by this strobe), and ``input_lead`` is
   the INPUT_LEAD register on cycle T + 1.
 - Sequence base. ``seq_base`` is a running 16-bit RE sequence number. The
-  first accepted symbol after reset has base 0. Each accepted symbol that is
-  not ignored advances the next base by its RE count (``cfg.re_count``),
-  whether or not it is later flushed or aborted. An ignored symbol gets the
-  current base and does not advance it.
+  first accepted symbol after reset has base 0. A symbol that is accepted
+  and not ignored takes the next base and advances it by its RE count
+  (``cfg.re_count``). When its decision cuts older symbols, it takes instead
+  the sequence number of the first RE it cuts, so that the numbers run on
+  without a gap over the REs that are kept (see Sequence numbers across a
+  cut). An ignored symbol gets the next base and does not advance it. An
+  abort does not move the base.
 - Live limit. ``live_limit`` is the number of REs that can still leave: the
   RE count for a normal symbol, the first flushed k after an overlap flush,
   and 0 for an ignored symbol or after an abort. It only decreases.
@@ -100,9 +103,13 @@ table is ignored (invalid configuration).
    * - search window
      - W >= 192 (``W_MIN``)
    * - ready queue
-     - (W + 124) * 65,536 <= (READY_QUEUE_DEPTH - 2) * P
+     - (W + 96) * 65,536 <= (READY_QUEUE_DEPTH - 2) * P
    * - reorder buffer
-     - (W + 124) * 65,536 <= (ROB_DEPTH - 2) * P
+     - (W + 96) * 65,536 <= (ROB_DEPTH - 2) * P
+   * - joint
+     - (W_e + 96) * 65,536 <= (ROB_DEPTH - 2) * P for every older entry e
+       that is valid, not ignored and has a live limit above 0 on cycle
+       T + 4, with W_e = e.L - e.F
    * - K-best size
      - search_mode is DF, or 1 <= kbest_k <= 8
    * - floor
@@ -128,6 +135,12 @@ COLLECT_MAX (the worst-case delay of the search section). COLLECT_MAX is
 less than E_TAIL + NUM_PE * 4 for every NUM_PE from 1 to 24, so the result
 is taken before R_k + W + NUM_PE * 4, and the check places that cycle
 before R_(k+510).
+
+The joint check carries the same bound across the boundary between two
+symbols, where the RE 512 places later belongs to the newer symbol (see
+Sequence numbers across a cut). It fails only when the new pacing is below
+an older symbol's pacing and that symbol's W is near its own limit. At
+W <= 924 it always passes, because P >= 2.0.
 
 F_MIN covers the 48-cycle check, the bind and the rotation unit's read of
 group 0 ahead of R_0. W_MIN keeps the output slot of every RE behind its
@@ -177,6 +190,69 @@ and P = 3.625 the last slot of a symbol is 11,871 cycles after its first, so
 a strobe 11,880, 11,881 or 12,054 cycles later gives d = 11,878, 11,879 or
 12,052, which is above 11,871, and kf equals the RE count.
 
+Sequence numbers across a cut
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reorder buffer and the dispatcher's budget table have 512 entries
+addressed by seq mod 512. The capacity checks keep every use of an entry by
+an RE ahead of the first use by the RE whose seq is 512 higher. Within a
+symbol that RE is 512 places later on the same timeline. Across symbols it
+is so only while the numbers of the kept REs run without a gap, which is
+why a symbol that cuts takes the seq of the first RE it cuts.
+
+With the numbers of all cut REs counted instead, a new symbol B that cuts
+fewer than 512 REs of A would give its RE i the seq of A's kept RE
+re_count - 512 + i. That RE rotates only about (511 - c) * P cycles ahead of
+B's RE i when c REs are cut, so B's first write lands in the entry before
+A's RE is read and the read misses.
+
+The base of a cutting symbol is the smallest e.seq_base + kf over the
+entries e that its decision cuts, smallest as counted from the next base
+backwards. At most three older entries are valid and not ignored at a
+decision, so these values lie less than 3 * 3,276 below the next base and
+the 16-bit distance back orders them. The oldest cut entry gives the
+smallest value, since every younger symbol was numbered after its kept
+REs. The next base becomes that base plus B's RE count.
+
+B's RE i and A's RE kf - 512 + i then share an entry. A's RE is kept, its
+slots are at least two cycles before B's first slots, and the 511 - i REs of
+A after it are paced by P_A, so R_i(B) - R_(kf-512+i)(A) > (511 - i) * P_A
++ i * P_B >= 511 * min(P_A, P_B). The reorder-buffer check of A and the
+joint check of B keep W_A + NUM_PE * 4 within 510 * min(P_A, P_B), so A's RE
+has its result taken and its word read before B's RE rotates.
+
+Symbols shorter than 512 REs can put several boundaries between two REs X
+and Y whose seq differs by 512, and a boundary can be as short as two
+cycles. Every symbol from X's to Y's still holds its table entry at the
+decision of Y's symbol, because its output follows X's, so at most three
+boundaries lie between them. Each costs at most P_min - 1 cycles against the
+pacing, so R_Y - R_X > 509 * P_min + 2. The reorder-buffer check of X's
+symbol and the joint checks of the later ones keep W_X + 96 at or below
+510 * P_min. X's word is read on R_X + W_X - 8 and Y's first write is on
+R_Y + 9, so the read stays ahead of the write for W_X up to 58,554, and the
+result taken by R_X + W_X - 20 stays ahead of Y's dispatch as well. A
+larger W, which needs P above 115, is not bounded (see Known issues).
+
+B's RE i now carries exactly the seq of A's cut RE kf + i. A cut RE that
+was rotated before the decision may still have items in flight, and every
+one of them reaches the reorder buffer and the budget table by T + 56:
+
+- the rotation unit judges an RE by the live limit on R_k + 8, so a cut RE
+  gives its job or erasure on T + 49 at the latest;
+- the dispatcher judges a turn by the table on the cycle before, so a cut
+  job is erased (one write on that cycle) or started on T + 49 at the
+  latest;
+- the PE array drops every matching context and collection register on the
+  flush pulse, on T + 52 at the latest, and a result in the output register
+  on that cycle is taken on it, so the last LLR word of a cut RE reaches
+  the reorder buffer on T + 56.
+
+B's REs write first on R_0 + 9 >= T + F_MIN + 9 = T + 73 (an erasure or a
+job) and reach the budget table by a dispatch on R_0 + 11 at the earliest.
+The last write of an entry wins, so B's own record is the one its read
+finds. A stale record of a cut RE is never read, because a cut RE gets no
+egress slot.
+
 Strobe pipeline
 ~~~~~~~~~~~~~~~
 
@@ -196,7 +272,7 @@ than one add.
      - snapshot of the active configuration and F
    * - T + 2 to T + 4
      - configuration checks, span floor((re_count - 1) * P), overlap
-       distances
+       distances, joint check on T + 4
    * - T + 5 to T + 44
      - overlap search, one engine per older entry
    * - T + 8
@@ -207,9 +283,11 @@ than one add.
      - bank counts compared
    * - T + 45 to T + 46
      - search results registered and compared with the live limits
+   * - T + 47
+     - sequence base of the new symbol if it cuts
    * - T + 48
      - decision: entry written, older live limits lowered, slot generators
-       started
+       started, next base advanced
    * - T + 49 + j
      - flush pulse for the entry of tag j, if it was cut
 
