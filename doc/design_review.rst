@@ -9,6 +9,8 @@ recomputed its budgets. A second review of the revised plan added rows 13 to
 the two-port RAM banks of the ingest and the egress, and the QR arithmetic
 with a shorter Q part, and rows 24 and 25 from the review of two storage
 schemes for the RE buffer and the reorder buffer that were then not adopted.
+Row 27 comes from a later review of the sequence numbers across overlap
+cuts.
 Every fix below is in the specification or, for row 21, in the RTL, and none
 of them eases a requirement.
 The last column names the test or run in ``dv/`` that covers the
@@ -273,6 +275,21 @@ case, with its status in the test plan.
        the last write of an entry wins. A later attempt must clear the other
        sources' records on every write.
      - none needed while the entry state is in flops
+   * - 27
+     - The sequence base advanced by the whole RE count of a symbol that was
+       later cut. At the default L and P a strobe 10,786 cycles after a
+       symbol of 3,276 REs cuts it at k = 2,976, and the new symbol's RE 0
+       takes seq 3,276, entry 204, 512 above the kept RE 2,764. With its
+       first ten samples missing, its late-sample erasure is written 112
+       cycles before the read of RE 2,764, which misses and aborts
+       everything in flight. Every cut of about 270 to 511 REs does this.
+     - major
+     - A symbol that cuts takes the seq of the first RE it cuts, so the
+       numbers of kept REs run without a gap. Every item of a cut RE
+       reaches the buffers by T + 56, before the first write of the new
+       symbol on T + 73. A joint check holds each live older symbol's W
+       against the new pacing.
+     - ``top_rob_seq_alias``, ``unit-timing``
 
 Noted and not a fault: at L = 1,024 the time limit keeps budgets at about 220
 nodes or less, so the cap of 256 takes effect only above an L of about 1,150.

@@ -6,7 +6,6 @@ one bullet each. The test runner reads the test entries and reports their
 failures as known.
 
 - ``accuracy``: 0.807 of the default-budget LLR bits are within 2 LSB of clipped max-log, pooled over 15 to 35 dB, below the required 0.95 (the cause is given below)
-- ``top_rob_seq_alias``: an overlap flush that cuts fewer than about 512 REs leaves the next symbol's first sequence numbers 512 above kept REs of the cut symbol, so their reorder-buffer writes land before those REs are read, and the first such read misses and aborts the block (row 27 of the design review). The sequence base of the next symbol does not yet account for the cut.
 - The port checker counts the 256-cycle quiet time before the first channel read from the first edge with ``rst_n`` high, so it accepts a read up to two cycles early, and it checks ``rready`` from one cycle after the other ports leave reset.
 - The port checker and the LLR sink judge nothing on the first clock edge of a run, because flops whose reset is low from time zero see no falling ``rst_n`` edge in simulation and keep random values until that edge. A port that is active on that edge alone is not caught.
 - The sink's cycle rule under backpressure assumes no word is dropped, so random backpressure runs are kept below the rate that fills the egress FIFO, and overflow is tested only with scheduled ``ready`` levels.
@@ -17,6 +16,7 @@ failures as known.
 - The ready queue keeps whole jobs (661 bits) in its RAM, 512 entries, instead of compact entries with a group cache, so it is large.
 - A strobe refused by the timing unit (check still running, or all four symbol table entries valid) creates no table entry, so its beats cannot be attributed to a tag. Four valid entries take a strobe storm or several ignored strobes within one symbol time, because an ignored entry is held for 16,384 cycles and an aborted one until its scheduled release.
 - The timing unit test answers every bind request, after 1 to 31 cycles. The no-answer case (treated as a descriptor miss at T + 40) is covered only by the checker assertion, not by a test.
+- The capacity checks of the timing section bound the reuse of a reorder-buffer entry by the RE 512 seq later only for W up to 58,554 when symbols shorter than 512 REs put two or three boundaries between the two REs. A larger W needs a pacing above 115 cycles per RE, and no check refuses it. The reference model stops its case when a read finds its entry last written by another RE.
 - The wrap of ``tim_now`` at 2^32 cycles is not simulated. The timing arithmetic is modulo 2^32 by construction, and no test runs long enough to cross it.
 - The timing and register unit tests compare the RTL against cycle models written from the specification by the same designer, with different algorithms (a direct scan over k for the overlap cut, a direct product for every slot cycle). The top-level reference model is the independent check.
 - The reference model follows the channel fetch exactly only for the first load of a test with a fixed-latency memory, and there it assumes windows for two delays the channel section leaves open (claim to first read, 0 or 1 cycle, and last beat of a group to its offer to the QR, 1 to 5 cycles). With the random-latency memory it bounds when each group reaches the store, and its case writer stops when a descriptor binding or a rotation read falls between the bounds.

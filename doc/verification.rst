@@ -475,15 +475,16 @@ it covers, by number.
      - 25
      - passes
    * - ``top_egress_seq_wrap``
-     - stale LLR words of cut REs, then 20 symbols of erasures carry the seq
-       past 65,536 onto the same 16-bit seq
+     - stale LLR words of cut REs, then 22 symbols of erasures carry the seq
+       of the kept REs past 65,536 onto the same 16-bit seq
      - 25
      - passes
    * - ``top_rob_seq_alias``
-     - an early strobe cuts 300 REs, the new symbol's first REs are 512
-       seq above kept REs of the old one
+     - an early strobe cuts 300 REs of a symbol whose last kept REs must
+       leave with their LLR words while the new symbol's first REs are
+       erasures
      - 27
-     - fails, see the known issues
+     - passes
 
 Finding 11 (the PE loop timing) is covered by synthesis and timing of one
 PE, not by simulation. Finding 4 also has the dispatcher's unit test.
@@ -1048,6 +1049,8 @@ entry records apart from the entries.
    * - ``<kind>_over_older_stale_<other>_same_seq``
      - a read record whose entry's last write of the other kind is a record
        never read with the same 16-bit seq, whatever came in between
+   * - ``..._same_seq_wrapped``
+     - the same, with the sequence number wrapped at 2^16 between the two
    * - ``seq_wraps``
      - how often the sequence number wrapped at 2^16 in the run
 

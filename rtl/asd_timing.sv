@@ -81,6 +81,7 @@ module asd_timing
   localparam logic [STEP_W-1:0] STEP_COUNTS = 6'd41;
   localparam logic [STEP_W-1:0] STEP_CUT_TAKE = 6'd45;
   localparam logic [STEP_W-1:0] STEP_CUT_COMPARE = 6'd46;
+  localparam logic [STEP_W-1:0] STEP_SEQ_BASE = 6'd47;
   localparam logic [STEP_W-1:0] STEP_DECIDE = 6'd48;
 
   // CYCLE COUNTER
@@ -251,6 +252,20 @@ module asd_timing
   logic [NUM_SYM_TAGS-1:0][TIME_W-1:0] dist_rot_q;  // signed differences
   logic [NUM_SYM_TAGS-1:0][TIME_W-1:0] dist_out_q;
   logic [NUM_SYM_TAGS-1:0][TIME_W-1:0] dist_q;
+  logic [NUM_SYM_TAGS-1:0] joint_ok;
+
+  // Joint check, the window of every live older symbol against the new pacing
+  always_comb begin
+    for (int tag = 0; tag < NUM_SYM_TAGS; tag++) begin
+      logic signed [WINDOW_W-1:0] older_window;
+      logic [CAP_W-1:0] older_demand;
+      older_window = $signed({1'b0, table_q[tag].cfg.latency}) -
+          $signed({1'b0, table_q[tag].input_lead});
+      older_demand = CAP_W'($unsigned(older_window + WINDOW_W'(CAPACITY_MARGIN))) << HALF_W;
+      joint_ok[tag] = !table_q[tag].valid || table_q[tag].ignored
+          || (table_q[tag].live_limit == '0) || (older_demand <= rob_room_q);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -299,7 +314,7 @@ module asd_timing
         end
         STEP_LIMITS: begin
           checks_ok_q <= fields_ok_q && window_ok_q && floor_ok_q
-              && (cap_demand_q <= queue_room_q) && (cap_demand_q <= rob_room_q);
+              && (cap_demand_q <= queue_room_q) && (cap_demand_q <= rob_room_q) && (&joint_ok);
           new_release_q <= new_first_out_q + span_q + 1'b1;
           reload_q <= !pend_cfg_q.per_slot || !tim_hold_valid || (hold_slot_q != pend_slot_q);
           for (int tag = 0; tag < NUM_SYM_TAGS; tag++) begin
@@ -348,6 +363,39 @@ module asd_timing
               && (cut_count_q[tag] < CUT_W'(table_q[tag].live_limit));
         end
       end
+    end
+  end
+
+  // SEQUENCE BASE OF A CUTTING SYMBOL
+  // Each cut entry offers e.seq_base + kf, kept as its distance back from the next base. The
+  // largest distance is the first RE cut. The mask leaves out the release test of the decision,
+  // because an entry that is cut cannot reach its release by T + 49.
+  re_seq_t next_seq_q;
+  re_seq_t [NUM_SYM_TAGS-1:0] cut_back_q;
+  re_seq_t back_max;
+  re_seq_t back_max_q;
+
+  always_comb begin
+    back_max = '0;
+    for (int tag = 0; tag < NUM_SYM_TAGS; tag++) begin
+      if (cut_below_q[tag] && table_q[tag].valid && !table_q[tag].ignored
+          && (sym_tag_t'(tag) != pend_tag_q) && (cut_back_q[tag] > back_max)) begin
+        back_max = cut_back_q[tag];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_back_q <= '0;
+      back_max_q <= '0;
+    end else if (busy_q) begin
+      if (step_q == STEP_CUT_COMPARE) begin
+        for (int tag = 0; tag < NUM_SYM_TAGS; tag++) begin
+          cut_back_q[tag] <= next_seq_q - table_q[tag].seq_base - re_seq_t'(cut_count_q[tag]);
+        end
+      end
+      if (step_q == STEP_SEQ_BASE) back_max_q <= back_max;
     end
   end
 
@@ -414,7 +462,7 @@ module asd_timing
   logic new_miss;
   logic [COUNT_W-1:0] new_limit;
   logic [NUM_SYM_TAGS-1:0] cut_apply;
-  re_seq_t next_seq_q;
+  re_seq_t new_seq_base;
 
   always_comb begin
     accepted_ok = checks_ok_q && counts_ok_q;
@@ -435,6 +483,7 @@ module asd_timing
       cut_apply[tag] = decide && accepted_ok && !killed && (sym_tag_t'(tag) != pend_tag_q)
           && table_q[tag].valid && !table_q[tag].ignored && !releasing[tag] && cut_below_q[tag];
     end
+    new_seq_base = (|cut_apply) ? next_seq_q - back_max_q : next_seq_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -458,7 +507,7 @@ module asd_timing
         hold_ports_q  <= bind_ports_q;
       end
       if (accepted_ok) begin
-        next_seq_q <= next_seq_q + re_seq_t'(pend_cfg_q.re_count);
+        next_seq_q <= new_seq_base + re_seq_t'(pend_cfg_q.re_count);
       end
     end
   end
@@ -497,7 +546,7 @@ module asd_timing
           table_q[tag].input_lead <= pend_lead_q;
           table_q[tag].bank <= new_bank;
           table_q[tag].channel_miss <= new_miss;
-          table_q[tag].seq_base <= next_seq_q;
+          table_q[tag].seq_base <= new_seq_base;
           table_q[tag].live_limit <= new_limit;
           first_rot_q[tag] <= new_first_rot_q;
           first_out_q[tag] <= new_first_out_q;

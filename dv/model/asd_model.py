@@ -115,7 +115,7 @@ class SymbolState:
         return (self.seq_base + k) & 0xFFFF
 
     def rob_key(self, k):
-        """RE number counted from reset, which tells apart REs whose 16-bit seq is equal."""
+        """Sequence number counted from reset without the 16-bit wrap."""
         return self.seq_unwrapped + k
 
 
@@ -704,7 +704,7 @@ class TopModel:
         rob = {}
         self.rob_writes = []
         for present, record, symbol in erasures:
-            rob[symbol.rob_key(record["k"])] = (present, record["seq"], None)
+            rob[(symbol.index, record["k"])] = (present, record["seq"], None)
             self.rob_writes.append((present, symbol.rob_key(record["k"]), "rotation_erasure", symbol, record["k"]))
 
         contexts = self.num_pe * 4
@@ -739,7 +739,7 @@ class TopModel:
             if result is not None:
                 symbol = self.entry_at(result["tag"], t)
                 word = llr.llr_word(result, symbol.cfg)
-                rob[symbol.rob_key(result["k"])] = (t + LLR_LATENCY, result["seq"], word)
+                rob[(symbol.index, result["k"])] = (t + LLR_LATENCY, result["seq"], word)
                 self.rob_writes.append((t + LLR_LATENCY, symbol.rob_key(result["k"]), "word", symbol, result["k"]))
                 self.word_arrivals.append((t + LLR_LATENCY, result["seq"] & 1))
                 self.counters["NODES"] += result["nodes"]
@@ -784,7 +784,7 @@ class TopModel:
             elif event and event[0] == "erase":
                 job = event[1]
                 symbol = self.entry_at(job["tag"], t - 1)
-                rob[symbol.rob_key(job["k"])] = (t, job["seq"], None)
+                rob[(symbol.index, job["k"])] = (t, job["seq"], None)
                 self.rob_writes.append((t, symbol.rob_key(job["k"]), "search_erasure", symbol, job["k"]))
                 self.counters["DEADLINE_MISS"] += 1
         return rob
@@ -794,6 +794,13 @@ class TopModel:
     def egress(self, rob):
         offers = []
         self.rob_reads = set()
+
+        # The last write of an entry before its read must be the reading RE's own
+        entry_writes = {}
+        for cycle, key, _, symbol, k in self.rob_writes:
+            entry_writes.setdefault(key % ROB_DEPTH, []).append((cycle, symbol.index, k))
+        for items in entry_writes.values():
+            items.sort(key=lambda item: item[0])
         for symbol in self.symbols:
             if symbol.ignored:
                 continue
@@ -803,11 +810,16 @@ class TopModel:
                 limit = symbol.live_limit(pulse)
                 if k >= limit or not symbol.valid(pulse):
                     continue
-                entry = rob.get(symbol.rob_key(k))
+                entry = rob.get((symbol.index, k))
                 cleared = entry is not None and any(entry[0] <= cycle + 1 < pulse for cycle in self.control.aborts)
                 if entry is None or entry[1] != symbol.seq(k) or entry[0] > pulse - 1 or cleared:
                     raise Unsupported(f"reorder-buffer miss for symbol {symbol.index} k {k}")
-                self.rob_reads.add(symbol.rob_key(k))
+                writer = [item for item in entry_writes[symbol.rob_key(k) % ROB_DEPTH] if item[0] <= pulse - 1][-1]
+                if writer[1:] != (symbol.index, k):
+                    raise Unsupported(f"reorder-buffer entry {symbol.rob_key(k) % ROB_DEPTH} written by symbol "
+                                      f"{writer[1]} k {writer[2]} on cycle {writer[0]}, after symbol "
+                                      f"{symbol.index} k {k} and before its read")
+                self.rob_reads.add((symbol.index, k))
                 word = entry[2]
                 if word is None:
                     data, keep, erasure = 0, llr.erasure_keep(cfg["layers"], cfg["mods"]), 1
@@ -917,7 +929,7 @@ class TopModel:
         # Reorder buffer: writes never read, and a read entry whose previous write is one of them
         cut = {}
         for key_cycle, key, kind, symbol, k in self.rob_writes:
-            if key not in self.rob_reads:
+            if (symbol.index, k) not in self.rob_reads:
                 self.count(f"stale_{kind}")
                 if k >= symbol.live_limit(key_cycle):
                     self.count(f"stale_{kind}_after_cut")
@@ -926,7 +938,7 @@ class TopModel:
             per_entry.setdefault(item[1] % ROB_DEPTH, []).append(item)
         for items in per_entry.values():
             for previous, current in zip(items, items[1:]):
-                if current[1] not in self.rob_reads or previous[1] in self.rob_reads:
+                if (current[3].index, current[4]) not in self.rob_reads or (previous[3].index, previous[4]) in self.rob_reads:
                     continue
                 if (current[1] - previous[1]) % 65536 == 0:
                     self.count(f"{current[2]}_over_stale_{previous[2]}_same_seq")
@@ -936,13 +948,17 @@ class TopModel:
         # with the same 16-bit seq, whatever was written in between
         for items in per_entry.values():
             last = {}
-            for cycle, key, kind, _, _ in items:
+            for cycle, key, kind, symbol, k in items:
                 family = "word" if kind == "word" else "erasure"
                 other = last.get("erasure" if family == "word" else "word")
-                if (key in self.rob_reads and other is not None and other != key and other not in self.rob_reads
-                        and (key - other) % 65536 == 0):
-                    self.count(f"{family}_over_older_stale_{'erasure' if family == 'word' else 'word'}_same_seq")
-                last[family] = key
+                read = (symbol.index, k)
+                if (read in self.rob_reads and other is not None and other[1] != read and other[1] not in self.rob_reads
+                        and (key - other[0]) % 65536 == 0):
+                    name = f"{family}_over_older_stale_{'erasure' if family == 'word' else 'word'}_same_seq"
+                    self.count(name)
+                    if key != other[0]:
+                        self.count(name + "_wrapped")
+                last[family] = (key, read)
         self.count_max("seq_wraps", max((key for _, key, _, _, _ in self.rob_writes), default=0) // 65536)
 
     def output_slot(self, index, k):

@@ -6,6 +6,7 @@ from top_plan import Unsupported
 
 CHECK_CYCLES = 48
 BIND_REQUEST = 8
+JOINT_CHECK = 4
 IGNORED_HOLD = 16384
 QUIET_CYCLES = 256
 
@@ -78,8 +79,8 @@ class Control:
 
     def schedule(self, cycle, kind, payload):
         self.sequence += 1
-        order = {"write": 0, "abort": 1, "request": 2, "strobe": 3, "decision": 4, "push": 5,
-                 "poll": 6}[kind]
+        order = {"write": 0, "abort": 1, "request": 2, "strobe": 3, "joint": 4, "decision": 5, "push": 6,
+                 "poll": 7}[kind]
         heapq.heappush(self.events, (cycle, order, self.sequence, kind, payload))
 
     # REGISTER WRITES
@@ -144,13 +145,24 @@ class Control:
         symbol.ignored = bool(failures)
         symbol.failures = failures
         symbol.reloads = not cfg["per_slot"] or self.hold is None or self.hold["slot"] != spec["slot"]
+        self.schedule(cycle + JOINT_CHECK, "joint", symbol)
         if not symbol.ignored and symbol.reloads:
             key = (spec["slot"] << 4) | (0 if cfg["per_slot"] else spec["symbol"])
             self.schedule(cycle + BIND_REQUEST, "request", (symbol, key))
         self.schedule(cycle + CHECK_CYCLES, "decision", symbol)
         self.symbols.append(symbol)
 
+    def on_joint(self, cycle, symbol):
+        windows = [older.cfg["latency"] - older.input_lead for older in self.symbols
+                   if older is not symbol and not older.ignored and older.valid(cycle)
+                   and older.live_limit(cycle) > 0]
+        if not timing.joint_ok(windows, symbol.cfg["pacing"], self.model.num_pe) and not symbol.ignored:
+            symbol.ignored = True
+            symbol.failures = ["joint"]
+
     def on_request(self, cycle, symbol, key):
+        if symbol.ignored:
+            return
         self.last_request = key
         self.request_cycles.add(cycle)
         self.poll(cycle, request=True)
@@ -214,10 +226,6 @@ class Control:
             if symbol.bound is not None and symbol.bound.hit and not self.holds(symbol.bound):
                 self.discard_hit(cycle, symbol.bound)
         else:
-            symbol.seq_base = self.seq_next
-            symbol.seq_unwrapped = self.seq_unwrapped
-            self.seq_next = (self.seq_next + cfg["re_count"]) & 0xFFFF
-            self.seq_unwrapped += cfg["re_count"]
             symbol.release = (symbol.strobe + cfg["latency"]
                               + timing.pace(cfg["re_count"] - 1, cfg["pacing"]) + 1)
             self.counters["SYMBOLS"] += 1
@@ -228,6 +236,7 @@ class Control:
             new_r0 = symbol.rotation_slot(0)
             new_o0 = symbol.output_slot(0)
             aborted = getattr(symbol, "aborted_in_check", False)
+            cut_seqs = []
             for older in self.symbols:
                 if aborted or older is symbol or older.ignored or not older.valid(cycle + 1):
                     continue
@@ -236,11 +245,18 @@ class Control:
                     continue
                 first = timing.first_flushed(new_r0, new_o0, TimelineView(older, limit))
                 if first < limit:
+                    cut_seqs.append(older.seq_unwrapped + first)
                     older.lower_limit(cycle + 1, first)
                     self.counters["FLUSHES"] += 1
                     self.flushes.append((cycle + 1 + older.tag, older, first))
                     if first == 0 and older.bound is not None and older.bound.hit and not self.holds(older.bound):
                         self.discard_hit(cycle, older.bound)
+
+            # A symbol that cuts is numbered from the first RE it cuts
+            symbol.seq_unwrapped = min(cut_seqs, default=self.seq_unwrapped)
+            symbol.seq_base = symbol.seq_unwrapped & 0xFFFF
+            self.seq_unwrapped = symbol.seq_unwrapped + cfg["re_count"]
+            self.seq_next = self.seq_unwrapped & 0xFFFF
         self.by_tag[symbol.tag] = symbol
         self.poll(cycle)
 
@@ -338,6 +354,8 @@ class Control:
                 self.on_strobe(cycle, payload)
             elif kind == "request":
                 self.on_request(cycle, *payload)
+            elif kind == "joint":
+                self.on_joint(cycle, payload)
             elif kind == "decision":
                 self.on_decision(cycle, payload)
             elif kind == "push":

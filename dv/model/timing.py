@@ -103,6 +103,11 @@ def check_config(cfg, input_lead, num_pe=24):
     return failures
 
 
+def joint_ok(windows, pacing, num_pe=24):
+    """The window W of every live older symbol against the new pacing."""
+    return all((window + 4 * num_pe) * 65536 <= (ROB_DEPTH - 2) * pacing for window in windows)
+
+
 def first_flushed(new_r0, new_o0, old):
     """First k of an older symbol whose slots reach the new symbol's first slots less two."""
     d_rot = signed32(new_r0 - old.rotation_slot(0) - 2)

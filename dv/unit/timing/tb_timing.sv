@@ -148,6 +148,7 @@ module tb_timing;
     int     limit;
     bit     ignored;
     int     seq_base;
+    longint seq_long;    // without the 16-bit wrap
     longint decide;
     longint release_at;
     int     slot;
@@ -180,7 +181,7 @@ module tb_timing;
   int num_symbols = 0;
   model_pending_t pending;
   int last_tag = NUM_SYM_TAGS - 1;
-  int next_seq = 0;
+  longint next_seq = 0;  // without the 16-bit wrap
   bit model_hold_valid = 1'b0;
   int model_hold_slot = 0;
   bit model_hold_bank = 1'b0;
@@ -190,6 +191,8 @@ module tb_timing;
   int model_flushes = 0;
   int model_refusals = 0;
   int model_ignored = 0;
+  int model_joint_fails = 0;
+  int model_seq_cuts = 0;
 
   bit exp_refused[longint];
   bit exp_cfg_error[longint];
@@ -290,6 +293,25 @@ module tb_timing;
     end
   endfunction
 
+  // Joint check on T + 4, against the older symbols in the table on that cycle
+  function automatic void model_joint(longint at);
+    for (int index = 0; index < num_symbols; index++) begin
+      if (visible(
+              index, at
+          ) && !symbols[index].ignored && symbols[index].limit > 0 &&
+              (symbols[index].latency - symbols[index].lead + 96) * 65536 >
+              510 * longint'(pending.cfg.pacing)) begin
+        pending.checks_ok = 1'b0;
+      end
+    end
+    if (!pending.checks_ok && config_ok(pending.cfg, pending.lead)) model_joint_fails++;
+    if (!pending.checks_ok) begin
+      exp_bind_tag.delete(pending.t + 8);
+      exp_bind_slot.delete(pending.t + 8);
+      exp_bind_symbol.delete(pending.t + 8);
+    end
+  endfunction
+
   function automatic void model_abort(longint at);
     exp_abort[at+1] = 1'b1;
     for (int index = 0; index < num_symbols; index++) begin
@@ -304,9 +326,11 @@ module tb_timing;
     bit accepted;
     bit bank;
     bit miss;
+    longint first_seq;
     model_symbol_t entry;
     sym_cfg_t c;
     c = pending.cfg;
+    first_seq = next_seq;
     counts_ok = 1'b1;
     bank = 1'b0;
     miss = 1'b1;
@@ -347,6 +371,9 @@ module tb_timing;
             end
           end
           if (first_cut < symbols[older].limit) begin
+            if (symbols[older].seq_long + longint'(first_cut) < first_seq) begin
+              first_seq = symbols[older].seq_long + longint'(first_cut);
+            end
             symbols[older].limit = first_cut;
             exp_flush_tag[at+1+longint'(symbols[older].tag)] = symbols[older].tag;
             exp_flush_k[at+1+longint'(symbols[older].tag)] = first_cut;
@@ -364,7 +391,9 @@ module tb_timing;
     entry.count = int'(c.re_count);
     entry.limit = (accepted && !pending.killed) ? int'(c.re_count) : 0;
     entry.ignored = !accepted;
-    entry.seq_base = next_seq;
+    entry.seq_long = accepted ? first_seq : next_seq;
+    if (accepted && first_seq != next_seq) model_seq_cuts++;
+    entry.seq_base = int'(entry.seq_long % 65536);
     entry.decide = at;
     entry.release_at = accepted ? pending.t + longint'(c.latency) +
         offset(longint'(c.pacing), longint'(c.re_count) - 1) + 1 : pending.t + IGNORED_HOLD;
@@ -377,7 +406,7 @@ module tb_timing;
     entry.ing_k = 0;
     symbols.push_back(entry);
     num_symbols++;
-    if (accepted) next_seq = (next_seq + int'(c.re_count)) % 65536;
+    if (accepted) next_seq = first_seq + longint'(c.re_count);
     if (!accepted) model_ignored++;
 
     if (pending.checks_ok && !c.per_slot) begin
@@ -544,6 +573,7 @@ module tb_timing;
   always @(posedge clk) begin
     if (model_on) begin
       check_outputs(cyc);
+      if (pending.active && pending.t + 4 == cyc) model_joint(cyc);
       if (soft_abort || fatal) model_abort(cyc);
       if (sym_strobe && enable) model_strobe(cyc);
       else check(!commit, "no commit without a strobe");
@@ -868,6 +898,30 @@ module tb_timing;
     check(symbols[first_symbol+1].limit == 3160, $sformatf(
           "lowered L cuts at k %0d", symbols[first_symbol+1].limit));
     check(symbols[first_symbol+2].egr_k == MAX_RE, "symbol after the cuts is whole");
+    check(
+        symbols[first_symbol+1].seq_long == symbols[first_symbol].seq_long + 3035
+            && symbols[first_symbol+2].seq_long == symbols[first_symbol+1].seq_long + 3160,
+        "each cutting symbol is numbered from the first RE it cuts");
+
+    // Joint check: a symbol paced at 2.0 is ignored while one with W = 3,000 at P = 8.0 runs
+    ignored_before = model_ignored;
+    first_symbol = num_symbols;
+    base = cyc + 10;
+    cfg.pacing   <= 32'h0008_0000;
+    cfg.re_count <= 13'd500;
+    cfg.latency  <= 16'(F_DEFAULT + 3000);
+    strobe_at(base, SLOT_W'(6), SYMIDX_W'(0));
+    cfg <= default_cfg();
+    cfg.pacing <= 32'h0002_0000;
+    cfg.latency <= 16'(F_DEFAULT + 500);
+    strobe_at(base + 3000, SLOT_W'(6), SYMIDX_W'(1));
+    strobe_at(base + 7300, SLOT_W'(6), SYMIDX_W'(2));
+    cfg <= default_cfg();
+    wait_idle();
+    check(model_ignored == ignored_before + 1 && symbols[first_symbol+1].ignored,
+          "joint check ignores the strobe paced below the running symbol");
+    check(symbols[first_symbol].egr_k == 500 && symbols[first_symbol+2].egr_k == MAX_RE,
+          "symbols around the ignored strobe are whole");
 
     // Strobe gap at the last RE of the older symbol
     // The gaps step one cycle at a time across the older symbol's last RE. Only the first gap
@@ -983,6 +1037,8 @@ module tb_timing;
 
     $display("model: %0d symbols, %0d flushes, %0d ignored, %0d refused", num_symbols,
              model_flushes, model_ignored, model_refusals);
+    $display("model: %0d symbols numbered from a cut RE, %0d failed the joint check alone",
+             model_seq_cuts, model_joint_fails);
 
     // Reset in mid-symbol, then a strobe on the first cycle after reset
     cfg <= default_cfg();

@@ -211,7 +211,9 @@ both corners, so their model times are about twice what `make synth` now
 takes. The `asd_chan_store` row predates the register on its bank-busy
 crossing (27,610 cells and +0.38 ns with `make syn-unit`), and the `asd_pe`
 row predates the rework of the PE for area (109,098 cells and +0.03 ns with
-`make syn-unit`), so both units must be run again. The other large units and the top-level step have not been run, so
+`make syn-unit`), and the `asd_timing` row predates the joint check and the
+sequence base of a cutting symbol (38,700 cells and +0.717 ns with
+`make syn-unit`), so these units must be run again. The other large units and the top-level step have not been run, so
 there is no whole-design figure yet.
 
 The black-box path was checked with `syn/units_check.list`, in which
