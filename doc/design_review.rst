@@ -13,10 +13,9 @@ Rows 26 to 31 come from the review of the two schemes that were adopted
 later, with top-level tests written against the specification before the
 schemes were known. Those tests also drive the cases of rows 24 and 25 at
 the top level (``top_ingest_long_run``, ``top_ingest_tag_reuse`` and
-``top_egress_seq_wrap``). Each of these rows says whether it is settled or
-still open.
-Every fix below is in the specification or, for row 21, in the RTL, and none
-of them eases a requirement. Row 27 has no fix yet.
+``top_egress_seq_wrap``). All of them are settled.
+Every fix below is in the specification, and in the RTL where the design
+changed, and none of them eases a requirement.
 The last column names the test or run in ``dv/`` that covers the
 case, with its status in the test plan.
 
@@ -308,11 +307,12 @@ case, with its status in the test plan.
        way. Cuts of about 270 to 511 REs do it at the default settings, and
        cuts just under a multiple of 512 when words arrive late.
      - major
-     - Open. The timing unit should start the next symbol's sequence base
-       at the cut (base + kf) or refuse a strobe whose first seq values
-       alias onto kept REs. No scheme of the reorder buffer can hold two
-       live REs in one entry.
-     - ``top_rob_seq_alias`` (fails, listed in the known issues)
+     - A symbol that cuts takes the seq of the first RE it cuts, so the
+       numbers of kept REs run without a gap. Every item of a cut RE
+       reaches the buffers by T + 56, before the first write of the new
+       symbol on T + 73. A joint check holds each live older symbol's W
+       against the new pacing.
+     - ``top_rob_seq_alias``, ``unit-timing``
    * - 28
      - The RE buffer records scheme frees the entry of a cut RE when its
        live limit falls (T + 49) instead of two cycles after the flush pulse

@@ -6,7 +6,6 @@ one bullet each. The test runner reads the test entries and reports their
 failures as known.
 
 - ``accuracy``: 0.807 of the default-budget LLR bits are within 2 LSB of clipped max-log, pooled over 15 to 35 dB, below the required 0.95 (the cause is given below)
-- ``top_rob_seq_alias``: an overlap flush that cuts fewer than about 512 REs leaves the next symbol's first sequence numbers 512 above kept REs of the cut symbol, so their reorder-buffer writes land before those REs are read, and the first such read misses and aborts the block (row 27 of the design review). The sequence base of the next symbol does not yet account for the cut.
 - The port checker counts the 256-cycle quiet time before the first channel read from the first edge with ``rst_n`` high, so it accepts a read up to two cycles early, and it checks ``rready`` from one cycle after the other ports leave reset.
 - The port checker and the LLR sink judge nothing on the first clock edge of a run, because flops whose reset is low from time zero see no falling ``rst_n`` edge in simulation and keep random values until that edge. A port that is active on that edge alone is not caught.
 - The sink's cycle rule under backpressure assumes no word is dropped, so random backpressure runs are kept below the rate that fills the egress FIFO, and overflow is tested only with scheduled ``ready`` levels.
@@ -17,6 +16,7 @@ failures as known.
 - The ready queue keeps whole jobs (661 bits) in its RAM, 512 entries, instead of compact entries with a group cache, so it is large.
 - A strobe refused by the timing unit (check still running, or all four symbol table entries valid) creates no table entry, so its beats cannot be attributed to a tag. Four valid entries take a strobe storm or several ignored strobes within one symbol time, because an ignored entry is held for 16,384 cycles and an aborted one until its scheduled release.
 - The timing unit test answers every bind request, after 1 to 31 cycles. The no-answer case (treated as a descriptor miss at T + 40) is covered only by the checker assertion, not by a test.
+- The capacity checks of the timing section bound the reuse of a reorder-buffer entry by the RE 512 seq later only for W up to 58,554 when symbols shorter than 512 REs put two or three boundaries between the two REs. A larger W needs a pacing above 115 cycles per RE, and no check refuses it. The reference model stops its case when a read finds its entry last written by another RE.
 - The wrap of ``tim_now`` at 2^32 cycles is not simulated. The timing arithmetic is modulo 2^32 by construction, and no test runs long enough to cross it.
 - The timing and register unit tests compare the RTL against cycle models written from the specification by the same designer, with different algorithms (a direct scan over k for the overlap cut, a direct product for every slot cycle). The top-level reference model is the independent check.
 - The reference model follows the channel fetch exactly only for the first load of a test with a fixed-latency memory, and there it assumes windows for two delays the channel section leaves open (claim to first read, 0 or 1 cycle, and last beat of a group to its offer to the QR, 1 to 5 cycles). With the random-latency memory it bounds when each group reaches the store, and its case writer stops when a descriptor binding or a rotation read falls between the bounds.
@@ -46,7 +46,6 @@ failures as known.
 - The RE buffer keeps its entry records in RAM, one copy beside the samples in each bank and one in a hold copy of 1,024 words of 7 bits, so ``asd_re_ingest`` takes 48 RAM macros (``make syn-unit UNIT=asd_re_ingest FILES=rtl/asd_re_ingest.f``). Sixteen of them hold only records, which use 7 of each macro's 64 bits.
 - The reorder buffer tells REs apart by their 16-bit seq. A record written by a flushed RE stays current until its entry is written or read again, so if no RE writes or reads that entry for the next 65,536 sequence numbers and the RE with the same seq then reaches its read without its own write, the read hits on the old record instead of missing. Every RE that gets a slot is written before it, so this needs a missing write as well. No test reaches it.
 - A reorder-buffer read misses when the entry's last writer writes that entry again on the read cycle, because the RAM's output for that address is undefined. The behavioural RAM gives random data there, so the unit test would rarely notice if this rule were removed. The egress proof reaches the case, and it fails at step 6 when the rule is taken out.
-- An overlap flush that cuts fewer than 512 REs of a symbol leaves its last kept REs in reorder-buffer entries that the first REs of the next symbol use, because ``seq_base`` advances by the whole RE count. With F REs flushed and one pacing P for both symbols, the next symbol can write such an entry before the kept RE's read when W > 10 + (511 - F) * P, which at the default L, F and P is a cut of about 268 to 511 REs. The kept RE's read then misses and raises a fatal error. The dispatcher's budget table reuses entries 512 REs apart in the same way. The strobe check does not exclude such a cut. ``top_flush_mid_symbol`` cuts about 790 REs and does not reach it.
 - The egress checker's ``a_word_not_lost`` and ``a_read_takes_port`` restate the RTL's bank enables, so they fail only if those enables change. A lost or misplaced word is caught end to end by ``a_word_data_kept`` and ``a_word_on_its_slot``, which compare the output with the checker's own record of every write.
 - The full design projects to about 3.9 million cells (24 PEs of 109,098, a QR engine of about one million and the other units), so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` does not exist yet.
 - ``.ci/run`` has been timed on a clean clone limited to two cores of this 8-core machine (``taskset -c 0,1``, so ``JOBS`` is 2), not on a real 2-core machine, and other jobs ran on the remaining six cores meanwhile. At commit 859a834 it took 41 minutes (2,441 s): lint 73 s, coverage 1,645 s, elab 69 s, formal 244 s and mutants 410 s. The same run at commit e955367, before the build changes, took 77 minutes (4,649 s): lint 81 s, coverage 3,258 s, elab 79 s, formal 258 s and mutants 973 s. Most of the time is the coverage run, in which the model's top-level case writer runs for about 740 s, the top-level simulations take about 590 s of CPU time and the accuracy test about 180 s, and the builds most of the rest. The dispatcher's bounded proof alone takes about 250 s of the formal run. The RE ingest unit test was moved to -O1 after that run and has not been timed in a full run.
