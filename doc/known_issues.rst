@@ -27,18 +27,18 @@ failures as known.
 - The channel fetch, channel store and rotation unit tests are driven by testbench models of the memory, the QR, the timing unit and the RE buffer written by the designer of the units. Only the rotation arithmetic is checked against the reference model (``gen_vectors.py rotate``), and the fetch and store rules are checked against cycle models in the testbenches, written from the channel specification.
 - The whole QR engine has no measured cell count against its budget of 1,000,000 cells. The arithmetic now compensates each row once per level and runs the 32 Q cells on 18 bits with 14 iterations, with one shared phase rotator for the Q part of level 0. A run of ``make syn-unit UNIT=asd_qr FILES=rtl/asd_qr.f JOBS=2`` on the shared machine took 77 minutes to reach ABC technology mapping (Yosys at about 7 GB) and was stopped there, so neither its cells nor its setup slack are known. Before this change one 24-bit rotation cell synthesized to about 35,000 cells and the engine projected to about 1.2 million.
 - The QR column sort keys use the top 10 bits of each H component. For weak channels (entries near 2^-7 of full scale) several columns can share a key and then keep their index order instead of their norm order.
-- ``asd_pe`` synthesizes to 109,098 cells and 4 RAM macros (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``), above the 80,000 cells that the architecture allows one PE. The largest part is the leaf pipeline with the soft-output state of the four contexts (32 counter-hypothesis metrics each, a 32-lane update and the result differences), followed by the partial-sum products, the slicers and the loop registers. The PE array has not been synthesized at full size.
-- ``asd_pe`` meets 3.0 ns at the slow corner with only 0.03 ns of setup slack at the floorplan stage. The worst path runs from the flush inputs through the context kill and the round robin of the result register to the multiplexer of the counter-hypothesis metrics and the 32 difference subtractors.
+- ``asd_pe`` synthesizes to 109,098 cells and 4 RAM macros (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``), above the 80,000 cells that the architecture allows one PE. The largest part is the leaf pipeline with the soft-output state of the four contexts (32 counter-hypothesis metrics each, a 32-lane update and the result differences), followed by the partial-sum products, the slicers and the loop registers. In ``make synth`` the PE has 108,453 cells, and the array at ``NUM_PE`` = 24 with its 24 PEs has 2,647,675 cells (44,803 of them in the collector and its glue).
+- ``asd_pe`` misses 3.0 ns at the slow corner by 0.054 ns at the floorplan stage in ``make synth`` (TNS -4.17 ns), and ``asd_pe_array`` by the same path through the PE's model (TNS -13.26 ns over its 24 PEs). The path runs from the flush inputs, with 0.9 ns of input delay, through the context kill and the round robin of the result register to the multiplexer of the counter-hypothesis metrics and the 32 difference subtractors, and it needs the flush inputs by 0.85 ns. In the top-level run ``asd_timing`` drives ``tim_flush_k`` at 0.84 ns, so the path between the units meets 3.0 ns with 0.030 ns of slack, the least of any path between units.
 - The job store of a PE moves its four 589-bit entries by one place on every cycle, so that S1 reads its job without a multiplexer. These flops toggle on every cycle, which costs power that an addressed register file would not.
-- The collector has been synthesized at ``NUM_PE`` = 24 only with port shells in place of the search PEs (``syn/shell/``), and ``unit-pe-array`` drives the array through stand-in PEs in its testbench that follow the PE's collection rule, not through ``asd_pe``.
+- ``unit-pe-array`` drives the array through stand-in PEs in its testbench that follow the PE's collection rule, not through ``asd_pe``.
 - The PE's hard-decision assertion is checked only for jobs whose ``widen`` covers the largest bias sum, so the model's raw jobs with a smaller ``widen`` are compared with the model but not checked against the invariant.
 - ``asd_llr`` synthesizes to 77,206 cells (``make syn-unit UNIT=asd_llr FILES=rtl/asd_llr.f``, +0.68 ns at 3.0 ns), above its budget of 60,000. Its 32 exact products per result are 16 x 24-bit Booth products with a saturation test, and most of the area is in them. A gain rounded to 12 significant bits, which changes the arithmetic, gave only 75,037 cells, so the arithmetic was kept.
 - ``make elab`` keeps the hierarchy at NUM_PE=24 and leaves ``asd_pe`` as a black box there. A combinational loop through module ports is found by the flat NUM_PE=1 run only, and at full size by the Verilator lint alone.
 - ``asd_rotate`` synthesizes to 134,102 cells with 0.62 ns of setup slack at the slow corner (``make syn-unit UNIT=asd_rotate FILES=rtl/asd_rotate.f JOBS=2``), above its budget of 100,000. The per-group values are formed once per loaded set on half as many multipliers, and the y~ products are summed four at a time without a register per product. Most of what remains is the 48 multipliers of y~ (about 15,000 full adders and 17,500 partial-product gates in the whole unit), which the three-multiplier product needs at one RE every two cycles. Booth-recoded products have not been tried.
 - Most properties of the dispatcher and egress proofs hold only to a bound, 16 and 20 cycles from reset (``make formal``), with one PE, a four-entry ready-queue RAM, eight reorder-buffer entries and a four-word FIFO. abc pdr proves three properties of each harness without a bound (listed in the verification plan), and it did not close the others within the 300 seconds that ``make formal`` allows.
-- ``make synth`` has not been run in full. The five small units (``asd_regs``, ``asd_timing``, ``asd_dispatch``, ``asd_chan_fetch``, ``asd_chan_store``) have been run, and ``asd_pe`` before its rework for area, and the black-box path was checked with ``syn/units_check.list``. The other large units and the top-level step, which needs a model of every unit, have not been run, so there is no whole-design figure and the paths between units are not timed yet.
+- ``make synth`` has been run on every line of ``syn/units.list`` and through ``make synth-report``, which fails on the negative slack of ``asd_pe`` and ``asd_pe_array`` (see above). The ``asd_re_ingest``, ``asd_egress`` and ``asd_rotate`` rows were taken before the last area work on those units, so they must be run again. Place and route has not been run.
 - ``make synth`` drops the parameters of a black-boxed instance without comparing them with the defaults its unit was built with. A top level at another ``NUM_PE`` would be timed against units built for 24.
-- Writing a timing model took 9 minutes per corner for ``asd_dispatch`` (31,000 cells and 48 RAM macros) but 2 minutes for ``asd_pe`` before its rework (299,000 cells, no RAM macro). The time does not follow the cell count, so it is not known for the other large units.
+- Writing the slow-corner timing model of a unit took 14 minutes for ``asd_dispatch`` (31,000 cells and 48 RAM macros) and 4 minutes for ``asd_chan_fetch``, against 6 minutes for ``asd_qr`` (1,061,000 cells) and 2 minutes or less for every other unit (``make synth``, on a shared machine). The time follows the RAM macros and the port count more than the cell count.
 - The timing models of ``make synth`` are written at the floorplan stage, with ideal clocks and no wire parasitics, so the paths between units are timed without the wires between them. Hold slack is not reported.
 - Mutant M11 (``counts_ok_q <= 1'b1`` in the reset branch of ``asd_timing``) is waived. The register is written at the counts step of every check, before the decision step that alone reads it, and a check cannot start while another runs, so its reset value never reaches an output. An ``eqy`` run on the whole unit did not finish in 10 minutes, so the equivalence is argued, not proved.
 - Mutant M30 (``want`` with the allowance cast to ``POOL_W - 1`` bits in ``asd_dispatch``) is waived. ``head_allowance_q`` is ``BUDGET_W`` bits wide, so the cast only zero-extends it and the sum is unchanged. ``eqy`` on the unit did not finish, and crashed with its partitions merged, so this equivalence is argued, not proved. No further row may be waived.
@@ -46,6 +46,6 @@ failures as known.
 - ``asd_re_ingest`` synthesizes to 56,766 cells and 32 RAM macros with 0.04 ns of setup slack (``make syn-unit UNIT=asd_re_ingest FILES=rtl/asd_re_ingest.f``), above its budget of 40,000 cells, and its slack is thin. Most of it is the (tag, k) flops of the 1,024 buffer entries, their two lookups and the flush compare. A scheme with the entry records in RAM was reviewed and not adopted (row 24 of the design review).
 - ``asd_egress`` synthesizes to 47,123 cells and 25 RAM macros with 1.18 ns of setup slack (``make syn-unit UNIT=asd_egress FILES=rtl/asd_egress.f``), above its budget of 40,000 cells. Most of it is the entry state (valid, erasure and sequence bits of 512 entries in flops, with three write ports) and the six-stage delay line of 306-bit words before the FIFO. A scheme with per-source entry records in RAM was reviewed and not adopted (row 25 of the design review).
 - The egress checker's ``a_word_not_lost`` and ``a_read_takes_port`` restate the RTL's bank enables, so they fail only if those enables change. A lost or misplaced word is caught end to end by ``a_word_data_kept`` and ``a_word_on_its_slot``, which compare the output with the checker's own record of every write.
-- The full design projects to about 3.9 million cells (24 PEs of 109,098, a QR engine of about one million and the other units), so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` does not exist yet.
+- The full design has 4,159,362 cells and 259 RAM macros (``make synth``), 2.65 million of them in the 24 PEs and 1.06 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` does not exist yet.
 - ``.ci/run`` took 23 minutes (1,386 seconds) on a clean clone on this 8-core machine. It has not been run on a 2-core machine. Nearly all of it is parallel simulation, so a 2-core machine should take three to four times as long, 70 to 95 minutes by that estimate, which is inside the two-hour limit but not well inside it.
-- A collection register that is taken can load again on the same cycle, so a PE's ``result_ready`` depends in that cycle on the round robins of the output and group registers, and the PE's load of a finished context follows it in the same cycle. The data moves one level per cycle, but this control path crosses the array and the PE and has not been timed, because the top-level step of ``make synth`` has not run. ``asd_pe`` alone has 0.03 ns of slack with 0.9 ns of input delay on ``result_ready``.
+- A collection register that is taken can load again on the same cycle, so a PE's ``result_ready`` depends in that cycle on the round robins of the output and group registers, and the PE's load of a finished context follows it in the same cycle. ``make synth`` times this path through the PE's model. In the ``asd_pe_array`` run the worst path to a PE's ``result_ready`` starts at the flush inputs (0.9 ns of input delay), reaches the PE at 1.58 ns and has 0.90 ns of slack against the 0.51 ns setup time of the PE's model. In the top-level run ``pe_llr_result_ready`` leaves ``asd_llr`` at 0.10 ns and has 2.06 ns of slack into the array.

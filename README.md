@@ -121,6 +121,8 @@ OpenROAD flow in `$FLOW_HOME` and run outside CI.
 | Cover points of the test plan | every one hit | 8 of 8 | `make coverage` |
 | Dispatcher and egress proofs | every property | all pass, to 16 (dispatcher) and 20 (egress) cycles from reset, three properties of each harness without a bound | `make formal` |
 | One-line RTL faults killed by their tests | every one, at most two waived | 28 of 30 killed, 2 waived | `make mutants` |
+| Full design at `NUM_PE` = 24, worst setup slack at 3.0 ns, slow corner, floorplan stage | no negative slack | -0.054 ns in `asd_pe` with 0.9 ns of input delay on its flush ports (missed), +0.030 ns on the worst path between units | `make synth` |
+| Full design at `NUM_PE` = 24, size | | 4,159,362 cells and 259 RAM macros | `make synth` |
 
 The accuracy figures are computed on the bit-exact reference model with the
 default registers (LLR scale 4.0, search clip 8.0). The model matches the
@@ -149,10 +151,9 @@ architecture, in cells besides the RAM macros.
 
 Synthesis of the whole QR engine (`make syn-unit UNIT=asd_qr
 FILES=rtl/asd_qr.f`) was started but has not finished, so it has no figure
-against its budget of 1,000,000 cells. Not run yet: the full design
-(`make synth` in full, see below), place and route (`make pnr`) and
-gate-level simulation, whose targets other than `make synth` do not exist
-yet.
+against its budget of 1,000,000 cells. Not run yet: place and
+route (`make pnr`) and gate-level simulation, whose targets do not exist
+yet. The full design is synthesized by `make synth` (see below).
 
 ## Full-size synthesis
 
@@ -191,28 +192,40 @@ instances, and OpenROAD refuses them in the netlist, so
 `syn/blackbox_params.tcl` drops them before synthesis. Every unit is built
 with its default parameters, which are the values at `NUM_PE` = 24.
 
-The small units and `asd_pe` have been run so far (`make synth-unit`, one
-run at a time with `JOBS=2`). Times are in minutes for synthesis, the floorplan step and
-the timing model, and the peak memory is that of the largest step. The cell
-counts exclude the RAM macros, and the cell area is that of the standard
-cells after synthesis.
+Every line has been run (`make synth-unit`, one run at a time with
+`JOBS=2`, then `make synth-report`). Times are in minutes for synthesis,
+the floorplan step and the timing model, and the peak memory is that of the
+largest step. The cell counts exclude the RAM macros, and the cell area is
+that of the standard cells after synthesis. The whole-design row adds up
+every unit times its instance count.
 
-| Unit | Cells | Cell area (um2) | RAM macros | Worst setup slack | Synthesis | Floorplan | Model | Peak memory |
-|---|---|---|---|---|---|---|---|---|
-| `asd_regs` | 7,645 | 1,046 | 0 | +1.428 ns | 0.6 | 0.3 | 0.5 | 0.34 GB |
-| `asd_timing` | 36,978 | 4,966 | 0 | +0.692 ns | 2.8 | 1.1 | 0.3 | 0.49 GB |
-| `asd_dispatch` | 30,920 | 4,012 | 48 | +0.287 ns | 1.8 | 0.9 | 18.2 | 0.49 GB |
-| `asd_chan_fetch` | 33,160 | 4,818 | 4 | +0.538 ns | 1.4 | 0.5 | 2.0 | 0.35 GB |
-| `asd_chan_store` | 27,459 | 3,487 | 54 | +0.756 ns | 0.9 | 0.6 | 0.2 | 0.35 GB |
-| `asd_pe` | 298,767 | 36,560 | 0 | +0.577 ns | 22.3 | 4.4 | 2.0 | 1.47 GB |
+| Unit | Instances | Cells | Cell area (um2) | RAM macros | Worst setup slack | Synthesis | Floorplan | Model | Peak memory |
+|---|---|---|---|---|---|---|---|---|---|
+| `asd_regs` | 1 | 7,645 | 1,046 | 0 | +1.428 ns | 0.6 | 0.3 | 0.2 | 0.24 GB |
+| `asd_timing` | 1 | 36,978 | 4,966 | 0 | +0.692 ns | 5.3 | 0.7 | 0.2 | 0.36 GB |
+| `asd_dispatch` | 1 | 30,920 | 4,012 | 48 | +0.287 ns | 2.7 | 0.7 | 14.0 | 0.35 GB |
+| `asd_chan_fetch` | 1 | 33,160 | 4,818 | 4 | +0.538 ns | 4.2 | 1.5 | 4.1 | 0.35 GB |
+| `asd_chan_store` | 1 | 27,556 | 3,491 | 54 | +0.382 ns | 1.1 | 0.7 | 0.4 | 0.35 GB |
+| `asd_re_ingest` | 1 | 56,734 | 6,950 | 32 | +0.043 ns | 13.5 | 0.9 | 1.7 | 0.47 GB |
+| `asd_egress` | 1 | 47,098 | 6,086 | 25 | +1.177 ns | 2.9 | 0.8 | 1.3 | 0.40 GB |
+| `asd_llr` | 1 | 77,206 | 9,128 | 0 | +0.677 ns | 8.8 | 1.2 | 0.3 | 0.51 GB |
+| `asd_rotate` | 1 | 133,077 | 16,494 | 0 | +0.559 ns | 15.8 | 1.3 | 0.6 | 0.74 GB |
+| `asd_pe` | 24 | 108,453 | 14,395 | 4 | -0.054 ns | 7.2 | 5.5 | 1.6 | 0.73 GB |
+| `asd_pe_array` (PEs as black boxes) | 1 | 44,803 | 5,833 | 0 | -0.054 ns | 1.7 | 0.7 | 1.3 | 0.44 GB |
+| `asd_qr` | 1 | 1,061,307 | 131,588 | 0 | +1.101 ns | 22.6 | 26.4 | 5.6 | 4.60 GB |
+| `asd_top` (units as black boxes) | 1 | 6 | 1 | 0 | +0.030 ns | 0.2 | 0.1 | | 0.30 GB |
+| Whole design | | 4,159,362 | 539,904 | 259 | -0.054 ns | 86.6 | 40.8 | 31.4 | 4.60 GB |
 
-The models of `asd_regs`, `asd_timing` and `asd_dispatch` were written for
-both corners, so their model times are about twice what `make synth` now
-takes. The `asd_chan_store` row predates the register on its bank-busy
-crossing (27,610 cells and +0.38 ns with `make syn-unit`), and the `asd_pe`
-row predates the rework of the PE for area (109,098 cells and +0.03 ns with
-`make syn-unit`), so both units must be run again. The other large units and the top-level step have not been run, so
-there is no whole-design figure yet.
+`make synth-report` fails on the two negative rows. Both are the same path
+of `asd_pe`, from the flush inputs through the context kill and the round
+robin of the result register to the result multiplexer and the difference
+subtractors, which needs the flush inputs by 0.85 ns and gets the 0.9 ns of
+the port budget. In the top-level run `asd_timing` drives them at 0.84 ns,
+so the path between the units meets 3.0 ns with 0.030 ns to spare. This is
+the worst path between units. `asd_qr` is synthesized with its large
+modules kept and equal copies merged. The rows of `asd_re_ingest`,
+`asd_egress` and `asd_rotate` were taken before the last area work on those
+units.
 
 The black-box path was checked with `syn/units_check.list`, in which
 `asd_timing` reads its twelve `asd_timing_slot` instances through their
