@@ -167,15 +167,16 @@ package asd_pe_pkg;
   // First candidate above the last pick, else the lowest candidate
   function automatic logic [PICK_W-1:0] round_robin(logic [PICK_N-1:0] candidates,
                                                     logic [PICK_W-1:0] last);
+    logic [PICK_N-1:0] after;
+    logic [PICK_N-1:0] pool;
     logic [PICK_W-1:0] pick;
+    for (int i = 0; i < PICK_N; i++) begin
+      after[i] = candidates[i] && (PICK_W'(i) > last);
+    end
+    pool = (after != '0) ? after : candidates;
     pick = '0;
     for (int i = PICK_N - 1; i >= 0; i--) begin
-      if (candidates[i]) begin
-        pick = PICK_W'(i);
-      end
-    end
-    for (int i = PICK_N - 1; i >= 0; i--) begin
-      if (candidates[i] && PICK_W'(i) > last) begin
+      if (pool[i]) begin
         pick = PICK_W'(i);
       end
     end
