@@ -27,8 +27,8 @@ failures as known.
 - The channel fetch, channel store and rotation unit tests are driven by testbench models of the memory, the QR, the timing unit and the RE buffer written by the designer of the units. Only the rotation arithmetic is checked against the reference model (``gen_vectors.py rotate``), and the fetch and store rules are checked against cycle models in the testbenches, written from the channel specification.
 - The whole QR engine has no measured cell count against its budget of 1,000,000 cells. The arithmetic now compensates each row once per level and runs the 32 Q cells on 18 bits with 14 iterations, with one shared phase rotator for the Q part of level 0. A run of ``make syn-unit UNIT=asd_qr FILES=rtl/asd_qr.f JOBS=2`` on the shared machine took 77 minutes to reach ABC technology mapping (Yosys at about 7 GB) and was stopped there, so neither its cells nor its setup slack are known. Before this change one 24-bit rotation cell synthesized to about 35,000 cells and the engine projected to about 1.2 million.
 - The QR column sort keys use the top 10 bits of each H component. For weak channels (entries near 2^-7 of full scale) several columns can share a key and then keep their index order instead of their norm order.
-- ``asd_pe`` synthesizes to 109,098 cells and 4 RAM macros (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``), above the 80,000 cells that the architecture allows one PE. The largest part is the leaf pipeline with the soft-output state of the four contexts (32 counter-hypothesis metrics each, a 32-lane update and the result differences), followed by the partial-sum products, the slicers and the loop registers. In ``make synth`` the PE has 108,453 cells, and the array at ``NUM_PE`` = 24 with its 24 PEs has 2,647,675 cells (44,803 of them in the collector and its glue).
-- ``asd_pe`` misses 3.0 ns at the slow corner by 0.054 ns at the floorplan stage in ``make synth`` (TNS -4.17 ns), and ``asd_pe_array`` by the same path through the PE's model (TNS -13.26 ns over its 24 PEs). The path runs from the flush inputs, with 0.9 ns of input delay, through the context kill and the round robin of the result register to the multiplexer of the counter-hypothesis metrics and the 32 difference subtractors, and it needs the flush inputs by 0.85 ns. In the top-level run ``asd_timing`` drives ``tim_flush_k`` at 0.84 ns, so the path between the units meets 3.0 ns with 0.030 ns of slack, the least of any path between units.
+- ``asd_pe`` synthesizes to 109,098 cells and 4 RAM macros (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``), above the 80,000 cells that the architecture allows one PE. The largest part is the leaf pipeline with the soft-output state of the four contexts (32 counter-hypothesis metrics each, a 32-lane update and the result differences), followed by the partial-sum products, the slicers and the loop registers. In ``make synth`` the PE has 106,285 cells, and the array at ``NUM_PE`` = 24 with its 24 PEs has 2,589,677 cells (38,837 of them in the collector and its glue).
+- ``asd_pe`` misses 3.0 ns at the slow corner by 0.028 ns at the floorplan stage in ``make synth`` (TNS -1.35 ns), and ``asd_pe_array`` by the same path through the PE's model (TNS -4.29 ns over its 24 PEs). The path runs from the flush inputs, with 0.9 ns of input delay, through the context kill and the round robin of the result register to the multiplexer of the counter-hypothesis metrics and the 32 difference subtractors, and it needs the flush inputs by 0.87 ns. In the top-level run ``asd_timing`` drives ``tim_flush_k`` at 0.84 ns, so the path between the units meets 3.0 ns with 0.037 ns of slack, the least of any path between units. The same RTL before the round robin moved into the PE package gave +0.034 ns in ``make synth-unit``, so the mapping of this path varies by a few tens of picoseconds with the form of the source.
 - The job store of a PE moves its four 589-bit entries by one place on every cycle, so that S1 reads its job without a multiplexer. These flops toggle on every cycle, which costs power that an addressed register file would not.
 - ``unit-pe-array`` drives the array through stand-in PEs in its testbench that follow the PE's collection rule, not through ``asd_pe``.
 - The PE's hard-decision assertion is checked only for jobs whose ``widen`` covers the largest bias sum, so the model's raw jobs with a smaller ``widen`` are compared with the model but not checked against the invariant.
@@ -46,6 +46,6 @@ failures as known.
 - ``asd_re_ingest`` synthesizes to 56,766 cells and 32 RAM macros with 0.04 ns of setup slack (``make syn-unit UNIT=asd_re_ingest FILES=rtl/asd_re_ingest.f``), above its budget of 40,000 cells, and its slack is thin. Most of it is the (tag, k) flops of the 1,024 buffer entries, their two lookups and the flush compare. A scheme with the entry records in RAM was reviewed and not adopted (row 24 of the design review).
 - ``asd_egress`` synthesizes to 47,123 cells and 25 RAM macros with 1.18 ns of setup slack (``make syn-unit UNIT=asd_egress FILES=rtl/asd_egress.f``), above its budget of 40,000 cells. Most of it is the entry state (valid, erasure and sequence bits of 512 entries in flops, with three write ports) and the six-stage delay line of 306-bit words before the FIFO. A scheme with per-source entry records in RAM was reviewed and not adopted (row 25 of the design review).
 - The egress checker's ``a_word_not_lost`` and ``a_read_takes_port`` restate the RTL's bank enables, so they fail only if those enables change. A lost or misplaced word is caught end to end by ``a_word_data_kept`` and ``a_word_on_its_slot``, which compare the output with the checker's own record of every write.
-- The full design has 4,159,362 cells and 259 RAM macros (``make synth``), 2.65 million of them in the 24 PEs and 1.06 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` does not exist yet.
+- The full design has 4,101,364 cells and 259 RAM macros (``make synth``), 2.59 million of them in the 24 PEs and 1.06 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` does not exist yet.
 - ``.ci/run`` took 23 minutes (1,386 seconds) on a clean clone on this 8-core machine. It has not been run on a 2-core machine. Nearly all of it is parallel simulation, so a 2-core machine should take three to four times as long, 70 to 95 minutes by that estimate, which is inside the two-hour limit but not well inside it.
-- A collection register that is taken can load again on the same cycle, so a PE's ``result_ready`` depends in that cycle on the round robins of the output and group registers, and the PE's load of a finished context follows it in the same cycle. ``make synth`` times this path through the PE's model. In the ``asd_pe_array`` run the worst path to a PE's ``result_ready`` starts at the flush inputs (0.9 ns of input delay), reaches the PE at 1.58 ns and has 0.90 ns of slack against the 0.51 ns setup time of the PE's model. In the top-level run ``pe_llr_result_ready`` leaves ``asd_llr`` at 0.10 ns and has 2.06 ns of slack into the array.
+- A collection register that is taken can load again on the same cycle, so a PE's ``result_ready`` depends in that cycle on the round robins of the output and group registers, and the PE's load of a finished context follows it in the same cycle. ``make synth`` times this path through the PE's model. In the ``asd_pe_array`` run the worst path to a PE's ``result_ready`` starts at the flush inputs (0.9 ns of input delay), reaches the PE at 1.60 ns and has 0.91 ns of slack against the 0.50 ns setup time of the PE's model. In the top-level run ``pe_llr_result_ready`` leaves ``asd_llr`` at 0.11 ns and has 2.09 ns of slack into the array.

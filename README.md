@@ -121,8 +121,8 @@ OpenROAD flow in `$FLOW_HOME` and run outside CI.
 | Cover points of the test plan | every one hit | 8 of 8 | `make coverage` |
 | Dispatcher and egress proofs | every property | all pass, to 16 (dispatcher) and 20 (egress) cycles from reset, three properties of each harness without a bound | `make formal` |
 | One-line RTL faults killed by their tests | every one, at most two waived | 28 of 30 killed, 2 waived | `make mutants` |
-| Full design at `NUM_PE` = 24, worst setup slack at 3.0 ns, slow corner, floorplan stage | no negative slack | -0.054 ns in `asd_pe` with 0.9 ns of input delay on its flush ports (missed), +0.030 ns on the worst path between units | `make synth` |
-| Full design at `NUM_PE` = 24, size | | 4,159,362 cells and 259 RAM macros | `make synth` |
+| Full design at `NUM_PE` = 24, worst setup slack at 3.0 ns, slow corner, floorplan stage | no negative slack | -0.028 ns in `asd_pe` with 0.9 ns of input delay on its flush ports (missed), +0.037 ns on the worst path between units | `make synth` |
+| Full design at `NUM_PE` = 24, size | | 4,101,364 cells and 259 RAM macros | `make synth` |
 
 The accuracy figures are computed on the bit-exact reference model with the
 default registers (LLR scale 4.0, search clip 8.0). The model matches the
@@ -210,18 +210,18 @@ every unit times its instance count.
 | `asd_egress` | 1 | 47,098 | 6,086 | 25 | +1.177 ns | 2.9 | 0.8 | 1.3 | 0.40 GB |
 | `asd_llr` | 1 | 77,206 | 9,128 | 0 | +0.677 ns | 8.8 | 1.2 | 0.3 | 0.51 GB |
 | `asd_rotate` | 1 | 133,077 | 16,494 | 0 | +0.559 ns | 15.8 | 1.3 | 0.6 | 0.74 GB |
-| `asd_pe` | 24 | 108,453 | 14,395 | 4 | -0.054 ns | 7.2 | 5.5 | 1.6 | 0.73 GB |
-| `asd_pe_array` (PEs as black boxes) | 1 | 44,803 | 5,833 | 0 | -0.054 ns | 1.7 | 0.7 | 1.3 | 0.44 GB |
+| `asd_pe` | 24 | 106,285 | 14,243 | 4 | -0.028 ns | 7.1 | 3.8 | 1.0 | 0.62 GB |
+| `asd_pe_array` (PEs as black boxes) | 1 | 38,837 | 5,370 | 0 | -0.028 ns | 1.8 | 0.7 | 1.1 | 0.43 GB |
 | `asd_qr` | 1 | 1,061,307 | 131,588 | 0 | +1.101 ns | 22.6 | 26.4 | 5.6 | 4.60 GB |
-| `asd_top` (units as black boxes) | 1 | 6 | 1 | 0 | +0.030 ns | 0.2 | 0.1 | | 0.30 GB |
-| Whole design | | 4,159,362 | 539,904 | 259 | -0.054 ns | 86.6 | 40.8 | 31.4 | 4.60 GB |
+| `asd_top` (units as black boxes) | 1 | 6 | 1 | 0 | +0.037 ns | 0.2 | 0.1 | | 0.30 GB |
+| Whole design | | 4,101,364 | 535,785 | 259 | -0.028 ns | 86.6 | 39.1 | 30.6 | 4.60 GB |
 
 `make synth-report` fails on the two negative rows. Both are the same path
 of `asd_pe`, from the flush inputs through the context kill and the round
 robin of the result register to the result multiplexer and the difference
-subtractors, which needs the flush inputs by 0.85 ns and gets the 0.9 ns of
+subtractors, which needs the flush inputs by 0.87 ns and gets the 0.9 ns of
 the port budget. In the top-level run `asd_timing` drives them at 0.84 ns,
-so the path between the units meets 3.0 ns with 0.030 ns to spare. This is
+so the path between the units meets 3.0 ns with 0.037 ns to spare. This is
 the worst path between units. `asd_qr` is synthesized with its large
 modules kept and equal copies merged. The rows of `asd_re_ingest`,
 `asd_egress` and `asd_rotate` were taken before the last area work on those
