@@ -7,7 +7,9 @@ module asd_pe_array
     localparam int NUM_CTX = NUM_PE * CTX_PER_PE,
     localparam int CTX_W = $clog2(NUM_CTX),
     localparam int COLLECT_GROUP = 6,  // PEs per group
-    localparam int NUM_GROUPS = (NUM_PE + COLLECT_GROUP - 1) / COLLECT_GROUP
+    localparam int NUM_GROUPS = (NUM_PE + COLLECT_GROUP - 1) / COLLECT_GROUP,
+    localparam int PICK_N = 8,  // round-robin width
+    localparam int PICK_W = $clog2(PICK_N)
 ) (
     input logic   clk,
     input logic   rst_n,
@@ -32,6 +34,24 @@ module asd_pe_array
     input  logic    pe_llr_result_ready,
     output result_t pe_llr_result
 );
+
+  // First candidate above the last pick, else the lowest candidate
+  function automatic logic [PICK_W-1:0] round_robin(logic [PICK_N-1:0] candidates,
+                                                    logic [PICK_W-1:0] last);
+    logic [PICK_W-1:0] pick;
+    pick = '0;
+    for (int i = PICK_N - 1; i >= 0; i--) begin
+      if (candidates[i]) begin
+        pick = PICK_W'(i);
+      end
+    end
+    for (int i = PICK_N - 1; i >= 0; i--) begin
+      if (candidates[i] && PICK_W'(i) > last) begin
+        pick = PICK_W'(i);
+      end
+    end
+    return pick;
+  endfunction
 
   function automatic logic dropped(sym_tag_t tag, logic [K_W-1:0] k);
     return tim_abort || (tim_flush_valid && tag == tim_flush_tag && k >= tim_flush_k);

@@ -16,8 +16,6 @@ package asd_pe_pkg;
   localparam int NODE_W = BUDGET_W;
   localparam int LEVEL_W = 2;
   localparam int CTX_LOCAL_W = 2;
-  localparam int PICK_N = 8;  // widest round robin, of the collection registers
-  localparam int PICK_W = $clog2(PICK_N);
 
   localparam logic signed [MET_W-1:0] MET_INF = {1'b0, {(MET_W - 1) {1'b1}}};
   localparam logic signed [MET_W-1:0] MET_LOW = {1'b1, {(MET_W - 1) {1'b0}}};
@@ -162,25 +160,6 @@ package asd_pe_pkg;
       end
     end
     return bits;
-  endfunction
-
-  // First candidate above the last pick, else the lowest candidate
-  function automatic logic [PICK_W-1:0] round_robin(logic [PICK_N-1:0] candidates,
-                                                    logic [PICK_W-1:0] last);
-    logic [PICK_N-1:0] after;
-    logic [PICK_N-1:0] pool;
-    logic [PICK_W-1:0] pick;
-    for (int i = 0; i < PICK_N; i++) begin
-      after[i] = candidates[i] && (PICK_W'(i) > last);
-    end
-    pool = (after != '0) ? after : candidates;
-    pick = '0;
-    for (int i = PICK_N - 1; i >= 0; i--) begin
-      if (pool[i]) begin
-        pick = PICK_W'(i);
-      end
-    end
-    return pick;
   endfunction
 
   function automatic label_t to_gray(logic [3:0] index);

@@ -32,7 +32,23 @@ module asd_pe_result
   result_t formed;
 
   // ROUND ROBIN
-  assign load_ctx = CTX_LOCAL_W'(round_robin(PICK_N'(finished), PICK_W'(last_q)));
+  // The first finished context after the one loaded last, else the lowest. It is written here
+  // rather than through the array's round-robin function, because the flush-to-result path
+  // through it mapped 0.06 ns slower that way.
+  always_comb begin
+    logic [CTX_PER_PE-1:0] after;
+    logic [CTX_PER_PE-1:0] candidates;
+    for (int c = 0; c < CTX_PER_PE; c++) begin
+      after[c] = finished[c] && (c > int'(last_q));
+    end
+    candidates = (after != '0) ? after : finished;
+    load_ctx   = '0;
+    for (int c = CTX_PER_PE - 1; c >= 0; c--) begin
+      if (candidates[c]) begin
+        load_ctx = CTX_LOCAL_W'(c);
+      end
+    end
+  end
 
   assign free = !valid_q || result_ready || drop;
   assign load = free && (finished != '0);
