@@ -28,17 +28,17 @@ failures as known.
 - The channel fetch, channel store and rotation unit tests are driven by testbench models of the memory, the QR, the timing unit and the RE buffer written by the designer of the units. Only the rotation arithmetic is checked against the reference model (``gen_vectors.py rotate``), and the fetch and store rules are checked against cycle models in the testbenches, written from the channel specification.
 - The whole QR engine synthesizes to 958,421 cells and no RAM macro with 1.05 ns of setup slack (``make synth-unit UNIT=asd_qr``), 4% inside its budget of 1,000,000 cells. This is the count of the hierarchical netlist, because a flat run did not finish on this machine, and constants do not cross its kept module boundaries. The 24 Q cells of levels 1 to 3 take 413,000 of the cells (17,205 each), the six R cells 186,000, the eight Q cells of level 0 98,000, the four diagonal cells 74,000, the input buffer and the rest of the top 69,000, the column sort 48,000 and the deskew and metadata FIFOs 47,000. Each micro-rotation is mapped as an adder and a subtractor with a multiplexer, and a single adder with a conditional inversion came out larger with the flow's Kogge-Stone adders. The worst path runs from the input register through the masking into the partial sums of the column sort.
 - The QR column sort keys use the top 10 bits of each H component. For weak channels (entries near 2^-7 of full scale) several columns can share a key and then keep their index order instead of their norm order.
-- ``asd_pe`` synthesizes to 109,098 cells and 4 RAM macros (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``), above the 80,000 cells that the architecture allows one PE. The largest part is the leaf pipeline with the soft-output state of the four contexts (32 counter-hypothesis metrics each, a 32-lane update and the result differences), followed by the partial-sum products, the slicers and the loop registers. In ``make synth`` the PE has 106,285 cells, and the array at ``NUM_PE`` = 24 with its 24 PEs has 2,589,677 cells (38,837 of them in the collector and its glue).
-- ``asd_pe`` misses 3.0 ns at the slow corner by 0.028 ns at the floorplan stage in ``make synth`` (TNS -1.35 ns), and ``asd_pe_array`` by the same path through the PE's model (TNS -4.29 ns over its 24 PEs). The path runs from the flush inputs, with 0.9 ns of input delay, through the context kill and the round robin of the result register to the multiplexer of the counter-hypothesis metrics and the 32 difference subtractors, and it needs the flush inputs by 0.87 ns. In the top-level run ``asd_timing`` drives ``tim_flush_k`` at 0.84 ns, so the path between the units meets 3.0 ns with 0.037 ns of slack, the least of any path between units. The same RTL before the round robin moved into the PE package gave +0.034 ns in ``make synth-unit``, so the mapping of this path varies by a few tens of picoseconds with the form of the source.
+- ``asd_pe`` synthesizes to 109,098 cells and 4 RAM macros (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``), above the 80,000 cells that the architecture allows one PE. The largest part is the leaf pipeline with the soft-output state of the four contexts (32 counter-hypothesis metrics each, a 32-lane update and the result differences), followed by the partial-sum products, the slicers and the loop registers. In ``make synth`` the PE has 109,094 cells, and the array at ``NUM_PE`` = 24 with its 24 PEs has 2,657,697 cells (39,441 of them in the collector and its glue).
+- ``asd_pe`` meets 3.0 ns at the slow corner with only 0.034 ns of setup slack at the floorplan stage (``make synth``), and this is the worst slack of the design. The path runs from the flush inputs, with 0.9 ns of input delay, through the context kill and the round robin of the result register to the multiplexer of the counter-hypothesis metrics and the 32 difference subtractors. The same round robin written as the array's shared function mapped this path 0.06 ns slower (-0.028 ns), so the result register keeps its own.
 - The job store of a PE moves its four 589-bit entries by one place on every cycle, so that S1 reads its job without a multiplexer. These flops toggle on every cycle, which costs power that an addressed register file would not.
 - ``unit-pe-array`` drives the array through stand-in PEs in its testbench that follow the PE's collection rule, not through ``asd_pe``.
 - The PE's hard-decision assertion is checked only for jobs whose ``widen`` covers the largest bias sum, so the model's raw jobs with a smaller ``widen`` are compared with the model but not checked against the invariant.
 - ``asd_llr`` synthesizes to 77,206 cells (``make syn-unit UNIT=asd_llr FILES=rtl/asd_llr.f``, +0.68 ns at 3.0 ns), above its budget of 60,000. Its 32 exact products per result are 16 x 24-bit Booth products with a saturation test, and most of the area is in them. A gain rounded to 12 significant bits, which changes the arithmetic, gave only 75,037 cells, so the arithmetic was kept.
 - ``make elab`` keeps the hierarchy at NUM_PE=24 and leaves ``asd_pe`` as a black box there. A combinational loop through module ports is found by the flat NUM_PE=1 run only, and at full size by the Verilator lint alone.
 - Most properties of the dispatcher and egress proofs hold only to a bound, 16 and 20 cycles from reset (``make formal``), with one PE, a four-entry ready-queue RAM, eight reorder-buffer entries and a four-word FIFO. abc pdr proves three properties of each harness without a bound (listed in the verification plan), and it did not close the others within the 300 seconds that ``make formal`` allows.
-- ``make synth`` has been run on every line of ``syn/units.list`` and through ``make synth-report``, which fails on the negative slack of ``asd_pe`` and ``asd_pe_array`` (see above). The ``asd_re_ingest``, ``asd_egress`` and ``asd_rotate`` rows were taken before the last area work on those units, so they must be run again. Place and route has not been run.
+- ``make synth`` has been run on every line of ``syn/units.list`` and through ``make synth-report``, which passes. Place and route has not been run, so the figures carry no wire delay or clock tree.
 - ``make synth`` drops the parameters of a black-boxed instance without comparing them with the defaults its unit was built with. A top level at another ``NUM_PE`` would be timed against units built for 24.
-- Writing the slow-corner timing model of a unit took 14 minutes for ``asd_dispatch`` (31,000 cells and 48 RAM macros) and 4 minutes for ``asd_chan_fetch``, against 6 minutes for ``asd_qr`` (1,061,000 cells) and 2 minutes or less for every other unit (``make synth``, on a shared machine). The time follows the RAM macros and the port count more than the cell count.
+- Writing the slow-corner timing model of a unit took 14 minutes for ``asd_dispatch`` (31,000 cells and 48 RAM macros) and 4 minutes for ``asd_chan_fetch``, against 6 minutes for ``asd_qr`` (about one million cells) and 2 minutes or less for every other unit (``make synth``, on a shared machine). The time follows the RAM macros and the port count more than the cell count.
 - The timing models of ``make synth`` are written at the floorplan stage, with ideal clocks and no wire parasitics, so the paths between units are timed without the wires between them. Hold slack is not reported.
 - Mutant M11 (``counts_ok_q <= 1'b1`` in the reset branch of ``asd_timing``) is waived. The register is written at the counts step of every check, before the decision step that alone reads it, and a check cannot start while another runs, so its reset value never reaches an output. An ``eqy`` run on the whole unit did not finish in 10 minutes, so the equivalence is argued, not proved.
 - Mutant M30 (``want`` with the allowance cast to ``POOL_W - 1`` bits in ``asd_dispatch``) is waived. ``head_allowance_q`` is ``BUDGET_W`` bits wide, so the cast only zero-extends it and the sum is unchanged. ``eqy`` on the unit did not finish, and crashed with its partitions merged, so this equivalence is argued, not proved. No further row may be waived.
@@ -47,6 +47,6 @@ failures as known.
 - The reorder buffer tells REs apart by their 16-bit seq. A record written by a flushed RE stays current until its entry is written or read again, so if no RE writes or reads that entry for the next 65,536 sequence numbers and the RE with the same seq then reaches its read without its own write, the read hits on the old record instead of missing. Every RE that gets a slot is written before it, so this needs a missing write as well. No test reaches it.
 - A reorder-buffer read misses when the entry's last writer writes that entry again on the read cycle, because the RAM's output for that address is undefined. The behavioural RAM gives random data there, so the unit test would rarely notice if this rule were removed. The egress proof reaches the case, and it fails at step 6 when the rule is taken out.
 - The egress checker's ``a_word_not_lost`` and ``a_read_takes_port`` restate the RTL's bank enables, so they fail only if those enables change. A lost or misplaced word is caught end to end by ``a_word_data_kept`` and ``a_word_on_its_slot``, which compare the output with the checker's own record of every write.
-- The full design has 4,101,364 cells and 259 RAM macros (``make synth``), 2.59 million of them in the 24 PEs and 1.06 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` does not exist yet.
-- ``.ci/run`` has been timed on a clean clone limited to two cores of this 8-core machine (``taskset -c 0,1``, so ``JOBS`` is 2), not on a real 2-core machine, and other jobs ran on the remaining six cores meanwhile. At commit 859a834 it took 41 minutes (2,441 s): lint 73 s, coverage 1,645 s, elab 69 s, formal 244 s and mutants 410 s. The same run at commit e955367, before the build changes, took 77 minutes (4,649 s): lint 81 s, coverage 3,258 s, elab 79 s, formal 258 s and mutants 973 s. Most of the time is the coverage run, in which the model's top-level case writer runs for about 740 s, the top-level simulations take about 590 s of CPU time and the accuracy test about 180 s, and the builds most of the rest. The dispatcher's bounded proof alone takes about 250 s of the formal run. The RE ingest unit test was moved to -O1 after that run and has not been timed in a full run.
-- A collection register that is taken can load again on the same cycle, so a PE's ``result_ready`` depends in that cycle on the round robins of the output and group registers, and the PE's load of a finished context follows it in the same cycle. ``make synth`` times this path through the PE's model. In the ``asd_pe_array`` run the worst path to a PE's ``result_ready`` starts at the flush inputs (0.9 ns of input delay), reaches the PE at 1.60 ns and has 0.91 ns of slack against the 0.50 ns setup time of the PE's model. In the top-level run ``pe_llr_result_ready`` leaves ``asd_llr`` at 0.11 ns and has 2.09 ns of slack into the array.
+- The full design has 3,950,210 cells and 283 RAM macros (``make synth``), 2.66 million of them in the 24 PEs and 0.96 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` does not exist yet.
+- ``.ci/run`` has been timed on a clean clone limited to two cores of this 8-core machine (``taskset -c 0,1``, so ``JOBS`` is 2), not on a real 2-core machine, and other jobs ran on the remaining six cores meanwhile. At commit 859a834 it took 41 minutes (2,441 s): lint 73 s, coverage 1,645 s, elab 69 s, formal 244 s and mutants 410 s. The same run at commit e955367, before the build changes, took 77 minutes (4,649 s): lint 81 s, coverage 3,258 s, elab 79 s, formal 258 s and mutants 973 s. Most of the time is the coverage run, in which the model's top-level case writer runs for about 740 s, the top-level simulations take about 590 s of CPU time and the accuracy test about 180 s, and the builds most of the rest. The dispatcher's bounded proof alone takes about 250 s of the formal run. The RE ingest unit test was moved to -O1 after that run and has not been timed in a full run. Eight top-level tests were added after it (about 7 minutes of CPU time), and the last clean run on all eight cores took 19 minutes (1,130 s).
+- A collection register that is taken can load again on the same cycle, so a PE's ``result_ready`` depends in that cycle on the round robins of the output and group registers, and the PE's load of a finished context follows it in the same cycle. ``make synth`` times this path through the PE's model. In an ``asd_pe_array`` run with the array's round robin written as a package function (logically the same, checked with a Yosys equivalence run), the worst path to a PE's ``result_ready`` started at the flush inputs (0.9 ns of input delay), reached the PE at 1.60 ns and had 0.91 ns of slack against the 0.50 ns setup time of the PE's model, and in the top-level run ``pe_llr_result_ready`` left ``asd_llr`` at 0.11 ns with 2.09 ns of slack into the array. The final ``make synth`` run reports only the worst path of each unit, which is not this one.

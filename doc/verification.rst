@@ -718,15 +718,15 @@ written to ``build/coverage/missed.txt``.
      - Measured
    * - lines of ``rtl/``
      - 90 percent
-     - 95.7 percent of 1,731
+     - 94.2 percent of 1,926
    * - branches of ``rtl/``
      - 90 percent
-     - 97.8 percent of 878
+     - 97.6 percent of 898
    * - cover points of the port checker
      - every one hit
      - 8 of 8
 
-Every test of the suite passed in that run (67 passed, ``accuracy``
+Every test of the suite passed in that run (75 passed, ``accuracy``
 reported as known), and ``top_reset_fetch`` hits the cover point of a reset
 with channel bursts outstanding. The RAM wrappers have the lowest line figures (24 and 30 percent),
 because they choose their macro with constant functions that run at

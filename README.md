@@ -78,7 +78,8 @@ make lint coverage elab formal mutants
 This is the command that CI runs through `.ci/run`. It needs Verilator 5,
 slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, Verible and
 Python 3 with NumPy, and uses ccache when it is installed. On a clean clone
-limited to two cores (`taskset -c 0,1`), `.ci/run` took 41 minutes.
+limited to two cores (`taskset -c 0,1`), `.ci/run` took 41 minutes before the
+last eight top-level tests were added, and 19 minutes on eight cores with them.
 
 - `make lint` runs Verilator `-Wall` and slang on each shipped build.
 - `make coverage` runs every line of `dv/tests.list` once with coverage
@@ -112,19 +113,19 @@ OpenROAD flow in `$FLOW_HOME` and run outside CI.
 
 | Figure | Target | Measured | How |
 |---|---|---|---|
-| Top-level tests, every word, cycle and `tuser` as the model gives | all pass | 39 of 39 pass | `make coverage` |
+| Top-level tests, every word, cycle and `tuser` as the model gives | all pass | 47 of 47 pass | `make coverage` |
 | Throughput at 4 layers, 8 ports, 256-QAM, 20 symbols at NR strobe spacing, four per SNR point from 15 to 35 dB | 91.7 M RE/s, zero deadline misses | no deadline miss, no flush, no erasure at P = 3.625 | `make coverage` (`top_throughput`) |
 | 4x4 16-QAM hard decision, gap to exhaustive ML at VER 1e-2 | <= 0.5 dB | 0.05 dB | `make accuracy` |
 | 4-layer 256-QAM hard decision, gap to a floating-point sphere decoder | <= 1.0 dB | 0.00 dB | `make accuracy` |
 | Default-budget LLRs within 2 LSB of clipped max-log, 15 to 35 dB pooled | >= 95% of bits | 80.7% (missed) | `make accuracy` |
 | Channel fetch rate with bursts outstanding 256 cycles | 0.5 beat per cycle | 0.500 (0.469 with 256 cycles to the first beat) | `make unit-chan_fetch` |
-| Line and branch coverage of `rtl/` over the whole suite | 90% each | 95.7% of 1,731 lines, 97.8% of 878 branches | `make coverage` |
+| Line and branch coverage of `rtl/` over the whole suite | 90% each | 94.2% of 1,926 lines, 97.6% of 898 branches | `make coverage` |
 | Cover points of the test plan | every one hit | 8 of 8 | `make coverage` |
 | Dispatcher and egress proofs | every property | all pass, to 16 (dispatcher) and 20 (egress) cycles from reset, three properties of each harness without a bound | `make formal` |
 | Whole QR engine at 3.0 ns, ASAP7 slow corner, floorplan stage | at most 1,000,000 cells, positive setup slack | 958,421 cells, no RAM macro, +1.05 ns | `make synth-unit UNIT=asd_qr` |
 | One-line RTL faults killed by their tests | every one, at most two waived | 28 of 30 killed, 2 waived | `make mutants` |
-| Full design at `NUM_PE` = 24, worst setup slack at 3.0 ns, slow corner, floorplan stage | no negative slack | -0.028 ns in `asd_pe` with 0.9 ns of input delay on its flush ports (missed), +0.037 ns on the worst path between units | `make synth` |
-| Full design at `NUM_PE` = 24, size | | 4,101,364 cells and 259 RAM macros | `make synth` |
+| Full design at `NUM_PE` = 24, worst setup slack at 3.0 ns, slow corner, floorplan stage | no negative slack | +0.034 ns (in `asd_pe`, from its flush inputs), +0.224 ns on the worst path between units | `make synth` |
+| Full design at `NUM_PE` = 24, size | | 3,950,210 cells and 283 RAM macros | `make synth` |
 
 The accuracy figures are computed on the bit-exact reference model with the
 default registers (LLR scale 4.0, search clip 8.0). The model matches the
@@ -138,7 +139,7 @@ architecture, in cells besides the RAM macros.
 | Unit | Worst setup slack | Cells | Budget |
 |---|---|---|---|
 | `asd_regs` | +1.43 ns | 7,645 | |
-| `asd_timing` | +0.68 ns | 37,751 | |
+| `asd_timing` | +0.72 ns | 38,700 | |
 | `asd_re_ingest` | +0.40 ns | 20,456 and 48 RAM macros | 40,000 |
 | `asd_chan_fetch` | +0.54 ns | 33,164 and 4 RAM macros | |
 | `asd_chan_store` | +0.38 ns | 27,610 and 54 RAM macros | |
@@ -214,40 +215,38 @@ boundary, so the count is somewhat above what a flat run would give, for
 example in the level-0 phase rotator, whose inputs are constant, and in the
 deskew FIFOs, which store the zero upper entries of their level.
 
-Every line has been run (`make synth-unit`, one run at a time with
-`JOBS=2`, then `make synth-report`). Times are in minutes for synthesis,
-the floorplan step and the timing model, and the peak memory is that of the
-largest step. The cell counts exclude the RAM macros, and the cell area is
-that of the standard cells after synthesis. The whole-design row adds up
-every unit times its instance count.
+Every line has been run (`make synth-unit`, then `make synth-report`). The
+changed units were run side by side with `JOBS=2`, and the other rows come
+from earlier runs of the same RTL, so the times are only a guide. Times are
+in minutes for synthesis, the floorplan step and the timing model, and the
+peak memory is that of the largest step. The cell counts exclude the RAM
+macros, and the cell area is that of the standard cells after synthesis.
+The whole-design row adds up every unit times its instance count.
 
 | Unit | Instances | Cells | Cell area (um2) | RAM macros | Worst setup slack | Synthesis | Floorplan | Model | Peak memory |
 |---|---|---|---|---|---|---|---|---|---|
 | `asd_regs` | 1 | 7,645 | 1,046 | 0 | +1.428 ns | 0.6 | 0.3 | 0.2 | 0.24 GB |
-| `asd_timing` | 1 | 36,978 | 4,966 | 0 | +0.692 ns | 5.3 | 0.7 | 0.2 | 0.36 GB |
+| `asd_timing` | 1 | 38,700 | 5,192 | 0 | +0.717 ns | 2.8 | 0.6 | 0.1 | 0.37 GB |
 | `asd_dispatch` | 1 | 30,920 | 4,012 | 48 | +0.287 ns | 2.7 | 0.7 | 14.0 | 0.35 GB |
 | `asd_chan_fetch` | 1 | 33,160 | 4,818 | 4 | +0.538 ns | 4.2 | 1.5 | 4.1 | 0.35 GB |
 | `asd_chan_store` | 1 | 27,556 | 3,491 | 54 | +0.382 ns | 1.1 | 0.7 | 0.4 | 0.35 GB |
-| `asd_re_ingest` | 1 | 56,734 | 6,950 | 32 | +0.043 ns | 13.5 | 0.9 | 1.7 | 0.47 GB |
-| `asd_egress` | 1 | 47,098 | 6,086 | 25 | +1.177 ns | 2.9 | 0.8 | 1.3 | 0.40 GB |
+| `asd_re_ingest` | 1 | 20,408 | 2,423 | 48 | +0.404 ns | 2.7 | 0.2 | 0.4 | 0.31 GB |
+| `asd_egress` | 1 | 19,067 | 2,656 | 33 | +1.177 ns | 0.8 | 0.3 | 0.3 | 0.30 GB |
 | `asd_llr` | 1 | 77,206 | 9,128 | 0 | +0.677 ns | 8.8 | 1.2 | 0.3 | 0.51 GB |
-| `asd_rotate` | 1 | 133,077 | 16,494 | 0 | +0.559 ns | 15.8 | 1.3 | 0.6 | 0.74 GB |
-| `asd_pe` | 24 | 106,285 | 14,243 | 4 | -0.028 ns | 7.1 | 3.8 | 1.0 | 0.62 GB |
-| `asd_pe_array` (PEs as black boxes) | 1 | 38,837 | 5,370 | 0 | -0.028 ns | 1.8 | 0.7 | 1.1 | 0.43 GB |
-| `asd_qr` | 1 | 1,061,307 | 131,588 | 0 | +1.101 ns | 22.6 | 26.4 | 5.6 | 4.60 GB |
-| `asd_top` (units as black boxes) | 1 | 6 | 1 | 0 | +0.037 ns | 0.2 | 0.1 | | 0.30 GB |
-| Whole design | | 4,101,364 | 535,785 | 259 | -0.028 ns | 86.6 | 39.1 | 30.6 | 4.60 GB |
+| `asd_rotate` | 1 | 79,424 | 10,878 | 0 | +0.796 ns | 6.9 | 0.8 | 0.3 | 0.51 GB |
+| `asd_pe` | 24 | 109,094 | 14,451 | 4 | +0.034 ns | 6.4 | 1.8 | 1.2 | 0.73 GB |
+| `asd_pe_array` (PEs as black boxes) | 1 | 39,441 | 5,172 | 0 | +0.034 ns | 1.5 | 0.5 | 0.9 | 0.44 GB |
+| `asd_qr` | 1 | 958,421 | 120,781 | 0 | +1.045 ns | 37.4 | 11.1 | 2.2 | 4.37 GB |
+| `asd_top` (units as black boxes) | 1 | 6 | 1 | 0 | +0.224 ns | 0.2 | 0.1 | 0.0 | 0.30 GB |
+| Whole design | | 3,950,210 | 516,421 | 283 | +0.034 ns | 76.1 | 19.8 | 24.6 | 4.37 GB |
 
-`make synth-report` fails on the two negative rows. Both are the same path
-of `asd_pe`, from the flush inputs through the context kill and the round
-robin of the result register to the result multiplexer and the difference
-subtractors, which needs the flush inputs by 0.87 ns and gets the 0.9 ns of
-the port budget. In the top-level run `asd_timing` drives them at 0.84 ns,
-so the path between the units meets 3.0 ns with 0.037 ns to spare. This is
-the worst path between units. `asd_qr` is synthesized with its large
-modules kept and equal copies merged. The rows of `asd_re_ingest`,
-`asd_egress` and `asd_rotate` were taken before the last area work on those
-units.
+The worst path of the design is inside `asd_pe`. It runs from the flush
+inputs, which the constraints give 0.9 ns of input delay, through the
+context kill and the round robin of the result register to the result
+multiplexer and the difference subtractors. The `asd_pe_array` row is the
+same path through the PE's model. The worst path between units, in the
+`asd_top` run, goes from `asd_timing` into the PE array with +0.224 ns.
+`asd_qr` is synthesized with its large modules kept and equal copies merged.
 
 The black-box path was checked with `syn/units_check.list`, in which
 `asd_timing` reads its twelve `asd_timing_slot` instances through their
