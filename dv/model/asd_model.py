@@ -801,11 +801,9 @@ class TopModel:
         self.rob_reads = set()
 
         # The last write of an entry before its read must be the reading RE's own
-        entry_writes = {}
-        for cycle, key, _, symbol, k in self.rob_writes:
-            entry_writes.setdefault(key % ROB_DEPTH, []).append((cycle, symbol.index, k))
-        for items in entry_writes.values():
-            items.sort(key=lambda item: item[0])
+        self.rob_entry_writes = {}
+        for item in sorted(self.rob_writes, key=lambda item: item[0]):
+            self.rob_entry_writes.setdefault(item[1] % ROB_DEPTH, []).append(item)
         for symbol in self.symbols:
             if symbol.ignored:
                 continue
@@ -819,10 +817,11 @@ class TopModel:
                 cleared = entry is not None and any(entry[0] <= cycle + 1 < pulse for cycle in self.control.aborts)
                 if entry is None or entry[1] != symbol.seq(k) or entry[0] > pulse - 1 or cleared:
                     raise Unsupported(f"reorder-buffer miss for symbol {symbol.index} k {k}")
-                writer = [item for item in entry_writes[symbol.rob_key(k) % ROB_DEPTH] if item[0] <= pulse - 1][-1]
-                if writer[1:] != (symbol.index, k):
+                writer = [item for item in self.rob_entry_writes[symbol.rob_key(k) % ROB_DEPTH]
+                          if item[0] <= pulse - 1][-1]
+                if (writer[3].index, writer[4]) != (symbol.index, k):
                     raise Unsupported(f"reorder-buffer entry {symbol.rob_key(k) % ROB_DEPTH} written by symbol "
-                                      f"{writer[1]} k {writer[2]} on cycle {writer[0]}, after symbol "
+                                      f"{writer[3].index} k {writer[4]} on cycle {writer[0]}, after symbol "
                                       f"{symbol.index} k {k} and before its read")
                 self.rob_reads.add((symbol.index, k))
                 word = entry[2]
@@ -938,10 +937,7 @@ class TopModel:
                 self.count(f"stale_{kind}")
                 if k >= symbol.live_limit(key_cycle):
                     self.count(f"stale_{kind}_after_cut")
-        per_entry = {}
-        for item in sorted(self.rob_writes, key=lambda item: item[0]):
-            per_entry.setdefault(item[1] % ROB_DEPTH, []).append(item)
-        for items in per_entry.values():
+        for items in self.rob_entry_writes.values():
             for previous, current in zip(items, items[1:]):
                 if (current[3].index, current[4]) not in self.rob_reads or (previous[3].index, previous[4]) in self.rob_reads:
                     continue
@@ -951,7 +947,7 @@ class TopModel:
                     self.count(f"{current[2]}_over_stale_{previous[2]}")
         # Reorder buffer: a read entry whose last write of the other kind is a record never read
         # with the same 16-bit seq, whatever was written in between
-        for items in per_entry.values():
+        for items in self.rob_entry_writes.values():
             last = {}
             for cycle, key, kind, symbol, k in items:
                 family = "word" if kind == "word" else "erasure"
