@@ -301,6 +301,31 @@ package asd_pkg;
     logic last;
   } re_slot_t;
 
+  // QR GAIN CONSTANTS
+  localparam int QR_GAIN_DIGITS = 19;
+
+  // Gain constant in canonical signed digits ({minus, plus}), seven or eight partial products
+  // where the binary constant has up to ten.
+  function automatic logic [2*QR_GAIN_DIGITS-1:0] qr_gain_digits(input logic [17:0] factor);
+    logic [  QR_GAIN_DIGITS:0] rest;
+    logic [QR_GAIN_DIGITS-1:0] plus;
+    logic [QR_GAIN_DIGITS-1:0] minus;
+    rest  = (QR_GAIN_DIGITS + 1)'(factor);
+    plus  = '0;
+    minus = '0;
+    for (int k = 0; k < QR_GAIN_DIGITS; k++) begin
+      if (rest[1:0] == 2'b01) begin
+        plus[k] = 1'b1;
+        rest = rest - 1'b1;
+      end else if (rest[1:0] == 2'b11) begin
+        minus[k] = 1'b1;
+        rest = rest + 1'b1;
+      end
+      rest = rest >> 1;
+    end
+    return {minus, plus};
+  endfunction
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

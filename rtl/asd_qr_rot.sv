@@ -1,5 +1,7 @@
 // Rotation cell of the QR array, replaying the diagonal cell's rotations on one complex element.
-module asd_qr_rot #(
+module asd_qr_rot
+  import asd_pkg::*;
+#(
     parameter  int          W             = 24,
     parameter  int          NUM_ITER      = 16,         // directions replayed, 16 or 14
     parameter  logic [17:0] ENTRY_GAIN    = 18'd24167,
@@ -29,10 +31,9 @@ module asd_qr_rot #(
   localparam int PHASE_FIRST_PAIR = 2;  // after the entry and flip stages
   localparam logic [17:0] GAIN_INVERSE = 18'd39797;
   localparam logic [17:0] GAIN_FORWARD = 18'd107922;
-  localparam int GAIN_DIGITS = 19;
-  localparam logic [2*GAIN_DIGITS-1:0] ENTRY_DIGITS = gain_digits(ENTRY_GAIN);
-  localparam logic [2*GAIN_DIGITS-1:0] INVERSE_DIGITS = gain_digits(GAIN_INVERSE);
-  localparam logic [2*GAIN_DIGITS-1:0] FORWARD_DIGITS = gain_digits(GAIN_FORWARD);
+  localparam logic [2*QR_GAIN_DIGITS-1:0] ENTRY_DIGITS = qr_gain_digits(ENTRY_GAIN);
+  localparam logic [2*QR_GAIN_DIGITS-1:0] INVERSE_DIGITS = qr_gain_digits(GAIN_INVERSE);
+  localparam logic [2*QR_GAIN_DIGITS-1:0] FORWARD_DIGITS = qr_gain_digits(GAIN_FORWARD);
 
   // One micro-rotation of (a, b) in the given direction, returning {a, b}.
   function automatic logic [2*W-1:0] rotate_step(input logic signed [W-1:0] a,
@@ -60,38 +61,16 @@ module asd_qr_rot #(
     return rotate_step(first_step[2*W-1:W], first_step[W-1:0], k + 1, dir[1], skip);
   endfunction
 
-  // Gain constant in canonical signed digits ({minus, plus}), seven or eight partial products
-  // where the binary constant has up to ten.
-  function automatic logic [2*GAIN_DIGITS-1:0] gain_digits(input logic [17:0] factor);
-    logic [  GAIN_DIGITS:0] rest;
-    logic [GAIN_DIGITS-1:0] plus;
-    logic [GAIN_DIGITS-1:0] minus;
-    rest  = (GAIN_DIGITS + 1)'(factor);
-    plus  = '0;
-    minus = '0;
-    for (int k = 0; k < GAIN_DIGITS; k++) begin
-      if (rest[1:0] == 2'b01) begin
-        plus[k] = 1'b1;
-        rest = rest - 1'b1;
-      end else if (rest[1:0] == 2'b11) begin
-        minus[k] = 1'b1;
-        rest = rest + 1'b1;
-      end
-      rest = rest >> 1;
-    end
-    return {minus, plus};
-  endfunction
-
   // Rounded product with a gain constant
   function automatic logic signed [W-1:0] gain(input logic signed [W-1:0] value,
-                                               input logic [2*GAIN_DIGITS-1:0] digits);
+                                               input logic [2*QR_GAIN_DIGITS-1:0] digits);
     logic signed [W+18:0] product;
     product = (W + 19)'(32768);
-    for (int k = 0; k < GAIN_DIGITS; k++) begin
+    for (int k = 0; k < QR_GAIN_DIGITS; k++) begin
       if (digits[k]) begin
         product = product + ((W + 19)'(value) <<< k);
       end
-      if (digits[GAIN_DIGITS+k]) begin
+      if (digits[QR_GAIN_DIGITS+k]) begin
         product = product - ((W + 19)'(value) <<< k);
       end
     end
