@@ -718,10 +718,10 @@ written to ``build/coverage/missed.txt``.
      - Measured
    * - lines of ``rtl/``
      - 90 percent
-     - 94.2 percent of 1,926
+     - 95.5 percent of 1,900
    * - branches of ``rtl/``
      - 90 percent
-     - 97.6 percent of 898
+     - 98.0 percent of 894
    * - cover points of the port checker
      - every one hit
      - 8 of 8
