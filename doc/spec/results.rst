@@ -398,7 +398,7 @@ cycle name different entries.
 
 Each source keeps its records in a RAM of its own, so every source has its
 own write port and a write never waits. A small state per entry, held in
-flops, names the source that wrote the entry last.
+flops, names the source that wrote the entry last and the tag of that write.
 
 .. list-table:: Reorder-buffer storage
    :header-rows: 1
@@ -407,7 +407,8 @@ flops, names the source that wrote the entry last.
      - Per entry
      - Implementation
    * - entry state
-     - empty, LLR word, rotation erasure or dispatcher erasure (2 bits)
+     - empty, LLR word, rotation erasure or dispatcher erasure (2 bits), and
+       the writer's tag (2 bits)
      - flops
    * - word records
      - seq, erasure flag, ``keep`` and data of the LLR word (305 bits)
@@ -419,16 +420,33 @@ flops, names the source that wrote the entry last.
      - seq (16 bits)
      - ``asd_ram_1r1w``, 512 words
 
-A write on cycle c stores its record at the entry in its source's RAM and
-sets the entry state to its source. Every LLR word is written, with or
-without the erasure flag. The state alone decides which record is current.
-A record in another source's RAM is never read while the state names a
-different source, whatever seq it holds, so the last write to an entry wins
-as it would in one shared record. An old record of a flushed RE therefore
-cannot win over a later write to the same entry, even when it holds the same
-16-bit seq. If two sources named the same entry on one cycle, which needs
-that check to be broken, the LLR word would win over the dispatcher erasure
-and that over the rotation erasure.
+A write is taken when ``tim_sym_table[tag].valid`` is set on its cycle for
+the tag it carries. It then stores its record at the entry in its source's
+RAM and sets the entry state to its source and its tag. A write of a tag
+whose table entry is not valid is dropped, and neither the state nor any
+RAM changes. Every LLR word is written, with or without the erasure flag.
+The state alone decides which record is current. A record in another
+source's RAM is never read while the state names a different source,
+whatever seq it holds, so the last write to an entry wins as it would in
+one shared record. An old record of a flushed RE therefore cannot win over
+a later write to the same entry, even when it holds the same 16-bit seq. If
+two sources named the same entry on one cycle, which needs that check to be
+broken, the LLR word would win over the dispatcher erasure and that over
+the rotation erasure.
+
+The state of an entry is retired (set to empty) on every cycle on which
+the table entry of its writer's tag is not valid. A tag is released only
+after the last output slot of its symbol, and it stays free for at least
+49 cycles before another symbol holds it (see the timing section), so the
+current record of an entry always belongs to the symbol that still holds
+the writer's tag. On each cycle an entry takes the first of these that
+applies:
+
+#. an abort sets it to empty,
+#. a read of the entry sets it to empty,
+#. a write that is taken sets it to its source and tag,
+#. a writer's tag that is not valid sets it to empty,
+#. otherwise it keeps its state.
 
 Read and output timing
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -439,10 +457,11 @@ On that cycle the egress reads the state of entry e = seq mod 512 and the
 record at e in each of the three RAMs (the word record from the bank of
 bit 0 of seq).
 
-- Hit: the state names a source, that source's record holds exactly seq,
-  and that source does not write entry e on the read cycle. The word is the
-  record's data and ``keep``, or an erasure word if the state names an
-  erasure source or the word record has its erasure flag set.
+- Hit: the state names a source and the slot's tag, that source's record
+  holds exactly seq, and that source takes no write of entry e on the read
+  cycle. The word is the record's data and ``keep``, or an erasure word if
+  the state names an erasure source or the word record has its erasure flag
+  set.
 - Miss: otherwise. The word is an erasure word, and the egress pulses
   ``egr_regs_fatal`` and ``egr_tim_fatal`` on cycle O_k - EGRESS_LEAD + 1.
 
@@ -450,13 +469,6 @@ The read sets the entry state to empty. This wins over a write of the same
 entry on the read cycle, so such a write is lost. A write on cycle c is seen
 by a read on cycle c + 1 or later, and a read on cycle c sees the state as
 it was before c.
-
-The third condition of a hit is there because the RAM's output for an
-address written on the same cycle is undefined. In legal operation the only
-write that an entry can get on its read cycle is the RE's own late write,
-and that read misses in any case, because the entry then holds an older
-record or none. A write of another RE to the entry on the read cycle would
-break the reorder-buffer capacity check of the timing section.
 
 The outcome of a read of RE seq on cycle c for every order of the writes to
 its entry:
@@ -471,23 +483,28 @@ its entry:
    * - an old record of a flushed RE, then the RE's own write
      - hit on the RE's own record, whichever sources wrote them
    * - the RE's own write, then a write of another RE before c
-     - miss, because the current record holds another seq
+     - miss, because the current record holds another seq or tag
    * - the RE's own write on c only
      - miss, and the write is lost
    * - the RE's own write on c + 1 or later
      - miss, and the entry holds the late record afterwards
    * - the RE's own write, then an abort on c - 1 or earlier
      - miss
+   * - a record of a flushed RE with the same seq, and no write of the RE
+     - miss, because the record holds another tag, or its tag was released
+       and the entry retired since
    * - no write since the entry's last read or an abort
      - miss
 
-The seq compare tells REs apart only within 65,536 sequence numbers. A
-record of a flushed RE stays current until its entry is written or read
-again. If no RE wrote or read that entry for the next 128 passes through
-the buffer, and the RE 65,536 places later then reached its read without
-its own write, that read would hit on the old record. Every RE that gets a
-slot is written before it (see Result collection and E_TAIL), so this needs
-a missing write as well.
+The tag in the entry state tells apart two REs with the same 16-bit seq.
+A cut RE and the RE of the cutting symbol that takes its seq carry
+different tags, because both symbols hold their table entries at the
+decision. Any later RE with that seq and the cut RE's tag, whether it
+follows the cut directly or 65,536 sequence numbers on, belongs to a symbol
+that took the tag after the cut symbol released it, and the release has
+retired every entry that the cut symbol wrote last. A record of a flushed
+RE therefore never makes a read hit, also when the reading RE was never
+written.
 
 A word whose search accepted no leaf (``erasure`` set in the LLR word) is
 an erasure word too, and so is every word read from an erasure record.
@@ -510,6 +527,62 @@ cycle c + 1.
   on cycle O_k - 1. The registers keep the sticky overflow error and
   raise the interrupt.
 
+Writes on the read cycle
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The third condition of a hit is there because the RAM's output for an
+address written on the same cycle is undefined. Let r = O_k - EGRESS_LEAD
+be the read cycle of RE k. Every RE that is not flushed or aborted is
+written exactly once, by one of the three sources, and within the
+specification that write comes well before r:
+
+.. list-table:: Latest write of RE k
+   :header-rows: 1
+
+   * - Source
+     - Latest cycle
+     - From
+   * - rotation erasure
+     - R_k + 9 = r - (W - 17), at most r - 175
+     - rotation timeline, W >= W_MIN = 192
+   * - dispatcher erasure
+     - before D_k - SEARCH_FIXED_LAT, at most r - 146
+     - queue bound of the dispatcher, D_k = O_k - E_TAIL
+   * - LLR word
+     - D_k + COLLECT_MAX + 4 = r - 8
+     - search finished by D_k, collection, LLR unit
+
+The other writes that can reach entry e are those of the REs whose seq
+differs from k's by a multiple of 512, and of the cut and aborted REs:
+
+- The RE 512 places earlier is written before its own read, which comes
+  before r.
+- The RE 512 places later is first written on its R + 9, after r, by the
+  reorder-buffer and joint checks of the timing section.
+- A cut RE writes by T + 56 of the cutting strobe, and the first read of
+  the cutting symbol is on T + L - 8 >= T + 248. A cut RE with a seq 512
+  higher than a kept RE is written after that RE's read, as above.
+- An aborted RE writes on a + 4 at the latest (``tim_abort`` on a, an
+  LLR word from the collector's output register), and no slot of an aborted
+  symbol is pulsed after a. A symbol strobed on a or later has its first
+  read 248 cycles or more after its strobe.
+
+So in operation within these limits no write reaches an entry on its read
+cycle, and the third condition never turns an RE that was searched in time
+into an erasure. It acts in two cases only:
+
+- a source writes later than its timeline allows, for example an LLR word
+  whose search ended after D_k, and the read misses in any case because the
+  word is not there before r;
+- the reorder-buffer capacity bound does not hold, which is the case for W
+  above 58,554 with symbols shorter than 512 REs (see Sequence numbers
+  across a cut in the timing section). The RE 512 places later can then be
+  written before r, and the read misses whether or not that write falls on
+  r.
+
+In both cases the read misses, the word leaves as an erasure and the block
+aborts.
+
 Aborts and flushes
 ^^^^^^^^^^^^^^^^^^
 
@@ -520,6 +593,11 @@ only writes made after a, and a read on cycle a still sees the entry as it
 was before. Words already read, and words in the FIFO, still
 leave. A miss asks for an abort but its own erasure word still leaves on
 O_k.
+
+A record that a cut or aborted RE wrote stays in its entry until the entry
+is read or written again or the RE's tag is released. It never makes a read
+hit, because its tag is not that of any later RE with the same seq until the
+release has retired it.
 
 Counters
 ^^^^^^^^
