@@ -796,42 +796,73 @@ class TopModel:
 
     # EGRESS
 
+    def rob_entry_state(self, index, pulse, read_cycles, abort_cycles):
+        """Current write of a reorder-buffer entry as a read on pulse sees it, and whether its
+        source writes the entry on that cycle. Writes of a tag that is not valid are left out of
+        rob_entry_writes."""
+        writes = self.rob_entry_writes.get(index, [])
+        before = [item for item in writes if item[0] < pulse]
+        if not before:
+            return None, False
+        cycle = before[-1][0]
+        priority = {"word": 0, "search_erasure": 1, "rotation_erasure": 2}
+        writer = min((item for item in before if item[0] == cycle), key=lambda item: priority[item[2]])
+        if any(cycle <= read < pulse for read in read_cycles):
+            return None, False
+        if any(cycle <= abort < pulse for abort in abort_cycles):
+            return None, False
+        # A tag that is not valid on any cycle after the write retires the entry
+        if pulse - 1 > cycle and not writer[3].valid(pulse - 1):
+            return None, False
+        clash = any(item[0] == pulse and item[2] == writer[2] for item in writes)
+        return writer, clash
+
     def egress(self, rob):
         offers = []
         self.rob_reads = set()
 
-        # The last write of an entry before its read must be the reading RE's own
-        self.rob_entry_writes = {}
-        for item in sorted(self.rob_writes, key=lambda item: item[0]):
-            self.rob_entry_writes.setdefault(item[1] % ROB_DEPTH, []).append(item)
+        # Reads in slot order, then the entry state of each read as the results section defines it
+        reads = []
         for symbol in self.symbols:
             if symbol.ignored:
                 continue
-            cfg = symbol.cfg
             for k in range(symbol.cfg["re_count"]):
                 pulse = symbol.output_slot(k) - EGRESS_LEAD
-                limit = symbol.live_limit(pulse)
-                if k >= limit or not symbol.valid(pulse):
-                    continue
-                entry = rob.get((symbol.index, k))
-                cleared = entry is not None and any(entry[0] <= cycle + 1 < pulse for cycle in self.control.aborts)
-                if entry is None or entry[1] != symbol.seq(k) or entry[0] > pulse - 1 or cleared:
-                    raise Unsupported(f"reorder-buffer miss for symbol {symbol.index} k {k}")
-                writer = [item for item in self.rob_entry_writes[symbol.rob_key(k) % ROB_DEPTH]
-                          if item[0] <= pulse - 1][-1]
-                if (writer[3].index, writer[4]) != (symbol.index, k):
-                    raise Unsupported(f"reorder-buffer entry {symbol.rob_key(k) % ROB_DEPTH} written by symbol "
-                                      f"{writer[3].index} k {writer[4]} on cycle {writer[0]}, after symbol "
-                                      f"{symbol.index} k {k} and before its read")
-                self.rob_reads.add((symbol.index, k))
-                word = entry[2]
-                if word is None:
-                    data, keep, erasure = 0, llr.erasure_keep(cfg["layers"], cfg["mods"]), 1
-                else:
-                    data, keep, erasure = word["data"], word["keep"], word["erasure"]
-                tuser = erasure << 16 | symbol.symbol << 12 | k
-                last = int(k + 1 == limit)
-                offers.append((symbol.output_slot(k), tuser, last, keep, data, erasure))
+                if k < symbol.live_limit(pulse) and symbol.valid(pulse):
+                    reads.append((pulse, symbol, k))
+        reads.sort(key=lambda item: item[0])
+        self.rob_entry_writes = {}
+        for item in sorted(self.rob_writes, key=lambda item: item[0]):
+            if self.entry_at(item[3].tag, item[0]) is item[3]:
+                self.rob_entry_writes.setdefault(item[1] % ROB_DEPTH, []).append(item)
+        read_cycles = {}
+        for pulse, symbol, k in reads:
+            read_cycles.setdefault(symbol.rob_key(k) % ROB_DEPTH, []).append(pulse)
+        abort_cycles = sorted(cycle + 1 for cycle in self.control.aborts)
+
+        for pulse, symbol, k in reads:
+            cfg = symbol.cfg
+            limit = symbol.live_limit(pulse)
+            index = symbol.rob_key(k) % ROB_DEPTH
+            writer, clash = self.rob_entry_state(index, pulse, read_cycles[index], abort_cycles)
+            hit = (writer is not None and writer[3].tag == symbol.tag
+                   and writer[3].seq(writer[4]) == symbol.seq(k) and not clash)
+            if not hit:
+                raise Unsupported(f"reorder-buffer miss for symbol {symbol.index} k {k}")
+            if (writer[3].index, writer[4]) != (symbol.index, k):
+                raise Unsupported(f"reorder-buffer entry {index} written by symbol "
+                                  f"{writer[3].index} k {writer[4]} on cycle {writer[0]} "
+                                  f"hits for symbol {symbol.index} k {k}")
+            entry = rob[(symbol.index, k)]
+            self.rob_reads.add((symbol.index, k))
+            word = entry[2]
+            if word is None:
+                data, keep, erasure = 0, llr.erasure_keep(cfg["layers"], cfg["mods"]), 1
+            else:
+                data, keep, erasure = word["data"], word["keep"], word["erasure"]
+            tuser = erasure << 16 | symbol.symbol << 12 | k
+            last = int(k + 1 == limit)
+            offers.append((symbol.output_slot(k), tuser, last, keep, data, erasure))
         offers.sort()
 
         # Egress FIFO against the sink's ready levels
