@@ -8,7 +8,7 @@ module asd_egress
     input logic clk,
     input logic rst_n,
 
-    // Only the symbol index and the layout of the configuration are read.
+    // Only the valid bits, the symbol index and the layout of the configuration are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input sym_entry_t [NUM_SYM_TAGS-1:0] tim_sym_table,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -113,6 +113,11 @@ module asd_egress
   endfunction
 
   // WRITE REQUESTS
+  // A write of a tag whose table entry is not valid is dropped before the RAMs and the state.
+  logic [NUM_SYM_TAGS-1:0] tag_valid;
+  logic word_take;
+  logic rot_take;
+  logic disp_take;
   logic [ROB_INDEX_W-1:0] word_index;
   logic [ROB_INDEX_W-1:0] rot_index;
   logic [ROB_INDEX_W-1:0] disp_index;
@@ -122,19 +127,30 @@ module asd_egress
   logic [ROB_ENTRIES-1:0] disp_select;
   logic [ROB_ENTRIES-1:0] read_select;
 
-  assign word_index  = llr_egr_word.seq[ROB_INDEX_W-1:0];
-  assign rot_index   = rot_egr_erase.seq[ROB_INDEX_W-1:0];
-  assign disp_index  = disp_egr_erase.seq[ROB_INDEX_W-1:0];
-  assign read_index  = tim_egr_slot.seq[ROB_INDEX_W-1:0];
+  for (genvar tag = 0; tag < NUM_SYM_TAGS; tag++) begin : g_tag_valid
+    assign tag_valid[tag] = tim_sym_table[tag].valid;
+  end
 
-  assign word_select = llr_egr_word_valid ? entry_select(word_index) : '0;
-  assign rot_select  = rot_egr_erase_valid ? entry_select(rot_index) : '0;
-  assign disp_select = disp_egr_erase_valid ? entry_select(disp_index) : '0;
+  assign word_take = llr_egr_word_valid && tag_valid[llr_egr_word.tag];
+  assign rot_take = rot_egr_erase_valid && tag_valid[rot_egr_erase.tag];
+  assign disp_take = disp_egr_erase_valid && tag_valid[disp_egr_erase.tag];
+
+  assign word_index = llr_egr_word.seq[ROB_INDEX_W-1:0];
+  assign rot_index = rot_egr_erase.seq[ROB_INDEX_W-1:0];
+  assign disp_index = disp_egr_erase.seq[ROB_INDEX_W-1:0];
+  assign read_index = tim_egr_slot.seq[ROB_INDEX_W-1:0];
+
+  assign word_select = word_take ? entry_select(word_index) : '0;
+  assign rot_select = rot_take ? entry_select(rot_index) : '0;
+  assign disp_select = disp_take ? entry_select(disp_index) : '0;
   assign read_select = tim_egr_slot_valid ? entry_select(read_index) : '0;
 
   // ENTRY STATE
-  // A read or an abort empties the entry and wins over a write on the same cycle.
-  source_e [ROB_ENTRIES-1:0] entry_source_q;
+  // A read or an abort empties the entry and wins over a write on the same cycle. An entry whose
+  // writer's tag is not valid is emptied too, so a record of a flushed RE is gone by the time
+  // its tag comes back with a new symbol.
+  source_e  [ROB_ENTRIES-1:0] entry_source_q;
+  sym_tag_t [ROB_ENTRIES-1:0] entry_tag_q;  // tag of the last write, meaningful while not empty
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -151,7 +167,21 @@ module asd_egress
           entry_source_q[entry] <= SOURCE_DISP;
         end else if (rot_select[entry]) begin
           entry_source_q[entry] <= SOURCE_ROT;
+        end else if (!tag_valid[entry_tag_q[entry]]) begin
+          entry_source_q[entry] <= SOURCE_EMPTY;
         end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < ROB_ENTRIES; entry++) begin
+      if (word_select[entry]) begin
+        entry_tag_q[entry] <= llr_egr_word.tag;
+      end else if (disp_select[entry]) begin
+        entry_tag_q[entry] <= disp_egr_erase.tag;
+      end else if (rot_select[entry]) begin
+        entry_tag_q[entry] <= rot_egr_erase.tag;
       end
     end
   end
@@ -175,7 +205,7 @@ module asd_egress
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     assign bank_read[bank]  = tim_egr_slot_valid && (read_bank == 1'(bank));
-    assign bank_write[bank] = llr_egr_word_valid && (llr_egr_word.seq[0] == 1'(bank));
+    assign bank_write[bank] = word_take && (llr_egr_word.seq[0] == 1'(bank));
 
     asd_ram_1r1w #(
         .DEPTH(BANK_DEPTH),
@@ -203,7 +233,7 @@ module asd_egress
       .re   (tim_egr_slot_valid),
       .raddr(read_index),
       .rdata(rot_rdata),
-      .we   (rot_egr_erase_valid),
+      .we   (rot_take),
       .waddr(rot_index),
       .wdata(rot_egr_erase.seq)
   );
@@ -216,7 +246,7 @@ module asd_egress
       .re   (tim_egr_slot_valid),
       .raddr(read_index),
       .rdata(disp_rdata),
-      .we   (disp_egr_erase_valid),
+      .we   (disp_take),
       .waddr(disp_index),
       .wdata(disp_egr_erase.seq)
   );
@@ -236,13 +266,15 @@ module asd_egress
   logic [KEEP_W-1:0] r1_erase_keep;
   logic [SYMIDX_W-1:0] r1_symbol;
 
-  assign read_source = entry_source_q[read_index];
+  // An entry written last by another tag counts as empty for this read.
+  assign read_source = (entry_tag_q[read_index] == tim_egr_slot.tag) ?
+      entry_source_q[read_index] : SOURCE_EMPTY;
 
   always_comb begin
     case (read_source)
-      SOURCE_WORD: read_clash = llr_egr_word_valid && (word_index == read_index);
-      SOURCE_ROT: read_clash = rot_egr_erase_valid && (rot_index == read_index);
-      SOURCE_DISP: read_clash = disp_egr_erase_valid && (disp_index == read_index);
+      SOURCE_WORD: read_clash = word_take && (word_index == read_index);
+      SOURCE_ROT: read_clash = rot_take && (rot_index == read_index);
+      SOURCE_DISP: read_clash = disp_take && (disp_index == read_index);
       default: read_clash = 1'b0;
     endcase
   end

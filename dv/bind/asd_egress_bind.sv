@@ -4,6 +4,7 @@ bind asd_egress asd_egress_chk #(
 ) u_asd_egress_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .tim_sym_table(tim_sym_table),
     .tim_abort(tim_abort),
     .tim_egr_slot_valid(tim_egr_slot_valid),
     .tim_egr_slot(tim_egr_slot),

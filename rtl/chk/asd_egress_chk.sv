@@ -7,6 +7,10 @@ module asd_egress_chk
 ) (
     input logic clk,
     input logic rst_n,
+    // Only the valid bits of the table are checked here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sym_entry_t [NUM_SYM_TAGS-1:0] tim_sym_table,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic tim_abort,
     input logic tim_egr_slot_valid,
     // Only the sequence numbers of the slot and the writes are checked here.
@@ -38,6 +42,20 @@ module asd_egress_chk
   logic [ROB_INDEX_W-1:0] rot_index;
   logic [ROB_INDEX_W-1:0] disp_index;
 
+  // Writes of a tag that is not valid are dropped
+  logic [NUM_SYM_TAGS-1:0] tag_valid;
+  logic word_take;
+  logic rot_take;
+  logic disp_take;
+
+  always_comb begin
+    for (int tag = 0; tag < NUM_SYM_TAGS; tag++) tag_valid[tag] = tim_sym_table[tag].valid;
+  end
+
+  assign word_take  = llr_egr_word_valid && tag_valid[llr_egr_word.tag];
+  assign rot_take   = rot_egr_erase_valid && tag_valid[rot_egr_erase.tag];
+  assign disp_take  = disp_egr_erase_valid && tag_valid[disp_egr_erase.tag];
+
   assign word_index = llr_egr_word.seq[ROB_INDEX_W-1:0];
   assign rot_index  = rot_egr_erase.seq[ROB_INDEX_W-1:0];
   assign disp_index = disp_egr_erase.seq[ROB_INDEX_W-1:0];
@@ -53,55 +71,78 @@ module asd_egress_chk
   logic [ROB_ENTRIES-1:0] data_written_q;
   writer_e writer_q[ROB_ENTRIES];
   re_seq_t written_seq_q[ROB_ENTRIES];
+  sym_tag_t written_tag_q[ROB_ENTRIES];
+  logic [ROB_ENTRIES-1:0] ever_written_q;
+  logic [ROB_ENTRIES-1:0] tag_lapsed_q;  // writer's tag not valid on some cycle since the write
   logic [AXI_DATA_W-1:0] written_data_q[ROB_ENTRIES];
   logic [ROB_INDEX_W-1:0] read_index;
   logic slot_clash;
   logic slot_hit;
   logic slot_data;
+  logic slot_own;
 
   assign read_index = tim_egr_slot.seq[ROB_INDEX_W-1:0];
 
   // The last writer overwriting its own record on the read cycle makes the read a miss
   always_comb begin
     case (writer_q[read_index])
-      WRITER_WORD: slot_clash = llr_egr_word_valid && word_index == read_index;
-      WRITER_ROT: slot_clash = rot_egr_erase_valid && rot_index == read_index;
-      default: slot_clash = disp_egr_erase_valid && disp_index == read_index;
+      WRITER_WORD: slot_clash = word_take && word_index == read_index;
+      WRITER_ROT: slot_clash = rot_take && rot_index == read_index;
+      default: slot_clash = disp_take && disp_index == read_index;
     endcase
   end
 
   assign slot_hit = written_q[read_index] && written_seq_q[read_index] == tim_egr_slot.seq &&
-      !slot_clash;
+      written_tag_q[read_index] == tim_egr_slot.tag && !slot_clash;
+  assign slot_own = ever_written_q[read_index] && !tag_lapsed_q[read_index] &&
+      written_tag_q[read_index] == tim_egr_slot.tag;
   assign slot_data = slot_hit && data_written_q[read_index];
 
   // An LLR word takes precedence over an erasure of the same entry on one cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_q <= '0;
-    end else if (tim_abort) begin
-      written_q <= '0;
+      ever_written_q <= '0;
     end else begin
-      if (rot_egr_erase_valid) begin
+      for (int entry = 0; entry < ROB_ENTRIES; entry++) begin
+        if (!tag_valid[written_tag_q[entry]]) begin
+          written_q[entry] <= 1'b0;
+          tag_lapsed_q[entry] <= 1'b1;
+        end
+      end
+      if (rot_take) begin
         written_q[rot_index] <= 1'b1;
+        ever_written_q[rot_index] <= 1'b1;
+        tag_lapsed_q[rot_index] <= 1'b0;
         data_written_q[rot_index] <= 1'b0;
         writer_q[rot_index] <= WRITER_ROT;
         written_seq_q[rot_index] <= rot_egr_erase.seq;
+        written_tag_q[rot_index] <= rot_egr_erase.tag;
       end
-      if (disp_egr_erase_valid) begin
+      if (disp_take) begin
         written_q[disp_index] <= 1'b1;
+        ever_written_q[disp_index] <= 1'b1;
+        tag_lapsed_q[disp_index] <= 1'b0;
         data_written_q[disp_index] <= 1'b0;
         writer_q[disp_index] <= WRITER_DISP;
         written_seq_q[disp_index] <= disp_egr_erase.seq;
+        written_tag_q[disp_index] <= disp_egr_erase.tag;
       end
-      if (llr_egr_word_valid) begin
+      if (word_take) begin
         written_q[word_index] <= 1'b1;
+        ever_written_q[word_index] <= 1'b1;
+        tag_lapsed_q[word_index] <= 1'b0;
         data_written_q[word_index] <= !llr_egr_word.erasure;
         writer_q[word_index] <= WRITER_WORD;
         written_seq_q[word_index] <= llr_egr_word.seq;
+        written_tag_q[word_index] <= llr_egr_word.tag;
         written_data_q[word_index] <= llr_egr_word.data;
       end
       if (tim_egr_slot_valid) begin
         written_q[read_index] <= 1'b0;
+      end
+      if (tim_abort) begin
+        written_q <= '0;
       end
     end
   end
@@ -111,6 +152,7 @@ module asd_egress_chk
 
   logic [OFFER_STAGE:0] read_pipe_q;
   logic hit_q;
+  logic own_q;
   logic [OFFER_STAGE:0] data_pipe_q;
   re_index_t read_k_pipe_q[OFFER_STAGE+1];
   logic [AXI_DATA_W-1:0] read_data_pipe_q[OFFER_STAGE+1];
@@ -129,6 +171,7 @@ module asd_egress_chk
 
   always_ff @(posedge clk) begin
     hit_q <= slot_hit;
+    own_q <= slot_own;
     data_pipe_q <= {data_pipe_q[OFFER_STAGE-1:0], slot_data};
     read_k_pipe_q[0] <= tim_egr_slot.k;
     read_data_pipe_q[0] <= written_data_q[read_index];
@@ -209,7 +252,10 @@ module asd_egress_chk
   // WRITES
   a_word_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
-    llr_egr_word_valid |-> bank_write[llr_egr_word.seq[0]]);
+    word_take |-> bank_write[llr_egr_word.seq[0]]);
+
+  a_dropped_word_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n) !word_take |-> bank_write == '0);
 
   a_word_rot_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -244,6 +290,9 @@ module asd_egress_chk
   // NOTHING LOST OR DUPLICATED
   a_miss_iff_not_written :
   assert property (@(posedge clk) disable iff (!rst_n) egr_tim_fatal == (read_pipe_q[0] && !hit_q));
+
+  a_no_hit_on_stale :
+  assert property (@(posedge clk) disable iff (!rst_n) read_pipe_q[0] && !egr_tim_fatal |-> own_q);
 
   a_drop_only_when_full :
   assert property (@(posedge clk) disable iff (!rst_n) egr_regs_drop == (offer && fifo_full));
