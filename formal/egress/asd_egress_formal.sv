@@ -7,6 +7,10 @@ module asd_egress_formal
     input logic       read_in,
     input logic       last_in,
     input logic [1:0] source_in,        // 0 none, 1 LLR word, 2 rotation, 3 dispatcher
+    input logic [1:0] read_tag_in,
+    input logic [1:0] word_tag_in,      // tag of the LLR word or the dispatcher erasure
+    input logic [1:0] rot_tag_in,
+    input logic [3:0] tag_valid_in,
     input logic [2:0] write_ahead_in,
     input logic       word_erasure_in,
     input logic [7:0] byte_in,
@@ -31,14 +35,17 @@ module asd_egress_formal
   assign rst_n = (reset_count_q == 2'd3);
 
   // SYMBOL TABLE
+  // Any tag can be valid or not on any cycle, so a tag can also come back after one cycle.
   sym_entry_t [NUM_SYM_TAGS-1:0] table_entries;
 
   always_comb begin
     table_entries = '0;
-    table_entries[0].valid = 1'b1;
-    table_entries[0].symbol = 4'd5;
-    table_entries[0].cfg.layers = 3'd1;
-    table_entries[0].cfg.mods = '0;
+    for (int tag = 0; tag < NUM_SYM_TAGS; tag++) begin
+      table_entries[tag].valid = tag_valid_in[tag];
+      table_entries[tag].symbol = 4'd5;
+      table_entries[tag].cfg.layers = 3'd1;
+      table_entries[tag].cfg.mods = '0;
+    end
   end
 
   // READS, ONE SEQUENCE NUMBER AFTER ANOTHER, AT LEAST TWO CYCLES APART
@@ -51,6 +58,7 @@ module asd_egress_formal
 
   always_comb begin
     slot = '0;
+    slot.tag = read_tag_in;
     slot.seq = read_seq_q;
     slot.k = re_index_t'(read_seq_q);
     slot.last = last_in;
@@ -62,6 +70,9 @@ module asd_egress_formal
   logic word_valid;
   logic erase_valid;
   logic rot_valid;
+  logic word_taken;
+  logic erase_taken;
+  logic rot_taken;
   logic [ENTRIES-1:0] written_q = '0;  // indexed by seq mod 8, since the last read of the entry
 
   assign word_seq = read_seq_q + re_seq_t'(write_ahead_in);
@@ -69,6 +80,9 @@ module asd_egress_formal
   assign word_valid = rst_n && (source_in == 2'd1);
   assign erase_valid = rst_n && (source_in == 2'd3);
   assign rot_valid = rst_n && rot_in;
+  assign word_taken = word_valid && tag_valid_in[word_tag_in];
+  assign erase_taken = erase_valid && tag_valid_in[word_tag_in];
+  assign rot_taken = rot_valid && tag_valid_in[rot_tag_in];
 
   llr_word_t word;
   erasure_t  erase_record;
@@ -77,15 +91,18 @@ module asd_egress_formal
   always_comb begin
     word = '0;
     word.seq = word_seq;
+    word.tag = word_tag_in;
     word.k = re_index_t'(word_seq);
     word.erasure = word_erasure_in;
     word.keep = '1;
     word.data = word_erasure_in ? '0 : {KEEP_W{byte_in}};
     erase_record = '0;
     erase_record.seq = word_seq;
+    erase_record.tag = word_tag_in;
     erase_record.k = re_index_t'(word_seq);
     rot_record = '0;
     rot_record.seq = rot_seq;
+    rot_record.tag = rot_tag_in;
     rot_record.k = re_index_t'(rot_seq);
   end
 
@@ -135,8 +152,13 @@ module asd_egress_formal
   logic [ENTRIES-1:0][1:0] writer_q;  // source of the last write, coded as source_in
   logic [ENTRIES-1:0][7:0] byte_q;
   logic [ENTRIES-1:0] rewritten_q = '0;  // written again by another source before the read
+  logic [ENTRIES-1:0][1:0] tag_q;  // tag of the last write
+  logic [ENTRIES-1:0] ever_written_q = '0;
+  logic [ENTRIES-1:0] lapsed_q;  // the writer's tag was not valid on some cycle since the write
   logic clash;
   logic hit;
+  logic own;
+  logic other_tag;
   logic [2:0] read_index;
   logic [2:0] word_index;
   logic [2:0] rot_index;
@@ -148,35 +170,47 @@ module asd_egress_formal
   // The last writer rewriting the entry on the read cycle makes the read a miss
   always_comb begin
     case (writer_q[read_index])
-      2'd1: clash = word_valid && word_index == read_index;
-      2'd2: clash = rot_valid && rot_index == read_index;
-      default: clash = erase_valid && word_index == read_index;
+      2'd1: clash = word_taken && word_index == read_index;
+      2'd2: clash = rot_taken && rot_index == read_index;
+      default: clash = erase_taken && word_index == read_index;
     endcase
   end
 
-  assign hit = written_q[read_index] && !clash;
+  assign hit = written_q[read_index] && tag_q[read_index] == read_tag_in && !clash;
+  assign own = ever_written_q[read_index] && !lapsed_q[read_index] &&
+      tag_q[read_index] == read_tag_in;
+  assign other_tag = ever_written_q[read_index] && tag_q[read_index] != read_tag_in;
 
   always_ff @(posedge clk) begin
     read_before_q <= slot_valid;
     if (slot_valid) read_seq_q <= read_seq_q + 1'b1;
-    if (abort_in && rst_n) begin
-      written_q <= '0;
-    end else begin
-      if (word_valid || erase_valid) begin
-        written_q[word_index] <= 1'b1;
-        data_entry_q[word_index] <= word_valid && !word_erasure_in;
-        writer_q[word_index] <= source_in;
-        byte_q[word_index] <= byte_in;
-        rewritten_q[word_index] <= written_q[word_index] && writer_q[word_index] != source_in;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (!tag_valid_in[tag_q[entry]]) begin
+        written_q[entry] <= 1'b0;
+        lapsed_q[entry]  <= 1'b1;
       end
-      if (rot_valid) begin
-        written_q[rot_index] <= 1'b1;
-        data_entry_q[rot_index] <= 1'b0;
-        writer_q[rot_index] <= 2'd2;
-        rewritten_q[rot_index] <= written_q[rot_index] && writer_q[rot_index] != 2'd2;
-      end
-      if (slot_valid) written_q[read_index] <= 1'b0;
     end
+    if (word_taken || erase_taken) begin
+      written_q[word_index] <= 1'b1;
+      ever_written_q[word_index] <= 1'b1;
+      lapsed_q[word_index] <= 1'b0;
+      tag_q[word_index] <= word_tag_in;
+      data_entry_q[word_index] <= word_valid && !word_erasure_in;
+      writer_q[word_index] <= source_in;
+      byte_q[word_index] <= byte_in;
+      rewritten_q[word_index] <= written_q[word_index] && writer_q[word_index] != source_in;
+    end
+    if (rot_taken) begin
+      written_q[rot_index] <= 1'b1;
+      ever_written_q[rot_index] <= 1'b1;
+      lapsed_q[rot_index] <= 1'b0;
+      tag_q[rot_index] <= rot_tag_in;
+      data_entry_q[rot_index] <= 1'b0;
+      writer_q[rot_index] <= 2'd2;
+      rewritten_q[rot_index] <= written_q[rot_index] && writer_q[rot_index] != 2'd2;
+    end
+    if (slot_valid) written_q[read_index] <= 1'b0;
+    if (abort_in && rst_n) written_q <= '0;
   end
 
   // READ OUTCOME AND ITS WORD ON O_k
@@ -184,6 +218,7 @@ module asd_egress_formal
   logic [LEAD-1:0] read_pipe_q = '0;
   logic [LEAD-1:0][K_W-1:0] k_pipe_q;
   logic [LEAD-1:0] hit_pipe_q;
+  logic own_q;
   logic [LEAD-1:0] data_pipe_q;
   logic [LEAD-1:0][7:0] byte_pipe_q;
 
@@ -191,6 +226,7 @@ module asd_egress_formal
     read_pipe_q <= {read_pipe_q[LEAD-2:0], slot_valid};
     k_pipe_q <= {k_pipe_q[LEAD-2:0], slot.k};
     hit_pipe_q <= {hit_pipe_q[LEAD-2:0], hit};
+    own_q <= own;
     data_pipe_q <= {data_pipe_q[LEAD-2:0], hit && data_entry_q[read_index]};
     byte_pipe_q <= {byte_pipe_q[LEAD-2:0], byte_q[read_index]};
   end
@@ -239,6 +275,7 @@ module asd_egress_formal
   always_comb begin
     if (rst_n) begin
       assume (!(rot_valid && (word_valid || erase_valid)) || rot_index != word_index);
+      assume (!slot_valid || tag_valid_in[read_tag_in]);
     end
   end
 
@@ -248,6 +285,8 @@ module asd_egress_formal
       // A miss is reported exactly when the entry was not written since its last read, or its
       // last writer writes it again on the read cycle
       p_miss_iff_not_written : assert (egr_tim_fatal == (read_pipe_q[0] && !hit_pipe_q[0]));
+      // A read hits only on a record of its own tag written since that tag was last not valid
+      p_no_hit_on_stale : assert (!(read_pipe_q[0] && !egr_tim_fatal) || own_q);
       // Drops only at a full FIFO, so no accepted word is lost
       p_drop_only_when_full : assert (egr_regs_drop == (offer && held_q == 3'(FIFO_DEPTH)));
       // No word without an accepted read, and words leave once, in order
@@ -273,6 +312,9 @@ module asd_egress_formal
       cover (egr_tim_fatal);
       cover (slot_valid && clash);
       cover (slot_valid && hit && rewritten_q[read_index]);
+      cover (slot_valid && other_tag && written_q[read_index]);
+      cover (slot_valid && ever_written_q[read_index] && lapsed_q[read_index] &&
+             tag_q[read_index] == read_tag_in);
     end
   end
 
