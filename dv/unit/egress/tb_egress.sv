@@ -30,6 +30,12 @@ module tb_egress;
   } re_t;
 
   typedef struct {
+    int tag;
+    longint first;
+    longint last;
+  } window_t;
+
+  typedef struct {
     int index;
     logic [AXI_DATA_W-1:0] data;
     logic [KEEP_W-1:0] keep;
@@ -96,6 +102,7 @@ module tb_egress;
   int rot_at[longint];
   int disp_at[longint];
   bit abort_at[longint];
+  window_t tag_down[$];  // cycles on which a tag's table entry is not valid
   bit ready_low[longint];
   bit ready_random;
   longint end_cycle;
@@ -138,6 +145,7 @@ module tb_egress;
     rot_at.delete();
     disp_at.delete();
     abort_at.delete();
+    tag_down.delete();
     ready_low.delete();
     ready_random = 1'b0;
     end_cycle = 0;
@@ -216,9 +224,117 @@ module tb_egress;
     plan[index].write_cycle = cycle;
   endtask
 
+  // Puts a write on exactly one cycle, outside the rules that place_write keeps.
+  task automatic put_write(input int index, input source_e source, input longint cycle);
+    if (source == SOURCE_ROT) begin
+      if (rot_at.exists(cycle)) $fatal(1, "rotation write taken on cycle %0d", cycle);
+      rot_at[cycle] = index;
+    end else if (source == SOURCE_DISP) begin
+      if (disp_at.exists(cycle)) $fatal(1, "dispatcher write taken on cycle %0d", cycle);
+      disp_at[cycle] = index;
+    end else begin
+      if (word_at.exists(cycle)) $fatal(1, "word write taken on cycle %0d", cycle);
+      word_at[cycle] = index;
+    end
+    plan[index].source = source;
+    plan[index].write_cycle = cycle;
+  endtask
+
+  // A second record of an RE under its own seq and tag, never read, with data of its own
+  function automatic int add_copy(input int index);
+    re_t copy;
+    copy = plan[index];
+    copy.read = 1'b0;
+    copy.source = SOURCE_NONE;
+    copy.write_cycle = -1;
+    for (int word = 0; word < AXI_DATA_W / 32; word++) copy.data[32*word+:32] = $urandom;
+    for (int n = 0; n < KEEP_W; n++) if (!copy.keep[n]) copy.data[8*n+:8] = 8'h00;
+    plan.push_back(copy);
+    return plan.size() - 1;
+  endfunction
+
   // EXPECTED WORDS
   word_t offers[longint];
   int fatal_expected[longint];
+
+  function automatic bit tag_valid_at(input int tag, input longint cycle);
+    foreach (tag_down[window]) begin
+      if (tag_down[window].tag == tag && cycle >= tag_down[window].first &&
+          cycle <= tag_down[window].last) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int entry_of(input int index);
+    return plan[index].seq % ROB_DEPTH;
+  endfunction
+
+  // LLR words with and without the erasure flag come from one source
+  function automatic bit same_source(input source_e first, input source_e second);
+    if (first == SOURCE_LLR_ERASURE) first = SOURCE_LLR;
+    if (second == SOURCE_LLR_ERASURE) second = SOURCE_LLR;
+    return first == second;
+  endfunction
+
+  function automatic int source_rank(input source_e source);
+    case (source)
+      SOURCE_LLR, SOURCE_LLR_ERASURE: return 0;
+      SOURCE_DISP: return 1;
+      default: return 2;
+    endcase
+  endfunction
+
+  // Entry state seen by the read of plan entry index on its read cycle: the plan index of the
+  // current write, or -1 when the entry is empty or the read misses
+  function automatic int current_write(input int index, input longint read_cycle);
+    int last;
+    last = -1;
+    foreach (plan[other]) begin
+      if (plan[other].source == SOURCE_NONE || entry_of(other) != entry_of(index)) continue;
+      if (plan[other].write_cycle >= read_cycle) continue;
+      if (!tag_valid_at(plan[other].tag, plan[other].write_cycle)) continue;
+      if (last < 0 || plan[other].write_cycle > plan[last].write_cycle ||
+          (plan[other].write_cycle == plan[last].write_cycle &&
+           source_rank(
+              plan[other].source
+          ) < source_rank(
+              plan[last].source
+          ))) begin
+        last = other;
+      end
+    end
+    if (last < 0) return -1;
+
+    // Emptied by a read, an abort or a cycle without its tag
+    foreach (plan[other]) begin
+      longint other_read;
+      if (!plan[other].read || entry_of(other) != entry_of(index)) continue;
+      other_read = plan[other].out_cycle - LEAD;
+      if (other_read >= plan[last].write_cycle && other_read < read_cycle) return -1;
+    end
+    foreach (abort_at[cycle]) begin
+      if (cycle >= plan[last].write_cycle && cycle < read_cycle) return -1;
+    end
+    for (longint cycle = plan[last].write_cycle + 1; cycle < read_cycle; cycle++) begin
+      if (!tag_valid_at(plan[last].tag, cycle)) return -1;
+    end
+
+    // Another RE's record, or its source writing the entry again on the read cycle
+    if (plan[last].seq != plan[index].seq || plan[last].tag != plan[index].tag) return -1;
+    foreach (plan[other]) begin
+      if (plan[other].source == SOURCE_NONE || entry_of(other) != entry_of(index)) continue;
+      if (plan[other].write_cycle == read_cycle && same_source(
+              plan[other].source, plan[last].source
+          ) && tag_valid_at(
+              plan[other].tag, read_cycle
+          )) begin
+        return -1;
+      end
+    end
+    return last;
+  endfunction
 
   task automatic build_expected();
     offers.delete();
@@ -227,20 +343,17 @@ module tb_egress;
       re_t re;
       word_t word;
       longint read_cycle;
-      bit hit;
+      int writer;
       bit erasure;
       re = plan[index];
       if (!re.read) continue;
       read_cycle = re.out_cycle - LEAD;
-      hit = (re.source != SOURCE_NONE) && (re.write_cycle < read_cycle);
-      foreach (abort_at[cycle]) begin
-        if (cycle >= re.write_cycle && cycle < read_cycle) hit = 1'b0;
-      end
-      erasure = !hit || (re.source != SOURCE_LLR);
-      if (!hit) fatal_expected[read_cycle+1] = index;
+      writer = current_write(index, read_cycle);
+      erasure = (writer < 0) || (plan[writer].source != SOURCE_LLR);
+      if (writer < 0) fatal_expected[read_cycle+1] = index;
       word.index = index;
-      word.data = erasure ? '0 : re.data;
-      word.keep = erasure ? layout_keep(2'(re.tag)) : re.keep;
+      word.data = erasure ? '0 : plan[writer].data;
+      word.keep = erasure ? layout_keep(2'(re.tag)) : plan[writer].keep;
       word.user = {erasure, SYMIDX_W'(symbol_of_tag[re.tag]), K_W'(re.k)};
       word.last = re.last;
       word.out_cycle = re.out_cycle;
@@ -259,6 +372,8 @@ module tb_egress;
     disp_egr_erase_valid = 1'b0;
     disp_egr_erase = '0;
     tim_abort = abort_at.exists(cycle);
+    for (int tag = 0; tag < NUM_SYM_TAGS; tag++)
+      tim_sym_table[tag].valid = tag_valid_at(tag, cycle);
     if (slot_at.exists(cycle)) begin
       re_t re;
       re = plan[slot_at[cycle]];
@@ -629,6 +744,123 @@ module tb_egress;
     run("entry_twice");
   endtask
 
+  // Symbol 0 on tag 0 is cut after RE 31, and its cut REs are written but never read. Symbol 1
+  // on tag 1 takes the seq of REs 32 to 47, and symbol 2 takes those of REs 48 to 63 on tag 0
+  // after tag 0 was released. Odd REs of symbols 1 and 2 are never written, so their reads find
+  // only the cut records and must miss. A write of tag 3, whose entry is never valid, lands
+  // between the write and the read of RE 0 of symbol 1 and must change nothing.
+  task automatic scenario_flushed_records();
+    int old_first;
+    int cut_first;
+    int other_first;
+    int reuse_first;
+    int rogue;
+    longint release_cycle;
+    int fatals_before;
+    int missing;
+    clear_plan();
+    set_tag(0, 4, 32'hE4, 2);
+    set_tag(1, 2, 32'h05, 7);
+    set_tag(3, 1, 32'h00, 4);
+    old_first = add_symbol(0, 10, 300, 32'h0002_0000, 64, 6000);
+    cut_first = old_first + 32;
+    for (int index = old_first; index < cut_first; index++) begin
+      place_write(index, source_of(plan[index].k), plan[index].out_cycle - LEAD - 250,
+                  plan[index].out_cycle - LEAD - 1);
+    end
+    for (int index = cut_first; index < old_first + 64; index++) begin
+      slot_at.delete(plan[index].out_cycle - LEAD);
+      plan[index].read = 1'b0;
+      place_write(index, source_of(plan[index].k + plan[index].k / 4), 0, 60);
+    end
+    other_first =
+        add_symbol(1, plan[cut_first-1].out_cycle + 2 - 300, 300, 32'h0002_0000, 16, 6032);
+    release_cycle = plan[old_first+63].out_cycle + 1;
+    tag_down.push_back('{tag: 0, first: release_cycle, last: release_cycle + 5 + 48});
+    reuse_first = add_symbol(0, release_cycle + 5, 300, 32'h0002_0000, 16, 6048);
+    missing = 0;
+    for (int index = other_first; index < plan.size(); index++) begin
+      longint low;
+      if (plan[index].k % 2 == 1) begin
+        missing++;
+        continue;
+      end
+      if (index == other_first) continue;
+      low = (index < reuse_first) ? 100 : release_cycle + 54;
+      place_write(index, source_of(plan[index].k / 2), low, plan[index].out_cycle - LEAD - 1);
+    end
+    rogue = add_copy(other_first);
+    plan[rogue].tag = 3;
+    plan[rogue].seq = plan[other_first].seq + ROB_DEPTH;
+    put_write(other_first, SOURCE_LLR, plan[other_first].out_cycle - LEAD - 40);
+    put_write(rogue, SOURCE_LLR, plan[other_first].out_cycle - LEAD - 20);
+    tag_down.push_back('{tag: 3, first: 0, last: end_cycle});
+    fatals_before = total_fatals;
+    run("flushed_records");
+    if (total_fatals - fatals_before != missing) begin
+      fail($sformatf(
+           "flushed_records: %0d fatal pulses, expected %0d", total_fatals - fatals_before, missing
+           ));
+    end
+  endtask
+
+  // The source of an entry's current record writes the entry again on the read cycle: a second
+  // record of the same RE (REs 4j), a write of the RE 512 places later (REs 4j + 2), which
+  // needs the capacity bound broken, and for comparison another source's second record
+  // (REs 4j + 1). Only the first two miss, and the later RE of the second kind misses as well,
+  // because the read empties the entry after its write.
+  task automatic scenario_read_cycle_rewrite();
+    int first;
+    int later_first;
+    int clashes;
+    int fatals_before;
+    clear_plan();
+    set_tag(1, 3, 32'h1B, 6);
+    set_tag(2, 2, 32'h0F, 9);
+    first = add_symbol(1, 10, 400, 32'h0002_0000, 64, 20000);
+    later_first = add_symbol(2, plan[first+63].out_cycle + 2 - 400, 400, 32'h0002_0000, 64, 20512);
+    clashes = 0;
+    for (int index = first; index < later_first; index++) begin
+      longint read_cycle;
+      source_e source;
+      int copy;
+      read_cycle = plan[index].out_cycle - LEAD;
+      source = source_of(plan[index].k / 4);
+      put_write(index, source, read_cycle - 200);
+      case (plan[index].k % 4)
+        0: begin
+          copy = add_copy(index);
+          put_write(copy, (source == SOURCE_LLR) ? SOURCE_LLR_ERASURE : source, read_cycle);
+          clashes++;
+        end
+        1: begin
+          copy = add_copy(index);
+          put_write(copy, same_source(source, SOURCE_LLR) ? SOURCE_ROT : SOURCE_LLR, read_cycle);
+        end
+        2: begin
+          put_write(later_first + plan[index].k, source, read_cycle);
+          clashes += 2;
+        end
+        default: ;
+      endcase
+    end
+    for (int index = later_first; index < later_first + 64; index++) begin
+      if (plan[index].k % 4 != 2) begin
+        place_write(index, source_of(plan[index].k), plan[first+63].out_cycle - LEAD + 1,
+                    plan[index].out_cycle - LEAD - 1);
+      end
+    end
+    fatals_before = total_fatals;
+    run("read_cycle_rewrite");
+    if (total_fatals - fatals_before != clashes) begin
+      fail($sformatf(
+           "read_cycle_rewrite: %0d fatal pulses, expected %0d",
+           total_fatals - fatals_before,
+           clashes
+           ));
+    end
+  endtask
+
   // An abort on the read cycle of RE 5 leaves its word, and one on the write cycle of RE 20
   // loses that write
   task automatic scenario_abort_edges();
@@ -759,6 +991,8 @@ module tb_egress;
     scenario_read_cycle_writes();
     scenario_entry_twice();
     scenario_abort_edges();
+    scenario_flushed_records();
+    scenario_read_cycle_rewrite();
     scenario_reset();
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
