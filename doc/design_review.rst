@@ -13,7 +13,8 @@ Rows 26 to 31 come from the review of the two schemes that were adopted
 later, with top-level tests written against the specification before the
 schemes were known. Those tests also drive the cases of rows 24 and 25 at
 the top level (``top_ingest_long_run``, ``top_ingest_tag_reuse`` and
-``top_egress_seq_wrap``). All of them are settled.
+``top_egress_seq_wrap``). All of them are settled. Rows 32 and 33 are
+integrity gaps of the reorder buffer that were closed before the release.
 Every fix below is in the specification, and in the RTL where the design
 changed, and none of them eases a requirement.
 The last column names the test or run in ``dv/`` that covers the
@@ -353,6 +354,38 @@ case, with its status in the test plan.
      - Settled. The section gives it as a consequence of the capacity check
        and applies the priority order only when that check is broken.
      - ``top_rob_seq_alias``
+   * - 32
+     - A record that a flushed RE wrote stayed current until its entry was
+       read or written again, and a read compared only the source and the
+       16-bit seq. A read of an RE with that seq and no write of its own
+       then hit and left with the flushed RE's word. This is the RE of the
+       cutting symbol that takes a cut RE's seq, or an RE 65,536 sequence
+       numbers later when the entry was not used in between. It needs a
+       missing write as well, which the timing unit does not produce.
+     - minor
+     - The entry state keeps the writer's tag next to its source, and a read
+       hits only on a record of its own tag. A write of a tag whose table
+       entry is not valid is dropped, and an entry whose writer's tag is not
+       valid is emptied, so the release of a tag retires every record of
+       its symbol.
+     - ``unit-egress`` (``flushed_records``), the egress proof
+       (``p_no_hit_on_stale``)
+   * - 33
+     - A read misses when the source of the entry's current record writes
+       the entry again on the read cycle. The results section said only that
+       in legal operation this is the RE's own late write, and it did not
+       show whether an RE searched in time can be turned into an erasure
+       this way.
+     - minor
+     - Settled without an RTL change. The section now gives the latest
+       write of each source against the read cycle r (rotation erasure
+       r - 175, dispatcher erasure r - 146, LLR word r - 8) and the writes
+       of other REs to the entry, so within the timing checks no write meets
+       a read. The rule acts only on a write later than its own timeline or
+       beyond the reorder-buffer capacity bound, and the read misses then in
+       any case.
+     - ``unit-egress`` (``read_cycle_rewrite``), the egress proof
+       (``p_miss_iff_not_written``)
 
 Noted and not a fault: at L = 1,024 the time limit keeps budgets at about 220
 nodes or less, so the cap of 256 takes effect only above an L of about 1,150.

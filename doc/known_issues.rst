@@ -44,8 +44,7 @@ failures as known.
 - Mutant M30 (``want`` with the allowance cast to ``POOL_W - 1`` bits in ``asd_dispatch``) is waived. ``head_allowance_q`` is ``BUDGET_W`` bits wide, so the cast only zero-extends it and the sum is unchanged. ``eqy`` on the unit did not finish, and crashed with its partitions merged, so this equivalence is argued, not proved. No further row may be waived.
 - The gate-level check of the synthesized netlist (one top-level test, and leaving reset from X in Icarus) is not built.
 - The RE buffer keeps its entry records in RAM, one copy beside the samples in each bank and one in a hold copy of 1,024 words of 7 bits, so ``asd_re_ingest`` takes 48 RAM macros (``make syn-unit UNIT=asd_re_ingest FILES=rtl/asd_re_ingest.f``). Sixteen of them hold only records, which use 7 of each macro's 64 bits.
-- The reorder buffer tells REs apart by their 16-bit seq. A record written by a flushed RE stays current until its entry is written or read again, so if no RE writes or reads that entry for the next 65,536 sequence numbers and the RE with the same seq then reaches its read without its own write, the read hits on the old record instead of missing. Every RE that gets a slot is written before it, so this needs a missing write as well. No test reaches it.
-- A reorder-buffer read misses when the entry's last writer writes that entry again on the read cycle, because the RAM's output for that address is undefined. The behavioural RAM gives random data there, so the unit test would rarely notice if this rule were removed. The egress proof reaches the case, and it fails at step 6 when the rule is taken out.
+- The miss of a reorder-buffer read whose current record's source writes the entry again on the read cycle is made 48 times by the egress unit test (``read_cycle_rewrite``), but the behavioural RAM returns a random word for that read, which nearly always misses as well. The unit test would therefore not notice if the rule were taken out, and only the egress proof checks it.
 - The egress checker's ``a_word_not_lost`` and ``a_read_takes_port`` restate the RTL's bank enables, so they fail only if those enables change. A lost or misplaced word is caught end to end by ``a_word_data_kept`` and ``a_word_on_its_slot``, which compare the output with the checker's own record of every write.
 - The full design has 3,950,210 cells and 283 RAM macros (``make synth``), 2.66 million of them in the 24 PEs and 0.96 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` does not exist yet.
 - ``.ci/run`` has been timed on a clean clone limited to two cores of this 8-core machine (``taskset -c 0,1``, so ``JOBS`` is 2), not on a real 2-core machine, and other jobs ran on the remaining six cores meanwhile. At commit 859a834 it took 41 minutes (2,441 s): lint 73 s, coverage 1,645 s, elab 69 s, formal 244 s and mutants 410 s. The same run at commit e955367, before the build changes, took 77 minutes (4,649 s): lint 81 s, coverage 3,258 s, elab 79 s, formal 258 s and mutants 973 s. Most of the time is the coverage run, in which the model's top-level case writer runs for about 740 s, the top-level simulations take about 590 s of CPU time and the accuracy test about 180 s, and the builds most of the rest. The dispatcher's bounded proof alone takes about 250 s of the formal run. The RE ingest unit test was moved to -O1 after that run and has not been timed in a full run. Eight top-level tests were added after it (about 7 minutes of CPU time), and the last clean run on all eight cores took 15 minutes (924 s).

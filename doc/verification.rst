@@ -749,7 +749,8 @@ labelled one-expression assertion about what comes out. The dispatcher
 harness has one PE, a four-entry ready-queue RAM and up to nine jobs
 pending. The egress harness has eight reorder-buffer entries and a
 four-word FIFO, and any source can write an RE again, also on its read
-cycle. Each property is also a concurrent assertion in the unit's
+cycle. Reads and writes carry any tag, and the table entry of every tag
+can be valid or not on any cycle. Each property is also a concurrent assertion in the unit's
 bound checker, so it runs in the unit test and in every top-level test.
 
 .. list-table:: Dispatcher properties
@@ -795,10 +796,15 @@ bound checker, so it runs in the unit test and in every top-level test.
      - Property
      - Bound checker assertion
    * - ``p_miss_iff_not_written``
-     - a read misses exactly when its entry was not written since its last
-       read or an abort, or when the entry's last writer writes it again on
-       the read cycle, so a word written before its slot is never missed
+     - a read misses exactly when its entry was not written by its tag since
+       its last read, an abort or a cycle without that tag, or when the
+       entry's last writer writes it again on the read cycle, so a word
+       written before its slot is never missed
      - ``a_miss_iff_not_written``
+   * - ``p_no_hit_on_stale``
+     - a read hits only on a record of its own tag, written since that tag
+       was last not valid
+     - ``a_no_hit_on_stale``
    * - ``p_drop_only_when_full``
      - a word is dropped only at a full FIFO
      - ``a_drop_only_when_full``, ``a_drop_only_full``
@@ -823,9 +829,10 @@ in a pass. A time-out, an undecided proof or a missing tool is a failure.
   (smtbmc with Bitwuzla).
 - ``reach`` covers a dispatch with six jobs queued, an erasure, a budget
   above A, a taken data word, a drop, a miss, a read whose last writer
-  writes its entry again on the read cycle and a hit on an entry that two
-  sources wrote, so that the assumptions leave the properties something to
-  check.
+  writes its entry again on the read cycle, a hit on an entry that two
+  sources wrote, a read over a record of another tag and a read over a
+  record of its own tag that was retired, so that the assumptions leave the
+  properties something to check.
 - ``unbounded`` proves the properties that abc pdr closes within its
   300-second limit. Every other assertion is removed from that task by
   label.
@@ -849,8 +856,9 @@ within the task's 300-second limit, so they are left out of the
 of ``make formal``, 1,440 seconds with two jobs on a loaded 8-core machine.
 The egress harness turns its RAM models into registers before the proof
 (``memory_map``), because the solver took far longer on the reorder buffer's
-RAMs as arrays, and its bounded proof then took 53 seconds. The four other
-runs take under a minute each.
+RAMs as arrays. Its bounded proof took 53 seconds before the tags were
+added and 231 seconds with them (``make formal-egress-prove``, on a loaded
+machine). The four other runs take under a minute each.
 
 Mutants
 -------
