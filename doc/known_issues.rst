@@ -35,7 +35,7 @@ failures as known.
 - The PE's hard-decision assertion is checked only for jobs whose ``widen`` covers the largest bias sum, so the model's raw jobs with a smaller ``widen`` are compared with the model but not checked against the invariant.
 - ``asd_llr`` synthesizes to 77,206 cells (``make syn-unit UNIT=asd_llr FILES=rtl/asd_llr.f``, +0.68 ns at 3.0 ns), above its budget of 60,000. Its 32 exact products per result are 16 x 24-bit Booth products with a saturation test, and most of the area is in them. A gain rounded to 12 significant bits, which changes the arithmetic, gave only 75,037 cells, so the arithmetic was kept.
 - ``make elab`` keeps the hierarchy at NUM_PE=24 and leaves ``asd_pe`` as a black box there. A combinational loop through module ports is found by the flat NUM_PE=1 run only, and at full size by the Verilator lint alone.
-- Most properties of the dispatcher and egress proofs hold only to a bound, 16 and 20 cycles from reset (``make formal``), with one PE, a four-entry ready-queue RAM, eight reorder-buffer entries and a four-word FIFO. abc pdr proves three properties of each harness without a bound (listed in the verification plan), and it did not close the others within the 300 seconds that ``make formal`` allows.
+- Most properties of the dispatcher and egress proofs hold only to a bound, 16 and 20 cycles from reset (``make formal``), with one PE, a four-entry ready-queue RAM, eight reorder-buffer entries and a four-word FIFO. abc pdr proves three properties of the dispatcher harness and four of the egress harness without a bound (listed in the verification plan), and it did not close the others within the 300 seconds that ``make formal`` allows.
 - ``make synth`` has been run on every line of ``syn/units.list`` and through ``make synth-report``, which passes. Place and route has not been run, so the figures carry no wire delay or clock tree.
 - ``make synth`` drops the parameters of a black-boxed instance without comparing them with the defaults its unit was built with. A top level at another ``NUM_PE`` would be timed against units built for 24.
 - Writing the slow-corner timing model of a unit took 14 minutes for ``asd_dispatch`` (31,000 cells and 48 RAM macros) and 4 minutes for ``asd_chan_fetch``, against 6 minutes for ``asd_qr`` (about one million cells) and 2 minutes or less for every other unit (``make synth``, on a shared machine). The time follows the RAM macros and the port count more than the cell count.

@@ -848,7 +848,8 @@ in a pass. A time-out, an undecided proof or a missing tool is a failure.
      - ``p_one_outcome``, ``p_quiet_after_abort``, ``p_context_of_turn``
    * - egress
      - 20 cycles from reset
-     - ``p_drop_only_when_full``, ``p_word_was_read``, ``p_word_on_its_slot``
+     - ``p_drop_only_when_full``, ``p_word_was_read``, ``p_word_on_its_slot``,
+       ``p_no_hit_on_stale``
 
 The other properties hold to the bound only. abc pdr did not close them
 within the task's 300-second limit, so they are left out of the

@@ -23,7 +23,7 @@ prep -top asd_egress_formal
 # The small RAMs become registers, which the solvers take far faster than arrays.
 memory_map
 opt_clean
-unbounded: chformal -assert -remove c:* c:p_drop_only_when_full %d c:p_word_was_read %d c:p_word_on_its_slot %d
+unbounded: chformal -assert -remove c:* c:p_drop_only_when_full %d c:p_word_was_read %d c:p_word_on_its_slot %d c:p_no_hit_on_stale %d
 
 [files]
 ../../rtl/asd_pkg.sv

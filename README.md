@@ -121,7 +121,7 @@ OpenROAD flow in `$FLOW_HOME` and run outside CI.
 | Channel fetch rate with bursts outstanding 256 cycles | 0.5 beat per cycle | 0.500 (0.469 with 256 cycles to the first beat) | `make unit-chan_fetch` |
 | Line and branch coverage of `rtl/` over the whole suite | 90% each | 95.5% of 1,900 lines, 98.0% of 894 branches | `make coverage` |
 | Cover points of the test plan | every one hit | 8 of 8 | `make coverage` |
-| Dispatcher and egress proofs | every property | all pass, to 16 (dispatcher) and 20 (egress) cycles from reset, three properties of each harness without a bound | `make formal` |
+| Dispatcher and egress proofs | every property | all pass, to 16 (dispatcher) and 20 (egress) cycles from reset, three properties of the dispatcher and four of the egress without a bound | `make formal` |
 | Whole QR engine at 3.0 ns, ASAP7 slow corner, floorplan stage | at most 1,000,000 cells, positive setup slack | 958,421 cells, no RAM macro, +1.05 ns | `make synth-unit UNIT=asd_qr` |
 | One-line RTL faults killed by their tests | every one, at most two waived | 28 of 30 killed, 2 waived | `make mutants` |
 | Full design at `NUM_PE` = 24, worst setup slack at 3.0 ns, slow corner, floorplan stage | no negative slack | +0.034 ns (in `asd_pe`, from its flush inputs), +0.224 ns on the worst path between units | `make synth` |
