@@ -571,10 +571,10 @@ So in operation within these limits no write reaches an entry on its read
 cycle, and the third condition never turns an RE that was searched in time
 into an erasure. It acts in two cases only:
 
-- a source writes later than its timeline allows, for example an LLR word
-  whose search ended after D_k, and the read misses in any case because the
-  word is not there before r;
-- the reorder-buffer capacity bound does not hold, which is the case for W
+- A source writes later than its timeline allows, for example an LLR word
+  whose search ended after D_k. The read misses in any case, because the
+  word is not there before r.
+- The reorder-buffer capacity bound does not hold, which is the case for W
   above 58,554 with symbols shorter than 512 REs (see Sequence numbers
   across a cut in the timing section). The RE 512 places later can then be
   written before r, and the read misses whether or not that write falls on
