@@ -150,7 +150,7 @@ architecture, in cells besides the RAM macros.
 | `asd_pe` (one PE, with K-best) | +0.03 ns | 109,098 and 4 RAM macros (missed) | 80,000 |
 | `asd_pe_array` at `NUM_PE` = 24 with port shells for the PEs (`syn/shell/asd_pe_array.f`) | +1.27 ns | 112,850, of which about 13,900 outside the 24 shells | |
 | `asd_llr` | +0.68 ns | 77,206 (missed) | 60,000 |
-| `asd_egress` | +1.18 ns | 19,100 and 33 RAM macros | 40,000 |
+| `asd_egress` | +1.18 ns | 32,057 and 33 RAM macros | 40,000 |
 
 The whole QR engine (`asd_qr`) is synthesized hierarchically with
 `make synth-unit UNIT=asd_qr` (see below). It comes to 958,421 cells with
@@ -247,6 +247,10 @@ multiplexer and the difference subtractors. The `asd_pe_array` row is the
 same path through the PE's model. The worst path between units, in the
 `asd_top` run, goes from `asd_timing` into the PE array with +0.224 ns.
 `asd_qr` is synthesized with its large modules kept and equal copies merged.
+The `asd_egress` row and the whole-design sum were measured before the
+reorder buffer's entry state took the writer's tag. With it, `make syn-unit`
+gives 32,057 cells for the unit instead of 19,100, with the same 33 RAM
+macros and +1.18 ns, and `make synth` has not been run again since.
 
 The black-box path was checked with `syn/units_check.list`, in which
 `asd_timing` reads its twelve `asd_timing_slot` instances through their
