@@ -858,8 +858,8 @@ of ``make formal``, 1,440 seconds with two jobs on a loaded 8-core machine.
 The egress harness turns its RAM models into registers before the proof
 (``memory_map``), because the solver took far longer on the reorder buffer's
 RAMs as arrays. Its bounded proof took 53 seconds before the tags were
-added and 231 seconds with them (``make formal-egress-prove``, on a loaded
-machine). The four other runs take under a minute each.
+added and 64 seconds with them (``make formal-egress-prove``), or 231
+seconds while the machine was heavily loaded. The four other runs take under a minute each.
 
 Mutants
 -------
