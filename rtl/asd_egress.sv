@@ -150,7 +150,7 @@ module asd_egress
   // writer's tag is not valid is emptied too, so a record of a flushed RE is gone by the time
   // its tag comes back with a new symbol.
   source_e  [ROB_ENTRIES-1:0] entry_source_q;
-  sym_tag_t [ROB_ENTRIES-1:0] entry_tag_q;  // tag of the last write, meaningful while not empty
+  sym_tag_t [ROB_ENTRIES-1:0] entry_tag_q;  // tag of the last write
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,14 +174,19 @@ module asd_egress
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int entry = 0; entry < ROB_ENTRIES; entry++) begin
-      if (word_select[entry]) begin
-        entry_tag_q[entry] <= llr_egr_word.tag;
-      end else if (disp_select[entry]) begin
-        entry_tag_q[entry] <= disp_egr_erase.tag;
-      end else if (rot_select[entry]) begin
-        entry_tag_q[entry] <= rot_egr_erase.tag;
+  // The tag is reset because the retire test reads it while the entry is empty.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_tag_q <= '0;
+    end else begin
+      for (int entry = 0; entry < ROB_ENTRIES; entry++) begin
+        if (word_select[entry]) begin
+          entry_tag_q[entry] <= llr_egr_word.tag;
+        end else if (disp_select[entry]) begin
+          entry_tag_q[entry] <= disp_egr_erase.tag;
+        end else if (rot_select[entry]) begin
+          entry_tag_q[entry] <= rot_egr_erase.tag;
+        end
       end
     end
   end
