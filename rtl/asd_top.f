@@ -43,6 +43,9 @@ rtl/asd_rotate.sv
 rtl/asd_rst_sync.sv
 rtl/asd_timing.sv
 rtl/asd_timing_cut.sv
+rtl/asd_timing_strobe.sv
+rtl/asd_timing_channel.sv
+rtl/asd_timing_table.sv
 rtl/asd_timing_slot.sv
 rtl/asd_top.sv
 rtl/chk/asd_chan_fetch_chk.sv
