@@ -14,6 +14,8 @@ later, with top-level tests written against the specification before the
 schemes were known. Those tests also drive the cases of rows 24 and 25 at
 the top level (``top_ingest_long_run``, ``top_ingest_tag_reuse`` and
 ``top_egress_seq_wrap``). All of them are settled.
+Rows 32 to 34 were open cases of the timing unit in the known issues, and
+they are now closed.
 Every fix below is in the specification, and in the RTL where the design
 changed, and none of them eases a requirement.
 The last column names the test or run in ``dv/`` that covers the
@@ -353,6 +355,34 @@ case, with its status in the test plan.
      - Settled. The section gives it as a consequence of the capacity check
        and applies the priority order only when that check is broken.
      - ``top_rob_seq_alias``
+   * - 32
+     - The capacity checks bound the reuse of a reorder-buffer entry across
+       two or three short symbols only for W up to 58,554. A strobe with a
+       larger W and a pacing above 115 passed every check, and the word of
+       an RE could be read after the RE 512 seq later had written its entry.
+     - major
+     - The search-window check refuses W above 58,554 (``W_MAX``), so the
+       strobe is ignored with ``CFG_ERROR`` like any invalid configuration.
+     - ``top_window_max``, ``top_window_past_max``, ``unit-timing``
+   * - 33
+     - A refused strobe creates no table entry, but its beats still carry a
+       symbol index. Where an older live entry carried the same index, they
+       were taken as that symbol's samples or counted as sequence errors
+       against it, and the specification did not say what happens to them.
+     - major
+     - The timing unit keeps one bit per symbol index (``tim_ing_refused``),
+       set by a refused strobe and cleared by an accepted one. The ingest
+       unit drops every beat of a set index as past-limit.
+     - ``top_refused_storm``, ``unit-timing``
+   * - 34
+     - A bind request that the channel fetch unit never answers is taken as a
+       descriptor miss on T + 40, but no test made a request go unanswered.
+       Only the checker assertion stood for the case.
+     - minor
+     - No design change. The timing unit test leaves one request without an
+       answer and checks the miss, the ``DESC_MISS`` pulse and the slots of
+       the symbol against its model.
+     - ``unit-timing``
 
 Noted and not a fault: at L = 1,024 the time limit keeps budgets at about 220
 nodes or less, so the cap of 256 takes effect only above an L of about 1,150.

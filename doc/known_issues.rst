@@ -14,9 +14,8 @@ failures as known.
 - ``make elab`` finds undriven signals from the slang analysis and the Yosys check, which see whole signals only. Partly undriven vectors are caught by the Verilator lint alone.
 - ``make syn-unit`` reports the setup slack at the end of the flow's floorplan stage, after its timing repair, and not that of the raw synthesized netlist.
 - The ready queue keeps whole jobs (661 bits) in its RAM, 512 entries, instead of compact entries with a group cache, so it is large.
-- A strobe refused by the timing unit (check still running, or all four symbol table entries valid) creates no table entry, so its beats cannot be attributed to a tag. Four valid entries take a strobe storm or several ignored strobes within one symbol time, because an ignored entry is held for 16,384 cycles and an aborted one until its scheduled release.
-- The timing unit test answers every bind request, after 1 to 31 cycles. The no-answer case (treated as a descriptor miss at T + 40) is covered only by the checker assertion, not by a test.
-- The capacity checks of the timing section bound the reuse of a reorder-buffer entry by the RE 512 seq later only for W up to 58,554 when symbols shorter than 512 REs put two or three boundaries between the two REs. A larger W needs a pacing above 115 cycles per RE, and no check refuses it. The reference model stops its case when a read finds its entry last written by another RE.
+- The reference model stops its case when a reorder-buffer read finds its entry last written by another RE, so it predicts no word for such a read. The search-window check keeps every accepted symbol inside the bound of the timing section, so no test reaches it.
+- Beats of a refused strobe are told apart only by their symbol index. Beats of a live symbol that carry the index of a later refused strobe are dropped with them, and beats of a refused symbol that arrive after the same index is strobed again and accepted are taken as samples of that symbol. The timing section makes the source responsible for the order.
 - The wrap of ``tim_now`` at 2^32 cycles is not simulated. The timing arithmetic is modulo 2^32 by construction, and no test runs long enough to cross it.
 - The timing and register unit tests compare the RTL against cycle models written from the specification by the same designer, with different algorithms (a direct scan over k for the overlap cut, a direct product for every slot cycle). The top-level reference model is the independent check.
 - The reference model follows the channel fetch exactly only for the first load of a test with a fixed-latency memory, and there it assumes windows for two delays the channel section leaves open (claim to first read, 0 or 1 cycle, and last beat of a group to its offer to the QR, 1 to 5 cycles). With the random-latency memory it bounds when each group reaches the store, and its case writer stops when a descriptor binding or a rotation read falls between the bounds.
@@ -40,7 +39,7 @@ failures as known.
 - ``make synth`` drops the parameters of a black-boxed instance without comparing them with the defaults its unit was built with. A top level at another ``NUM_PE`` would be timed against units built for 24.
 - Writing the slow-corner timing model of a unit took 14 minutes for ``asd_dispatch`` (31,000 cells and 48 RAM macros) and 4 minutes for ``asd_chan_fetch``, against 6 minutes for ``asd_qr`` (about one million cells) and 2 minutes or less for every other unit (``make synth``, on a shared machine). The time follows the RAM macros and the port count more than the cell count.
 - The timing models of ``make synth`` are written at the floorplan stage, with ideal clocks and no wire parasitics, so the paths between units are timed without the wires between them. Hold slack is not reported.
-- Mutant M11 (``counts_ok_q <= 1'b1`` in the reset branch of ``asd_timing``) is waived. The register is written at the counts step of every check, before the decision step that alone reads it, and a check cannot start while another runs, so its reset value never reaches an output. An ``eqy`` run on the whole unit did not finish in 10 minutes, so the equivalence is argued, not proved.
+- Mutant M11 (``counts_ok_q <= 1'b1`` in the reset branch of ``asd_timing_channel``) is waived. The register is written at the counts step of every check, before the decision step that alone reads it, and a check cannot start while another runs, so its reset value never reaches an output. An ``eqy`` run on the whole unit did not finish in 10 minutes, so the equivalence is argued, not proved.
 - Mutant M30 (``want`` with the allowance cast to ``POOL_W - 1`` bits in ``asd_dispatch``) is waived. ``head_allowance_q`` is ``BUDGET_W`` bits wide, so the cast only zero-extends it and the sum is unchanged. ``eqy`` on the unit did not finish, and crashed with its partitions merged, so this equivalence is argued, not proved. No further row may be waived.
 - The gate-level check of the synthesized netlist (one top-level test, and leaving reset from X in Icarus) is not built.
 - The RE buffer keeps its entry records in RAM, one copy beside the samples in each bank and one in a hold copy of 1,024 words of 7 bits, so ``asd_re_ingest`` takes 48 RAM macros (``make syn-unit UNIT=asd_re_ingest FILES=rtl/asd_re_ingest.f``). Sixteen of them hold only records, which use 7 of each macro's 64 bits.

@@ -21,6 +21,7 @@ module asd_re_ingest
     input re_index_t                            tim_flush_k,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                 tim_abort,
+    input logic       [ 2**SYMIDX_W-1:0]        tim_ing_refused,
 
     // Rotation reads
     input  logic                      rot_ing_rd_valid,
@@ -105,7 +106,8 @@ module asd_re_ingest
     for (int tag = 0; tag < NUM_SYM_TAGS; tag++) begin
       table_valid[tag] = tim_sym_table[tag].valid;
       fresh[tag] = tim_sym_table[tag].valid && !table_valid_q[tag];
-      match[tag] = tim_sym_table[tag].valid && (tim_sym_table[tag].symbol == beat_symbol);
+      match[tag] = tim_sym_table[tag].valid && (tim_sym_table[tag].symbol == beat_symbol)
+          && !tim_ing_refused[beat_symbol];
     end
   end
 

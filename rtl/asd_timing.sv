@@ -54,7 +54,8 @@ module asd_timing
     output logic                                 tim_flush_valid,
     output sym_tag_t                             tim_flush_tag,
     output re_index_t                            tim_flush_k,
-    output logic                                 tim_abort
+    output logic                                 tim_abort,
+    output logic       [ 2**SYMIDX_W-1:0]        tim_ing_refused
 );
 
   // CONSTANTS
@@ -146,7 +147,8 @@ module asd_timing
       .new_release_q(new_release_q),
       .checks_ok_q(checks_ok_q),
       .reload_q(reload_q),
-      .dist_q(dist_q)
+      .dist_q(dist_q),
+      .refused_q(tim_ing_refused)
   );
 
   assign tim_regs_commit = strobe_accept;

@@ -51,12 +51,16 @@ module asd_timing_strobe
     output cycle_t                                new_release_q,
     output logic                                  checks_ok_q,
     output logic                                  reload_q,
-    output logic   [NUM_SYM_TAGS-1:0][TIME_W-1:0] dist_q
+    output logic   [NUM_SYM_TAGS-1:0][TIME_W-1:0] dist_q,
+
+    // Symbol indices whose last strobe was refused
+    output logic [2**SYMIDX_W-1:0] refused_q
 );
 
   // CONSTANTS
   localparam int F_MIN = 64;
   localparam int W_MIN = 192;
+  localparam int W_MAX = 58554;  // reorder-buffer reuse across short symbols
   localparam int CAPACITY_MARGIN = NUM_PE * CTX_PER_PE;  // capacity checks, NUM_PE * 4 cycles
   localparam int HALF_W = PACE_W / 2;
   localparam int COUNT_W = K_W + 1;
@@ -120,6 +124,17 @@ module asd_timing_strobe
         if (abort_now) kill_q <= 1'b1;
         if (decide) busy_q <= 1'b0;
       end
+    end
+  end
+
+  // REFUSED SYMBOL INDICES
+  // The beats that follow a refused strobe carry its index and belong to no tag, so the ingest
+  // drops that index until a strobe with it is accepted.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_q <= '0;
+    end else if (strobe_seen) begin
+      refused_q[sym_index] <= !strobe_accept;
     end
   end
 
@@ -235,7 +250,7 @@ module asd_timing_strobe
           cap_demand_q <= CAP_W'($unsigned(window_q + WINDOW_W'(CAPACITY_MARGIN))) << HALF_W;
           queue_room_q <= CAP_W'(pend_cfg_q.pacing) * CAP_W'(READY_QUEUE_DEPTH - 2);
           rob_room_q <= CAP_W'(pend_cfg_q.pacing) * CAP_W'(ROB_DEPTH - 2);
-          window_ok_q <= (window_q >= WINDOW_W'(W_MIN));
+          window_ok_q <= (window_q >= WINDOW_W'(W_MIN)) && (window_q <= WINDOW_W'(W_MAX));
           floor_ok_q <= (pend_cfg_q.floor_nodes >= BUDGET_W'(need_q));
           for (int tag = 0; tag < NUM_SYM_TAGS; tag++) begin
             dist_rot_q[tag] <= new_first_rot_q - first_rot[tag] - 2;

@@ -93,6 +93,7 @@ module asd_top
   sym_tag_t                              tim_flush_tag;
   re_index_t                             tim_flush_k;
   logic                                  tim_abort;
+  logic        [ 2**SYMIDX_W-1:0]        tim_ing_refused;
 
   // CHANNEL BINDING
   logic                                  tim_bind_valid;
@@ -272,7 +273,8 @@ module asd_top
       .tim_flush_valid      (tim_flush_valid),
       .tim_flush_tag        (tim_flush_tag),
       .tim_flush_k          (tim_flush_k),
-      .tim_abort            (tim_abort)
+      .tim_abort            (tim_abort),
+      .tim_ing_refused      (tim_ing_refused)
   );
 
   // RE INGEST
@@ -289,6 +291,7 @@ module asd_top
       .tim_flush_tag      (tim_flush_tag),
       .tim_flush_k        (tim_flush_k),
       .tim_abort          (tim_abort),
+      .tim_ing_refused    (tim_ing_refused),
       .rot_ing_rd_valid   (rot_ing_rd_valid),
       .rot_ing_rd_tag     (rot_ing_rd_tag),
       .rot_ing_rd_k       (rot_ing_rd_k),

@@ -85,6 +85,10 @@ Ports
      - in
      - 1
      - abort of every in-flight symbol
+   * - ``tim_ing_refused``
+     - in
+     - 16
+     - per symbol index, the last strobe with it was refused
    * - ``rot_ing_rd_valid``, ``rot_ing_rd_tag``, ``rot_ing_rd_k``
      - in
      - 1, ``sym_tag_t``, ``re_index_t``
@@ -141,7 +145,8 @@ cycle c.
 The beat maps to the tag t of the valid table entry with ``symbol`` equal
 to s. When several valid entries carry s, the one that became valid last
 is taken. An ignored entry is valid, so the beats of an ignored symbol map
-to it. The first of these rules that applies decides the beat:
+to it. While ``tim_ing_refused[s]`` is set the beat belongs to a refused
+strobe and maps to no tag, whatever entries carry s. The first of these rules that applies decides the beat:
 
 .. list-table:: Beat rules, in order
    :header-rows: 1
@@ -150,7 +155,7 @@ to it. The first of these rules that applies decides the beat:
      - Condition
      - Outcome
    * - 1
-     - no valid entry carries s
+     - the beat maps to no tag
      - dropped, past-limit
    * - 2
      - k >= ``live_limit`` of t

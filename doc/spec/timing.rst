@@ -32,7 +32,18 @@ when one of these holds:
 
 A refused strobe creates no entry and commits no configuration. It sets
 ``STROBE_REFUSED`` and increments the refused-strobe counter. Every other
-strobe is accepted. An accepted strobe commits the staged configuration if
+strobe is accepted.
+
+The beats of a refused strobe belong to no tag. The timing unit keeps one
+bit per symbol index (``tim_ing_refused``), which a refused strobe sets and
+an accepted strobe clears, both from T + 1. While the bit of index s is set,
+the ingest unit drops every beat that carries s and counts it in
+PAST_LIMIT, even when an older table entry carries s (see the beat rules of
+the ingest section). Such a beat is never written into the RE buffer and
+never moves the sequence state of a tag, so it is never taken as a sample
+of the next symbol. The source must send the last beat of a refused symbol
+before it strobes the same index again, because the beats that follow an
+accepted strobe belong to it. An accepted strobe commits the staged configuration if
 it is armed (see the register section) and takes a tag.
 
 Symbol table
@@ -101,7 +112,7 @@ table is ignored (invalid configuration).
    * - input lead
      - F >= 64 (``F_MIN``)
    * - search window
-     - W >= 192 (``W_MIN``)
+     - 192 <= W <= 58,554 (``W_MIN``, ``W_MAX``)
    * - ready queue
      - (W + 96) * 65,536 <= (READY_QUEUE_DEPTH - 2) * P
    * - reorder buffer
@@ -230,8 +241,10 @@ pacing, so R_Y - R_X > 509 * P_min + 2. The reorder-buffer check of X's
 symbol and the joint checks of the later ones keep W_X + 96 at or below
 510 * P_min. X's word is read on R_X + W_X - 8 and Y's first write is on
 R_Y + 9, so the read stays ahead of the write for W_X up to 58,554, and the
-result taken by R_X + W_X - 20 stays ahead of Y's dispatch as well. A
-larger W, which needs P above 115, is not bounded (see Known issues).
+result taken by R_X + W_X - 20 stays ahead of Y's dispatch as well. This is
+``W_MAX`` of the search-window check. A larger W would need P above 115,
+and its strobe is ignored, so the bound holds for every symbol that gets
+slots.
 
 B's RE i now carries exactly the seq of A's cut RE kf + i. A cut RE that
 was rotated before the decision may still have items in flight, and every
@@ -435,8 +448,9 @@ Errors recorded by the timing unit
        continue, no flush
      - ``CFG_ERROR`` status, config-error counter
    * - strobe during a check or with no free tag
-     - strobe refused
-     - ``STROBE_REFUSED`` status, refused counter
+     - strobe refused, its beats dropped by the ingest unit
+     - ``STROBE_REFUSED`` status, refused counter, PAST_LIMIT counter for
+       each beat
    * - new timeline overlaps an older one
      - older REs from kf on flushed
      - ``FLUSH`` status, flush counter (one per cut symbol)
@@ -540,3 +554,7 @@ constant of the capacity checks to ``NUM_PE * 4`` cycles.
      - out
      - 1
      - abort pulse
+   * - ``tim_ing_refused``
+     - out
+     - 16
+     - per symbol index, the last strobe sampled with it was refused

@@ -553,6 +553,10 @@ class TopModel:
             beat["taken"] = cycle
             symbol = self.symbol_for_beat(beat["symbol"], cycle)
             k = beat["k"]
+            # The beats of a refused strobe belong to no tag, whatever entry carries their index
+            if self.control.refused_owner(beat["symbol"], cycle):
+                self.counters["PAST_LIMIT"] += 1
+                continue
             if symbol is None:
                 self.counters["PAST_LIMIT"] += 1
                 continue

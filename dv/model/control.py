@@ -76,6 +76,7 @@ class Control:
         self.flushes = []
         self.binds = []
         self.request_cycles = set()
+        self.strobes_by_index = {}
 
     def schedule(self, cycle, kind, payload):
         self.sequence += 1
@@ -122,7 +123,7 @@ class Control:
             self.model.notes.append(f"strobe of symbol {spec_index} while disabled")
             return
         if self.last_accepted is not None and cycle - self.last_accepted <= CHECK_CYCLES:
-            self.counters["REFUSED"] += 1
+            self.refuse(cycle, spec)
             return
         tag = None
         for step in range(1, 5):
@@ -131,8 +132,9 @@ class Control:
                 tag = candidate
                 break
         if tag is None:
-            self.counters["REFUSED"] += 1
+            self.refuse(cycle, spec)
             return
+        self.strobes_by_index.setdefault(spec["symbol"], []).append((cycle, True))
         self.last_tag = tag
         self.last_accepted = cycle
         self.reserved[tag] = cycle
@@ -151,6 +153,18 @@ class Control:
             self.schedule(cycle + BIND_REQUEST, "request", (symbol, key))
         self.schedule(cycle + CHECK_CYCLES, "decision", symbol)
         self.symbols.append(symbol)
+
+    def refuse(self, cycle, spec):
+        self.counters["REFUSED"] += 1
+        self.strobes_by_index.setdefault(spec["symbol"], []).append((cycle, False))
+
+    def refused_owner(self, symbol_index, cycle):
+        """True when the last strobe of this symbol index before cycle was refused."""
+        last = None
+        for strobe, accepted in self.strobes_by_index.get(symbol_index, []):
+            if strobe < cycle:
+                last = accepted
+        return last is False
 
     def on_joint(self, cycle, symbol):
         windows = [older.cfg["latency"] - older.input_lead for older in self.symbols

@@ -7,6 +7,7 @@ STROBE_CHECK_CYCLES = 48
 IGNORED_HOLD = 16384
 F_MIN = 64
 W_MIN = 192
+W_MAX = 58554
 READY_QUEUE_DEPTH = 512
 ROB_DEPTH = 512
 MAX_RE = 3276
@@ -84,7 +85,7 @@ def check_config(cfg, input_lead, num_pe=24):
         failures.append("pacing")
     if input_lead < F_MIN:
         failures.append("input lead")
-    if window < W_MIN:
+    if not W_MIN <= window <= W_MAX:
         failures.append("search window")
     if (window + collection) * 65536 > (READY_QUEUE_DEPTH - 2) * pacing:
         failures.append("ready queue")

@@ -24,6 +24,7 @@ module tb_re_ingest;
   sym_tag_t tim_flush_tag;
   re_index_t tim_flush_k;
   logic tim_abort;
+  logic [2**SYMIDX_W-1:0] tim_ing_refused;
   logic rot_ing_rd_valid;
   sym_tag_t rot_ing_rd_tag;
   re_index_t rot_ing_rd_k;
@@ -47,6 +48,7 @@ module tb_re_ingest;
       .tim_flush_tag(tim_flush_tag),
       .tim_flush_k(tim_flush_k),
       .tim_abort(tim_abort),
+      .tim_ing_refused(tim_ing_refused),
       .rot_ing_rd_valid(rot_ing_rd_valid),
       .rot_ing_rd_tag(rot_ing_rd_tag),
       .rot_ing_rd_k(rot_ing_rd_k),
@@ -341,6 +343,7 @@ module tb_re_ingest;
     tim_flush_tag = '0;
     tim_flush_k = '0;
     tim_abort = 1'b0;
+    tim_ing_refused = '0;
     rot_ing_rd_valid = 1'b0;
     rot_ing_rd_tag = '0;
     rot_ing_rd_k = '0;

@@ -53,6 +53,7 @@ module tb_timing;
   sym_tag_t                             flush_tag;
   re_index_t                            flush_k;
   logic                                 abort_out;
+  logic       [ 2**SYMIDX_W-1:0]        refused_symbols;
 
   asd_timing u_dut (
       .clk(clk),
@@ -95,7 +96,8 @@ module tb_timing;
       .tim_flush_valid(flush_valid),
       .tim_flush_tag(flush_tag),
       .tim_flush_k(flush_k),
-      .tim_abort(abort_out)
+      .tim_abort(abort_out),
+      .tim_ing_refused(refused_symbols)
   );
 
   // CHECK BOOKKEEPING
@@ -112,8 +114,9 @@ module tb_timing;
   endfunction
 
   // BIND RESPONDER
-  // Answers every request after a programmable delay of 1 to 31 cycles.
+  // Answers every request after a programmable delay of 1 to 31 cycles, or not at all.
   int bind_delay = 1;  // the channel fetch unit answers on the next cycle
+  bit bind_silent = 1'b0;
   bit bind_hit = 1'b1;
   bit bind_bank = 1'b0;
   int bind_layers = 4;
@@ -122,7 +125,8 @@ module tb_timing;
 
   logic answer_due;
 
-  assign answer_due = bind_valid ? (bind_delay == 1) : (answer_at >= 0 && cyc + 1 == answer_at);
+  assign answer_due = !bind_silent
+      && (bind_valid ? (bind_delay == 1) : (answer_at >= 0 && cyc + 1 == answer_at));
 
   always @(posedge clk) begin
     answer_valid <= answer_due;
@@ -132,7 +136,7 @@ module tb_timing;
       answer_layers <= 3'(bind_layers);
       answer_ports  <= 4'(bind_ports);
       answer_at     <= -1;
-    end else if (bind_valid) begin
+    end else if (bind_valid && !bind_silent) begin
       answer_at <= cyc + longint'(bind_delay);
     end
   end
@@ -193,6 +197,7 @@ module tb_timing;
   int model_ignored = 0;
   int model_joint_fails = 0;
   int model_seq_cuts = 0;
+  bit [2**SYMIDX_W-1:0] model_refused = '0;
 
   bit exp_refused[longint];
   bit exp_cfg_error[longint];
@@ -233,7 +238,7 @@ module tb_timing;
     ok = (c.layers >= 1 && c.layers <= 4) && (c.ports >= 2 && c.ports <= 8)
         && (4'(c.layers) <= c.ports) && (c.group_size != 2'd3)
         && (c.re_count >= 1 && c.re_count <= 3276) && (c.pacing >= 32'h0002_0000)
-        && (lead >= 64) && (window >= 192)
+        && (lead >= 64) && (window >= 192) && (window <= 58554)
         && ((window + 96) * 65536 <= 510 * longint'(c.pacing))
         && (c.search_mode == SEARCH_DF || (c.kbest_k >= 1 && c.kbest_k <= 8))
         && (longint'(c.floor_nodes) >= need) && (c.cap_nodes <= 256)
@@ -253,6 +258,7 @@ module tb_timing;
   function automatic void model_strobe(longint at);
     int tag;
     tag = -1;
+    model_refused[sym_index] = 1'b1;
     if (pending.active) begin
       model_refusals++;
       exp_refused[at+1] = 1'b1;
@@ -271,6 +277,7 @@ module tb_timing;
       return;
     end
     check(commit, "commit on an accepted strobe");
+    model_refused[sym_index] = 1'b0;
     last_tag = tag;
     pending.active = 1'b1;
     pending.t = at;
@@ -282,7 +289,7 @@ module tb_timing;
     pending.checks_ok = config_ok(cfg, longint'(input_lead));
     pending.reload = !cfg.per_slot || !model_hold_valid || (model_hold_slot != int'(sym_slot));
     pending.killed = 1'b0;
-    pending.hit = bind_hit;
+    pending.hit = bind_hit && !bind_silent;
     pending.bank = bind_bank;
     pending.layers = bind_layers;
     pending.ports = bind_ports;
@@ -542,6 +549,8 @@ module tb_timing;
           ) < 0) && (find_visible_tag(2, at) < 0) && (find_visible_tag(3, at) < 0)), "idle");
     check(hold_valid == model_hold_valid && (!hold_valid || hold_bank == model_hold_bank),
           "held slot load");
+    check(refused_symbols == model_refused, $sformatf("refused symbol indices %h", refused_symbols
+          ));
 
     // Event pulses
     check(refused_pulse == exp_refused.exists(at), "refused pulse");
@@ -678,6 +687,7 @@ module tb_timing;
     last_tag = NUM_SYM_TAGS - 1;
     next_seq = 0;
     model_hold_valid = 1'b0;
+    model_refused = '0;
     symbols.delete();
     num_symbols = 0;
     exp_refused.delete();
@@ -1030,6 +1040,44 @@ module tb_timing;
           && symbols[first_symbol+3].bank,
         "slot load is bank 1 through the abort");
     check(!symbols[first_symbol+4].bank, "next slot reloads");
+
+    // Bind request without an answer
+    // The checker flags the missing answer, so its assertion is off until the next request has
+    // restarted its count.
+    first_symbol = num_symbols;
+    base = cyc + 10;
+    cfg <= default_cfg();
+    @(posedge clk);
+    $assertoff(0, tb_timing.u_dut.u_asd_timing_chk.a_bind_answer_in_time);
+    bind_silent = 1'b1;
+    strobe_at(base, SLOT_W'(12), SYMIDX_W'(0));
+    settle_bind();
+    bind_silent = 1'b0;
+    strobe_at(base + 12054, SLOT_W'(12), SYMIDX_W'(1));
+    settle_bind();
+    $asserton(0, tb_timing.u_dut.u_asd_timing_chk.a_bind_answer_in_time);
+    wait_idle();
+    check(
+        !symbols[first_symbol].ignored && symbols[first_symbol].miss
+            && symbols[first_symbol].egr_k == MAX_RE,
+        "unanswered bind is a descriptor miss that keeps every slot");
+    check(!symbols[first_symbol+1].miss && symbols[first_symbol+1].egr_k == MAX_RE,
+          "symbol after the unanswered bind binds its own load");
+
+    // Search window at the reorder-buffer reuse bound, then one past it
+    first_symbol = num_symbols;
+    base = cyc + 10;
+    cfg.pacing   <= 32'h0073_0081;
+    cfg.re_count <= 13'd20;
+    cfg.latency  <= 16'(F_DEFAULT + 58554);
+    strobe_at(base, SLOT_W'(13), SYMIDX_W'(0));
+    cfg.latency <= 16'(F_DEFAULT + 58555);
+    strobe_at(base + 100, SLOT_W'(13), SYMIDX_W'(1));
+    cfg <= default_cfg();
+    wait_idle();
+    check(!symbols[first_symbol].ignored && symbols[first_symbol].egr_k == 20,
+          "window of 58,554 accepted");
+    check(symbols[first_symbol+1].ignored, "window of 58,555 ignored");
 
     // Random strobes, configurations, bind answers and aborts on a fixed seed
     if (!$value$plusargs("random=%d", random_strobes)) random_strobes = 40;
