@@ -279,8 +279,8 @@ than one add.
    * - Cycle
      - Step
    * - T
-     - strobe sampled, refusal decided, tag reserved, commit of an armed
-       staged set
+     - strobe sampled, refusal decided and recorded for its symbol index,
+       tag reserved, commit of an armed staged set
    * - T + 1
      - snapshot of the active configuration and F
    * - T + 2 to T + 4

@@ -139,7 +139,7 @@ architecture, in cells besides the RAM macros.
 | Unit | Worst setup slack | Cells | Budget |
 |---|---|---|---|
 | `asd_regs` | +1.43 ns | 7,645 | |
-| `asd_timing` | +0.72 ns | 38,700 | |
+| `asd_timing` | +0.73 ns | 39,584 | |
 | `asd_re_ingest` | +0.40 ns | 20,456 and 48 RAM macros | 40,000 |
 | `asd_chan_fetch` | +0.54 ns | 33,164 and 4 RAM macros | |
 | `asd_chan_store` | +0.38 ns | 27,610 and 54 RAM macros | |
