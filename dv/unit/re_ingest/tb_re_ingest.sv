@@ -161,6 +161,11 @@ module tb_re_ingest;
   model_entry_t model_entry[];
   bit model_abort_pending;
 
+  // Refused strobe, held on one symbol index for a window of cycles
+  logic [SYMIDX_W-1:0] refused_symbol = '0;
+  longint refused_from = -1;
+  longint refused_until = -1;
+
   // TIMELINE HELPERS
   function automatic longint slot_of(int tag, int k);
     return symbols[tag].strobe + symbols[tag].lead + ((longint'(k) * symbols[tag].pacing) >>> 16);
@@ -390,6 +395,8 @@ module tb_re_ingest;
       end
 
       // TABLE, DEADLINES AND ROTATION READS
+      tim_ing_refused = '0;
+      if (cycle >= refused_from && cycle < refused_until) tim_ing_refused[refused_symbol] = 1'b1;
       read_valid = 1'b0;
       read_tag = 0;
       read_k = 0;
@@ -558,7 +565,7 @@ module tb_re_ingest;
           tag = 0;
           for (int index = 0; index < NUM_SYM_TAGS; index++) begin
             if (tim_sym_table[index].valid && int'(tim_sym_table[index].symbol) == symbol &&
-                (!mapped || model_since[index] > model_since[tag])) begin
+                !tim_ing_refused[symbol] && (!mapped || model_since[index] > model_since[tag])) begin
               mapped = 1'b1;
               tag = index;
             end
@@ -689,6 +696,23 @@ module tb_re_ingest;
     run_until(slot_of(1, 1499) + 8);
     expect_hits(id_second, 0, 1499, -1, -1);
     expect_count("past limit", seen_past_limit, 1100);
+    expect_count("late", seen_late, 0);
+    release_all();
+
+    // REFUSED STROBE
+    // A strobe with the index of a running symbol is refused. Every beat of that index is
+    // dropped until the index is strobed again, and the later beats of the symbol get in.
+    start_scenario("refused strobe with the index of a running symbol");
+    base = cycle + 2;
+    id_first = add_symbol(0, 14, base, 600, P_2, 400, 1'b0);
+    for (int k = 0; k < 400; k++) add_beat(slot_of(0, k) - 64, 14, k);
+    refused_symbol = SYMIDX_W'(14);
+    refused_from   = slot_of(0, 100) - 64;
+    refused_until  = slot_of(0, 200) - 64;
+    run_until(slot_of(0, 399) + 8);
+    expect_hits(id_first, 0, 399, 100, 199);
+    expect_count("past limit", seen_past_limit, 100);
+    expect_count("sequence", seen_sequence, 0);
     expect_count("late", seen_late, 0);
     release_all();
 
