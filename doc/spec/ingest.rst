@@ -146,7 +146,8 @@ The beat maps to the tag t of the valid table entry with ``symbol`` equal
 to s. When several valid entries carry s, the one that became valid last
 is taken. An ignored entry is valid, so the beats of an ignored symbol map
 to it. While ``tim_ing_refused[s]`` is set the beat belongs to a refused
-strobe and maps to no tag, whatever entries carry s. The first of these rules that applies decides the beat:
+strobe and maps to no tag, whatever entries carry s. The first of these
+rules that applies decides the beat:
 
 .. list-table:: Beat rules, in order
    :header-rows: 1

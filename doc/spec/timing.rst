@@ -32,7 +32,8 @@ when one of these holds:
 
 A refused strobe creates no entry and commits no configuration. It sets
 ``STROBE_REFUSED`` and increments the refused-strobe counter. Every other
-strobe is accepted.
+strobe is accepted. An accepted strobe commits the staged configuration if
+it is armed (see the register section) and takes a tag.
 
 The beats of a refused strobe belong to no tag. The timing unit keeps one
 bit per symbol index (``tim_ing_refused``), which a refused strobe sets and
@@ -43,8 +44,7 @@ the ingest section). Such a beat is never written into the RE buffer and
 never moves the sequence state of a tag, so it is never taken as a sample
 of the next symbol. The source must send the last beat of a refused symbol
 before it strobes the same index again, because the beats that follow an
-accepted strobe belong to it. An accepted strobe commits the staged configuration if
-it is armed (see the register section) and takes a tag.
+accepted strobe belong to it.
 
 Symbol table
 ~~~~~~~~~~~~
