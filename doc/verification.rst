@@ -491,6 +491,23 @@ it covers, by number.
        erasures
      - 27
      - passes
+   * - ``top_window_max``
+     - W = 58,554 at P = 115.0, the largest window the reorder-buffer
+       reuse bound allows, accepted and left in full
+     - 32
+     - passes
+   * - ``top_window_past_max``
+     - W = 58,555 with a pacing that passes the capacity checks, ignored
+       with ``CFG_ERROR``, then a full default symbol
+     - 32
+     - passes
+   * - ``top_refused_storm``
+     - a running symbol and three ignored strobes fill the table, a strobe
+       in the last check and one with no free tag are refused, and their
+       beats carry the index of the running symbol and of the next one,
+       which leaves in full
+     - 33
+     - passes
 
 Finding 11 (the PE loop timing) is covered by synthesis and timing of one
 PE, not by simulation. Finding 4 also has the dispatcher's unit test.
