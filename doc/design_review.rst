@@ -382,9 +382,9 @@ case, with its status in the test plan.
        write of each source against the read cycle r (rotation erasure
        r - 175, dispatcher erasure r - 146, LLR word r - 8) and the writes
        of other REs to the entry, so within the timing checks no write meets
-       a read. The rule acts only on a write later than its own timeline or
-       beyond the reorder-buffer capacity bound, and the read misses then in
-       any case.
+       a read. The rule acts only on a write later than its own timeline,
+       and the read misses then in any case. A window beyond the
+       reorder-buffer capacity bound is refused at the strobe (row 34).
      - ``unit-egress`` (``read_cycle_rewrite``), the egress proof
        (``p_miss_iff_not_written``)
    * - 34

@@ -569,19 +569,15 @@ differs from k's by a multiple of 512, and of the cut and aborted REs:
 
 So in operation within these limits no write reaches an entry on its read
 cycle, and the third condition never turns an RE that was searched in time
-into an erasure. It acts in two cases only:
+into an erasure. It acts only when a source writes later than its timeline
+allows, for example an LLR word whose search ended after D_k. The read
+misses in any case, because the word is not there before r, so the word
+leaves as an erasure and the block aborts.
 
-- A source writes later than its timeline allows, for example an LLR word
-  whose search ended after D_k. The read misses in any case, because the
-  word is not there before r.
-- The reorder-buffer capacity bound does not hold, which is the case for W
-  above 58,554 with symbols shorter than 512 REs (see Sequence numbers
-  across a cut in the timing section). The RE 512 places later can then be
-  written before r, and the read misses whether or not that write falls on
-  r.
-
-In both cases the read misses, the word leaves as an erasure and the block
-aborts.
+Beyond the reorder-buffer capacity bound (W above 58,554 with symbols
+shorter than 512 REs) the RE 512 places later could also write the entry
+before r, but the strobe check refuses such a window (``W_MAX``, see
+Sequence numbers across a cut in the timing section).
 
 Aborts and flushes
 ^^^^^^^^^^^^^^^^^^
