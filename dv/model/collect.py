@@ -1,5 +1,6 @@
 COLLECT_GROUP = 6
 CONTEXTS_PER_PE = 4
+BUFFER_DEPTH = 2
 
 
 def group_count(num_pe):
@@ -8,8 +9,8 @@ def group_count(num_pe):
 
 def collect_max(num_pe):
     """Worst-case cycles from a finished search to the LLR unit taking its result."""
-    group_size = min(num_pe, COLLECT_GROUP)
-    return (5 * group_size + 1) * group_count(num_pe)
+    round_length = min(num_pe, COLLECT_GROUP) * group_count(num_pe)
+    return round_length + 4 * max(2, round_length) + 2 * group_count(num_pe)
 
 
 def round_robin(pointer, candidates, size):
@@ -18,7 +19,8 @@ def round_robin(pointer, candidates, size):
 
 
 class Collector:
-    """PE, group and output registers of the result collection, one step per cycle."""
+    """PE registers, group and output buffers of the result collection with their registered
+    grants, one step per cycle. Flushes and aborts reach the array one cycle after their pulse."""
 
     def __init__(self, num_pe):
         self.num_pe = num_pe
@@ -28,53 +30,73 @@ class Collector:
         self.contexts = {}                      # context: (finished cycle, result)
         self.pe_register = [None] * num_pe
         self.pe_pointer = [CONTEXTS_PER_PE - 1] * num_pe
-        self.group_register = [None] * self.groups    # (local index, result)
+        self.group_buffer = [[] for _ in range(self.groups)]   # head first
         self.group_pointer = [len(members) - 1 for members in self.members]
-        self.output = None
+        self.group_grant = [None] * self.groups                # local index taken on the next cycle
+        self.output = []                                       # head first
         self.output_pointer = self.groups - 1
+        self.output_grant = None                               # group taken on the next cycle
+        self.pending = (False, ())                             # pulses of the cycle before
+        self.cut = (False, ())                                 # cut that the array applies now
 
     def start(self, context, finished, result):
         self.contexts[context] = (finished, result)
 
+    def dropped(self, result):
+        """The result matches the cut that the array applies on the current cycle."""
+        abort, flushes = self.cut
+        return abort or any(result["tag"] == tag and result["k"] >= first for tag, first in flushes)
+
     def held(self):
         """Results anywhere in the collection, contexts included."""
         return (len(self.contexts) + sum(r is not None for r in self.pe_register)
-                + sum(r is not None for r in self.group_register) + (self.output is not None))
+                + sum(len(buffer) for buffer in self.group_buffer) + len(self.output))
 
     def step(self, t, ready=True, abort=False, flushes=()):
-        """Cycle t. Returns the result taken by the LLR unit, the contexts loaded into their PE
-        registers and the contexts dropped, both free from t + 1."""
-        def dropped(result):
-            return abort or any(result["tag"] == tag and result["k"] >= first for tag, first in flushes)
+        """Cycle t with the timing unit's pulses of t. Returns the result taken by the LLR unit,
+        the contexts loaded into their PE registers and the contexts dropped, both free from
+        t + 1. A start on t must be made after the step and checked with dropped()."""
+        self.cut = self.pending
+        self.pending = (abort, tuple(flushes))
+        dropped = self.dropped
 
-        # Output register
-        taken = self.output if self.output is not None and ready else None
-        output_free = self.output is None or taken is not None
-        group_taken = [False] * self.groups
-        next_output = None if output_free else self.output
-        candidates = [g for g in range(self.groups)
-                      if self.group_register[g] is not None and not dropped(self.group_register[g][1])]
-        if output_free and candidates and not abort:
-            g = round_robin(self.output_pointer, candidates, self.groups)
-            next_output = self.group_register[g][1]
-            self.output_pointer = g
-            group_taken[g] = True
+        # Output buffer
+        taken = self.output[0] if self.output and ready else None
+        next_output = self.output[1:] if taken is not None else list(self.output)
 
-        # Group registers
+        # Group buffers
+        next_group = [[r for r in buffer if not dropped(r)] for buffer in self.group_buffer]
+        g = self.output_grant
+        if g is not None and next_group[g]:
+            next_output.append(next_group[g].pop(0))
+
         pe_taken = [False] * self.num_pe
-        next_group = list(self.group_register)
         for g, members in enumerate(self.members):
-            held = self.group_register[g]
-            if held is not None and not group_taken[g] and not dropped(held[1]):
+            local = self.group_grant[g]
+            if local is None:
                 continue
-            next_group[g] = None
+            pe = members[local]
+            pe_taken[pe] = True
+            if self.pe_register[pe] is not None and not dropped(self.pe_register[pe]):
+                next_group[g].append(self.pe_register[pe])
+
+        # Grants for t + 1
+        self.output_grant = None
+        if len(next_output) < BUFFER_DEPTH:
+            candidates = [g for g in range(self.groups) if next_group[g]]
+            if candidates:
+                self.output_grant = round_robin(self.output_pointer, candidates, self.groups)
+                self.output_pointer = self.output_grant
+        for g, members in enumerate(self.members):
+            self.group_grant[g] = None
+            if len(next_group[g]) >= BUFFER_DEPTH:
+                continue
             candidates = [local for local, pe in enumerate(members)
-                          if self.pe_register[pe] is not None and not dropped(self.pe_register[pe])]
-            if candidates and not abort:
-                local = round_robin(self.group_pointer[g], candidates, len(members))
-                next_group[g] = (local, self.pe_register[members[local]])
-                self.group_pointer[g] = local
-                pe_taken[members[local]] = True
+                          if self.pe_register[pe] is not None and not pe_taken[pe]
+                          and not dropped(self.pe_register[pe])]
+            if candidates:
+                self.group_grant[g] = round_robin(self.group_pointer[g], candidates, len(members))
+                self.group_pointer[g] = self.group_grant[g]
 
         # PE registers
         loaded = []
@@ -88,7 +110,7 @@ class Collector:
                           if (pe * CONTEXTS_PER_PE + c) in self.contexts
                           and self.contexts[pe * CONTEXTS_PER_PE + c][0] <= t
                           and not dropped(self.contexts[pe * CONTEXTS_PER_PE + c][1])]
-            if candidates and not abort:
+            if candidates:
                 c = round_robin(self.pe_pointer[pe], candidates, CONTEXTS_PER_PE)
                 context = pe * CONTEXTS_PER_PE + c
                 next_pe[pe] = self.contexts.pop(context)[1]
@@ -101,6 +123,6 @@ class Collector:
             del self.contexts[context]
 
         self.output = next_output
-        self.group_register = next_group
+        self.group_buffer = next_group
         self.pe_register = next_pe
         return taken, loaded, killed

@@ -29,10 +29,15 @@ class Driver:
         return self.free_from[context] is not None and self.free_from[context] <= t - 1
 
     def start(self, t, context, nodes, tag=0):
+        """A start on t, made after the step of t. A start that matches the cut applied on t is
+        dropped and its context stays free."""
         finish = t + 4 * nodes + SEARCH_FIXED_LAT
         result = {"serial": self.serial, "tag": tag, "k": self.serial % 4096, "finished": finish}
         self.started[self.serial] = (context, t, finish, tag, result["k"])
         self.serial += 1
+        if self.collector.dropped(result):
+            self.free_from[context] = t + 1
+            return
         self.free_from[context] = None
         self.collector.start(context, finish, result)
 
@@ -64,14 +69,15 @@ class Driver:
         return t
 
     def finish(self):
-        """Every result is taken exactly once, or dropped by a cut that matched it before it
-        reached the output register."""
+        """Every result is taken exactly once, or dropped by a cut that matched it. A cut pulsed
+        on c reaches the array on c + 1 and drops starts from that cycle on, and with the LLR unit
+        ready a matching result is taken on c + 1 at the latest."""
         self.checks.check(self.collector.held() == 0, f"{self.name}: {self.collector.held()} results stuck")
         for serial, (context, dispatched, _, tag, k) in self.started.items():
             matching = [cycle for cycle, cut_tag, first in self.cuts
-                        if cycle >= dispatched and (cut_tag is None or (cut_tag == tag and k >= first))]
+                        if cycle + 1 >= dispatched and (cut_tag is None or (cut_tag == tag and k >= first))]
             if serial in self.taken:
-                late = [cycle for cycle in matching if cycle < self.taken[serial]]
+                late = [cycle for cycle in matching if cycle + 1 < self.taken[serial]]
                 self.checks.check(self.stalled or not late, f"{self.name}: result {serial} taken on {self.taken[serial]} "
                                             f"after a cut on {late[:1]}")
             else:
@@ -89,6 +95,7 @@ def burst(checks, num_pe, rng, name, spread=4):
         pending = list(order)
         limit = t + 20 * contexts + 2000
         while pending and t < limit:
+            driver.step(t)
             for context in list(pending):
                 phase = context % CONTEXTS
                 if t % CONTEXTS != phase or not driver.free(context, t):
@@ -101,7 +108,6 @@ def burst(checks, num_pe, rng, name, spread=4):
                 driver.start(t, context, nodes)
                 pending.remove(context)
                 break
-            driver.step(t)
             t += 1
         checks.check(not pending, f"{name}: {len(pending)} contexts never free")
         t = driver.drain(t)
@@ -120,6 +126,7 @@ def random_load(checks, num_pe, rng, name, cycles, mean_nodes, cuts=False, ready
         flushes = []
         if cuts and rng.random() < 0.01:
             flushes = [(int(rng.integers(0, 4)), int(rng.integers(0, 4096)))]
+        driver.step(t, abort=abort, flushes=flushes)
         if rng.random() < 0.9:
             phase = t % CONTEXTS
             for pe in range(num_pe):
@@ -128,7 +135,6 @@ def random_load(checks, num_pe, rng, name, cycles, mean_nodes, cuts=False, ready
                     nodes = int(min(256, max(1, rng.geometric(1 / mean_nodes))))
                     driver.start(t, context, nodes, tag=int(rng.integers(0, 4)))
                     break
-        driver.step(t, abort=abort, flushes=flushes)
     driver.ready = None
     driver.drain(cycles)
     driver.finish()
@@ -136,36 +142,41 @@ def random_load(checks, num_pe, rng, name, cycles, mean_nodes, cuts=False, ready
 
 
 def constructed_worst(checks, num_pe, name):
-    """The state of the bound's argument on cycle V: every group register full, every PE register
-    loaded on V - 1, every context finished, and the target finishing on V and last in all three
-    round robins. Other contexts come back as soon as one start per cycle allows."""
+    """The state of the bound's argument on cycle V: every PE register and group buffer full,
+    every context finished, the target finishing on V and last in its PE and group round robins,
+    and its group granted by the output on V + NUM_GROUPS - 2. Other contexts come back as soon
+    as one start per cycle allows."""
     driver = Driver(num_pe, checks, name)
     collector = driver.collector
-    target_group = collector.groups - 1
-    target_pe = collector.members[target_group][-1]
+    target_group = 0
+    target_local = len(collector.members[target_group]) - 1
+    target_pe = collector.members[target_group][target_local]
     target = target_pe * CONTEXTS
     finish = 1001
     placeholder = -1
     for g in range(collector.groups):
-        collector.group_register[g] = (0, {"serial": placeholder, "tag": 0, "k": 0, "finished": 0})
-        placeholder -= 1
+        collector.group_buffer[g] = []
+        for _ in range(collect.BUFFER_DEPTH):
+            collector.group_buffer[g].append({"serial": placeholder, "tag": 0, "k": 0, "finished": 0})
+            placeholder -= 1
     for pe in range(num_pe):
         collector.pe_register[pe] = {"serial": placeholder, "tag": 0, "k": 0, "finished": 0}
         placeholder -= 1
-    collector.output_pointer = target_group
-    collector.group_pointer[target_group] = len(collector.members[target_group]) - 1
+    collector.output_grant = (target_group + 1) % collector.groups
+    collector.output_pointer = collector.output_grant
+    collector.group_pointer[target_group] = target_local
     collector.pe_pointer[target_pe] = 0
     for context in range(num_pe * CONTEXTS):
-        dispatched = finish - 4 - SEARCH_FIXED_LAT - (context % CONTEXTS != 0)
+        dispatched = finish - 4 - SEARCH_FIXED_LAT - (context != target)
         driver.start(dispatched, context, 1)
     target_serial = target
     t = finish
     while target_serial not in driver.taken and t < finish + 4 * driver.bound:
+        driver.step(t)
         for context in range(num_pe * CONTEXTS):
             if t % CONTEXTS == context % CONTEXTS and driver.free(context, t):
                 driver.start(t, context, 1)
                 break
-        driver.step(t)
         t += 1
     delay = driver.taken.get(target_serial, t) - finish
     driver.drain(t)
@@ -173,18 +184,65 @@ def constructed_worst(checks, num_pe, name):
     return driver, delay
 
 
+def cut_timing(checks):
+    """Directed cases of a flush pulsed on cycle 200 with one PE and LLR ready."""
+    failures = []
+    match = {"tag": 1, "k": 10}
+    other = {"tag": 1, "k": 9}
+
+    # Running context and a start on the pulse cycle: killed on 201, free from 202
+    collector = collect.Collector(1)
+    collector.start(0, 300, dict(match))
+    collector.step(199)
+    collector.step(200, flushes=[(1, 10)])
+    collector.start(1, 300, dict(match))
+    _, _, killed = collector.step(201)
+    if sorted(killed) != [0, 1]:
+        failures.append(f"contexts killed on 201: {killed}")
+
+    # A start on the cycle after the pulse is dropped
+    collector = collect.Collector(1)
+    collector.step(200, flushes=[(1, 10)])
+    collector.step(201)
+    if not collector.dropped(dict(match)) or collector.dropped(dict(other)):
+        failures.append("start on 201 not judged by the flush of 200")
+
+    # A result in a group buffer on the pulse cycle moves to the output and leaves on 201,
+    # and one in the PE register reaches the group buffer and is dropped there on 201.
+    collector = collect.Collector(1)
+    collector.group_buffer[0] = [dict(match, serial=1)]
+    collector.output_grant = 0
+    collector.output_pointer = 0
+    collector.pe_register[0] = dict(match, serial=2)
+    collector.group_grant[0] = 0
+    collector.group_pointer[0] = 0
+    taken = {}
+    for t in range(200, 210):
+        result = collector.step(t, flushes=[(1, 10)] if t == 200 else [])[0]
+        if result is not None:
+            taken[result["serial"]] = t
+    if taken != {1: 201} or collector.held():
+        failures.append(f"results taken {taken}, {collector.held()} held")
+    for failure in failures:
+        checks.check(False, failure)
+    return failures
+
+
 def test_collect(args, Checks):
     checks = Checks("model-collect")
     rng = np.random.default_rng(args.seed)
 
-    checks.check(collect.collect_max(24) == 124, "COLLECT_MAX at 24 PEs")
-    checks.check(collect.collect_max(1) == 6, "COLLECT_MAX at one PE")
+    checks.check(collect.collect_max(24) == 128, "COLLECT_MAX at 24 PEs")
+    checks.check(collect.collect_max(1) == 11, "COLLECT_MAX at one PE")
 
     # Shortest path through empty registers
     collector = collect.Collector(24)
     collector.start(5, 100, {"tag": 0, "k": 0})
     taken = [t for t in range(90, 110) if collector.step(t)[0] is not None]
-    checks.check(taken == [103], f"lone result taken on {taken}, not 103")
+    checks.check(taken == [104], f"lone result taken on {taken}, not 104")
+
+    # A flush pulsed on 200 reaches the array on 201
+    checks.check(cut_timing(checks) == [], "cut timing")
 
     worst = {}
     for num_pe in (24, 1):
