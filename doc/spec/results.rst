@@ -126,7 +126,8 @@ An abort (``tim_abort`` on cycle a) empties the ready queue on cycle a,
 including a job presented on cycle a, so no job leaves on cycle a + 1, and
 later only jobs presented after a leave. The turn on cycle a itself runs as
 usual, because it was decided on the cycle before. A start on cycle a is
-dropped by the same abort in the PE array. It also sets S_(a+2) = 0 and
+accepted by the PE array and dropped there on a + 1, when the abort reaches
+the array, so it returns no result. Every context is free from a + 2. It also sets S_(a+2) = 0 and
 M_(a+2) = 0, and results taken on cycle a or earlier return no credit.
 
 Queue bound
@@ -168,17 +169,19 @@ E_TAIL (144 cycles) is the time from D_k to O_k. A search is finished in
 its context by D_k, and the word must be in the reorder buffer one cycle
 before the read on O_k - EGRESS_LEAD. E_TAIL covers:
 
-- the result collection, at most COLLECT_MAX = 124 cycles from the cycle
+- the result collection, at most COLLECT_MAX = 128 cycles from the cycle
   the search is finished to the cycle the LLR unit takes the result (the
   worst-case delay of the collector in the search section),
 - the LLR unit, 4 cycles,
 - one cycle before the reorder-buffer read, and
 - the read lead, EGRESS_LEAD = 8 cycles.
 
-That is 137 cycles, which leaves 7 cycles of margin. The collector's round
-robin is fair per PE, and a finished context can have four results of its
+That is 141 cycles, which leaves 3 cycles of margin. The collector's round
+robins are fair per PE, and a finished context can have four results of its
 own PE ahead of it, which is why COLLECT_MAX is more than one cycle per
-context.
+context. Its grants are registered, so a PE is picked one cycle ahead, and
+its group and the output buffer each add up to NUM_GROUPS cycles more than
+a single register would.
 
 Ports
 ^^^^^

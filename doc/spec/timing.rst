@@ -235,17 +235,17 @@ larger W, which needs P above 115, is not bounded (see Known issues).
 
 B's RE i now carries exactly the seq of A's cut RE kf + i. A cut RE that
 was rotated before the decision may still have items in flight, and every
-one of them reaches the reorder buffer and the budget table by T + 56:
+one of them reaches the reorder buffer and the budget table by T + 57:
 
 - the rotation unit judges an RE by the live limit on R_k + 8, so a cut RE
   gives its job or erasure on T + 49 at the latest;
 - the dispatcher judges a turn by the table on the cycle before, so a cut
   job is erased (one write on that cycle) or started on T + 49 at the
   latest;
-- the PE array drops every matching context and collection register on the
-  flush pulse, on T + 52 at the latest, and a result in the output register
-  on that cycle is taken on it, so the last LLR word of a cut RE reaches
-  the reorder buffer on T + 56.
+- the flush pulse comes on T + 52 at the latest, and the PE array drops
+  every matching context and collection register one cycle later. A result
+  of a cut RE that reaches the output buffer is taken by T + 53, so the
+  last LLR word of a cut RE reaches the reorder buffer on T + 57.
 
 B's REs write first on R_0 + 9 >= T + F_MIN + 9 = T + 73 (an erasure or a
 job) and reach the budget table by a dispatch on R_0 + 11 at the earliest.

@@ -780,7 +780,7 @@ class TopModel:
                 start_record = {"job": job, "budget": budget, "search_mode": cfg["search_mode"],
                                 "kbest_k": cfg["kbest_k"]}
                 result, cycles, _ = search.run_search(start_record)
-                if abort or any(job["tag"] == tag and job["k"] >= first for tag, first in cut):
+                if collector.dropped(job):
                     free_from[context] = t + 1
                 else:
                     free_from[context] = None
