@@ -16,8 +16,9 @@ bind asd_pe_array asd_pe_array_chk #(
     .result_ready(result_ready),
     .result(result),
     .group_valid(group_valid),
-    .group_drop(group_drop),
-    .group_take(group_take),
+    .output_valid(output_valid_q),
+    .output_entry(output_q),
+    .output_grant(output_grant_q),
     .pe_llr_result_valid(pe_llr_result_valid),
     .pe_llr_result_ready(pe_llr_result_ready),
     .pe_llr_result(pe_llr_result)

@@ -1,4 +1,4 @@
-// Bound checker for asd_pe_array: start rules and the registered result collector.
+// Bound checker for asd_pe_array: start rules, the cut delay and the registered result collector.
 module asd_pe_array_chk
   import asd_pkg::*;
 #(
@@ -7,7 +7,8 @@ module asd_pe_array_chk
     localparam int CTX_W         = $clog2(NUM_CTX),
     localparam int COLLECT_GROUP = 6,
     localparam int NUM_GROUPS    = (NUM_PE + COLLECT_GROUP - 1) / COLLECT_GROUP,
-    localparam int GROUP_PE      = (NUM_PE < COLLECT_GROUP) ? NUM_PE : COLLECT_GROUP
+    localparam int GROUP_PE      = (NUM_PE < COLLECT_GROUP) ? NUM_PE : COLLECT_GROUP,
+    localparam int ROUND         = GROUP_PE * NUM_GROUPS
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,9 +26,10 @@ module asd_pe_array_chk
     input logic [NUM_PE-1:0] result_valid,
     input logic [NUM_PE-1:0] result_ready,
     input result_t result[NUM_PE],
-    input logic [NUM_GROUPS-1:0] group_valid,
-    input logic [NUM_GROUPS-1:0] group_drop,
-    input logic [NUM_GROUPS-1:0] group_take,
+    input logic [NUM_GROUPS-1:0][1:0] group_valid,
+    input logic [1:0] output_valid,
+    input result_t output_entry[2],
+    input logic [NUM_GROUPS-1:0] output_grant,
     input logic pe_llr_result_valid,
     input logic pe_llr_result_ready,
     input result_t pe_llr_result
@@ -38,35 +40,79 @@ module asd_pe_array_chk
   localparam int ENTRY_W = $clog2(ENTRIES);
   localparam int AGE_W = 16;
 
-  function automatic logic flushed(sym_tag_t tag, logic [K_W-1:0] k);
-    return tim_abort || (tim_flush_valid && tag == tim_flush_tag && k >= tim_flush_k);
+  // CUT
+  // The checker delays the timing unit's pulses itself.
+  logic cut_abort_q;
+  logic cut_flush_valid_q;
+  sym_tag_t cut_flush_tag_q;
+  logic [K_W-1:0] cut_flush_k_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_abort_q <= 1'b0;
+      cut_flush_valid_q <= 1'b0;
+      cut_flush_tag_q <= '0;
+      cut_flush_k_q <= '0;
+    end else begin
+      cut_abort_q <= tim_abort;
+      cut_flush_valid_q <= tim_flush_valid;
+      cut_flush_tag_q <= tim_flush_tag;
+      cut_flush_k_q <= tim_flush_k;
+    end
+  end
+
+  function automatic logic matched(sym_tag_t tag, logic [K_W-1:0] k);
+    return cut_abort_q || (cut_flush_valid_q && tag == cut_flush_tag_q && k >= cut_flush_k_q);
+  endfunction
+
+  // First index of candidates after last, wrapping around within size, as a one-hot vector
+  function automatic logic [COLLECT_GROUP-1:0] pick_after(logic [COLLECT_GROUP-1:0] candidates,
+                                                          int last, int size);
+    logic [COLLECT_GROUP-1:0] pick;
+    pick = '0;
+    for (int step = size; step >= 1; step--) begin
+      for (int i = 0; i < COLLECT_GROUP; i++) begin
+        if (i == (last + step) % size && candidates[i]) begin
+          pick = '0;
+          pick[i] = 1'b1;
+        end
+      end
+    end
+    return pick;
   endfunction
 
   logic held_q;
   result_t held_result_q;
-  logic output_free;
-  logic [NUM_GROUPS-1:0] group_candidate;
-  logic [NUM_GROUPS-1:0] group_free;
   logic [NUM_PE-1:0] pe_candidate;
+  logic [NUM_PE-1:0] pe_candidate_q;
   logic [NUM_PE-1:0] pe_take;
-  logic [NUM_GROUPS-1:0] group_load;
+  logic [NUM_PE-1:0] pe_enter;
+  logic [NUM_GROUPS-1:0] group_nonempty;
+  logic [NUM_GROUPS-1:0] group_granted;
 
-  assign output_free = !pe_llr_result_valid || pe_llr_result_ready;
-  assign group_candidate = group_valid & ~group_drop;
-  assign group_free = ~group_valid | group_take | group_drop;
   assign pe_take = result_valid & result_ready;
 
   always_comb begin
     for (int p = 0; p < NUM_PE; p++) begin
-      pe_candidate[p] = result_valid[p] && !flushed(result[p].tag, result[p].k);
+      pe_candidate[p] = result_valid[p] && !result_ready[p] && !matched(result[p].tag, result[p].k);
+      pe_enter[p] = pe_take[p] && !matched(result[p].tag, result[p].k);
+    end
+    group_granted = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      group_nonempty[g] = group_valid[g][0];
+    end
+    for (int p = 0; p < NUM_PE; p++) begin
+      group_granted[p/COLLECT_GROUP] |= result_ready[p];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= 1'b0;
+      pe_candidate_q <= '0;
     end else begin
       held_q <= pe_llr_result_valid && !pe_llr_result_ready;
+      pe_candidate_q <= pe_candidate;
     end
   end
 
@@ -74,48 +120,70 @@ module asd_pe_array_chk
     held_result_q <= pe_llr_result;
   end
 
+  // POINTERS
+  // Last pick of each group and of the output, followed from the grants
+  int group_last_q  [NUM_GROUPS];
+  int output_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        group_last_q[g] <= ((NUM_PE - g * COLLECT_GROUP < COLLECT_GROUP) ?
+                            NUM_PE - g * COLLECT_GROUP : COLLECT_GROUP) - 1;
+      end
+      output_last_q <= NUM_GROUPS - 1;
+    end else begin
+      for (int p = 0; p < NUM_PE; p++) begin
+        if (result_ready[p]) begin
+          group_last_q[p/COLLECT_GROUP] <= p % COLLECT_GROUP;
+        end
+      end
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (output_grant[g]) begin
+          output_last_q <= g;
+        end
+      end
+    end
+  end
+
   // STALL FLAGS
-  // A hold bound applies only while the LLR unit has been ready on every cycle since the
-  // result entered its register.
+  // A hold bound applies only while the LLR unit has been ready on every cycle since the cycle
+  // before the result entered its register. One ready cycle leaves at most one result in the
+  // output buffer, and the bounds start from there.
+  logic ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= pe_llr_result_ready;
+    end
+  end
+
   logic [AGE_W-1:0] pe_hold_q[NUM_PE];
   logic [NUM_PE-1:0] pe_stalled_q;
-  logic [AGE_W-1:0] group_hold_q[NUM_GROUPS];
-  logic [NUM_GROUPS-1:0] group_stalled_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pe_stalled_q <= '0;
-      group_stalled_q <= '0;
       for (int p = 0; p < NUM_PE; p++) begin
         pe_hold_q[p] <= '0;
       end
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        group_hold_q[g] <= '0;
-      end
     end else begin
       for (int p = 0; p < NUM_PE; p++) begin
-        if (!result_valid[p] || pe_take[p]) begin
+        if (!result_valid[p] || result_ready[p]) begin
           pe_hold_q[p] <= '0;
-          pe_stalled_q[p] <= 1'b0;
+          pe_stalled_q[p] <= !pe_llr_result_ready || !ready_q;
         end else begin
           pe_hold_q[p] <= pe_hold_q[p] + 1'b1;
           pe_stalled_q[p] <= pe_stalled_q[p] || !pe_llr_result_ready;
-        end
-      end
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        if (group_free[g]) begin
-          group_hold_q[g] <= '0;
-          group_stalled_q[g] <= 1'b0;
-        end else begin
-          group_hold_q[g] <= group_hold_q[g] + 1'b1;
-          group_stalled_q[g] <= group_stalled_q[g] || !pe_llr_result_ready;
         end
       end
     end
   end
 
   // ROUND-ROBIN PASSES
-  // Loads of a register that went to another source while this one was a candidate
+  // Grants of a level that went to another source while this one was a candidate
   logic [AGE_W-1:0] pe_passed_q[NUM_PE];
   logic [AGE_W-1:0] group_passed_q[NUM_GROUPS];
 
@@ -129,16 +197,16 @@ module asd_pe_array_chk
       end
     end else begin
       for (int p = 0; p < NUM_PE; p++) begin
-        if (!pe_candidate[p] || pe_take[p]) begin
+        if (!pe_candidate_q[p] || result_ready[p]) begin
           pe_passed_q[p] <= '0;
-        end else if (group_load[p/COLLECT_GROUP]) begin
+        end else if (group_granted[p/COLLECT_GROUP]) begin
           pe_passed_q[p] <= pe_passed_q[p] + 1'b1;
         end
       end
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        if (!group_candidate[g] || group_take[g]) begin
+        if (!group_nonempty[g] || output_grant[g]) begin
           group_passed_q[g] <= '0;
-        end else if (group_take != '0) begin
+        end else if (output_grant != '0) begin
           group_passed_q[g] <= group_passed_q[g] + 1'b1;
         end
       end
@@ -154,18 +222,25 @@ module asd_pe_array_chk
   logic [K_W-1:0] k_q[ENTRIES];
   logic [ENTRIES-1:0] entering;
   logic [ENTRIES-1:0] duplicate;
-  logic [ENTRY_W-1:0] output_entry;
+  logic [ENTRIES-1:0] in_output;
+  logic [ENTRY_W-1:0] head_entry;
 
-  assign output_entry = ENTRY_W'(pe_llr_result.seq);
+  assign head_entry = ENTRY_W'(pe_llr_result.seq);
 
   always_comb begin
     entering  = '0;
     duplicate = '0;
+    in_output = '0;
     for (int p = 0; p < NUM_PE; p++) begin
-      if (pe_take[p]) begin
+      if (pe_enter[p]) begin
         duplicate[ENTRY_W'(result[p].seq)] = entering[ENTRY_W'(result[p].seq)] ||
             inside_q[ENTRY_W'(result[p].seq)];
         entering[ENTRY_W'(result[p].seq)] = 1'b1;
+      end
+    end
+    for (int e = 0; e < 2; e++) begin
+      if (output_valid[e]) begin
+        in_output[ENTRY_W'(output_entry[e].seq)] = 1'b1;
       end
     end
   end
@@ -178,13 +253,13 @@ module asd_pe_array_chk
       for (int s = 0; s < ENTRIES; s++) begin
         if (entering[s]) begin
           inside_q[s]  <= 1'b1;
-          stalled_q[s] <= 1'b0;
-        end else if (pe_llr_result_valid && output_entry == ENTRY_W'(s)) begin
+          stalled_q[s] <= !pe_llr_result_ready || !ready_q;
+        end else if (pe_llr_result_valid && head_entry == ENTRY_W'(s)) begin
           if (pe_llr_result_ready) begin
             inside_q[s] <= 1'b0;
           end
           stalled_q[s] <= stalled_q[s] || !pe_llr_result_ready;
-        end else if (inside_q[s] && flushed(tag_q[s], k_q[s])) begin
+        end else if (inside_q[s] && !in_output[s] && matched(tag_q[s], k_q[s])) begin
           inside_q[s] <= 1'b0;
         end else begin
           stalled_q[s] <= stalled_q[s] || !pe_llr_result_ready;
@@ -198,7 +273,7 @@ module asd_pe_array_chk
       age_q[s] <= entering[s] ? '0 : age_q[s] + 1'b1;
     end
     for (int p = 0; p < NUM_PE; p++) begin
-      if (pe_take[p]) begin
+      if (pe_enter[p]) begin
         tag_q[ENTRY_W'(result[p].seq)] <= result[p].tag;
         k_q[ENTRY_W'(result[p].seq)]   <= result[p].k;
       end
@@ -232,51 +307,48 @@ module asd_pe_array_chk
       disp_pe_start_valid && disp_pe_start.search_mode == SEARCH_KBEST |->
       disp_pe_start.kbest_k >= 1 && int'(disp_pe_start.kbest_k) <= KBEST_MAX);
 
-  // ONE RESULT PER REGISTER
-  a_output_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(group_take));
+  // OUTPUT BUFFER
+  a_output_head_first :
+  assert property (@(posedge clk) disable iff (!rst_n) output_valid[1] |-> output_valid[0]);
 
-  a_output_take_candidate :
-  assert property (@(posedge clk) disable iff (!rst_n) (group_take & ~group_candidate) == '0);
-
-  a_output_take_free :
-  assert property (@(posedge clk) disable iff (!rst_n) group_take != '0 |-> output_free);
-
-  a_output_load_when_free :
+  a_output_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      output_free && group_candidate != '0 |-> group_take != '0);
+      pe_llr_result_valid == output_valid[0] &&
+      (!output_valid[0] || pe_llr_result == output_entry[0]));
 
   a_result_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       held_q |-> pe_llr_result_valid && pe_llr_result == held_result_q);
 
+  // The output grant on a cycle is the pick over the groups that hold a result on that cycle,
+  // so it is made from registers alone.
+  a_output_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      output_grant == ((output_valid[1] || group_nonempty == '0) ? '0 :
+                       NUM_GROUPS'(pick_after(
+      COLLECT_GROUP'(group_nonempty), output_last_q, NUM_GROUPS
+  ))));
+
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
     localparam int FIRST = g * COLLECT_GROUP;
     localparam int SIZE = (NUM_PE - FIRST < COLLECT_GROUP) ? NUM_PE - FIRST : COLLECT_GROUP;
 
-    assign group_load[g] = result_ready[FIRST+:SIZE] != '0;
+    a_group_head_first :
+    assert property (@(posedge clk) disable iff (!rst_n) group_valid[g][1] |-> group_valid[g][0]);
 
-    a_group_one :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(result_ready[FIRST+:SIZE]));
-
-    a_group_take_candidate :
+    // RESULT READY
+    // The ready of a PE is its group's pick over the PEs that were candidates on the cycle
+    // before, given room in the group buffer on this cycle. Nothing of the current cycle enters.
+    a_ready_registered :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (result_ready[FIRST+:SIZE] & ~pe_candidate[FIRST+:SIZE]) == '0);
-
-    a_group_take_free :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        result_ready[FIRST+:SIZE] != '0 |-> group_free[g]);
-
-    a_group_load_when_free :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        group_free[g] && pe_candidate[FIRST+:SIZE] != '0 |-> result_ready[FIRST+:SIZE] != '0);
+        result_ready[FIRST+:SIZE] == ((group_valid[g][1] || pe_candidate_q[FIRST+:SIZE] == '0) ?
+                                      '0 :
+                                      SIZE'(pick_after(
+        COLLECT_GROUP'(pe_candidate_q[FIRST+:SIZE]), group_last_q[g], SIZE
+    ))));
 
     a_group_fair :
     assert property (@(posedge clk) disable iff (!rst_n) int'(group_passed_q[g]) < NUM_GROUPS);
-
-    a_group_hold :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        group_valid[g] && !group_stalled_q[g] |-> int'(group_hold_q[g]) < NUM_GROUPS);
   end
 
   // FAIRNESS AND DELAY BOUND
@@ -288,7 +360,7 @@ module asd_pe_array_chk
 
     a_pe_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
-        result_valid[p] && !pe_stalled_q[p] |-> int'(pe_hold_q[p]) < GROUP_PE * NUM_GROUPS);
+        result_valid[p] && !pe_stalled_q[p] |-> int'(pe_hold_q[p]) <= ROUND);
   end
 
   // NO LOSS OR DUPLICATION
@@ -297,12 +369,12 @@ module asd_pe_array_chk
 
   a_output_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pe_llr_result_valid |-> inside_q[output_entry]);
+      pe_llr_result_valid |-> inside_q[head_entry]);
 
   for (genvar s = 0; s < ENTRIES; s++) begin : g_seq
     a_no_loss :
     assert property (@(posedge clk) disable iff (!rst_n)
-        inside_q[s] && !stalled_q[s] |-> int'(age_q[s]) <= NUM_GROUPS);
+        inside_q[s] && !stalled_q[s] |-> int'(age_q[s]) < 2 * NUM_GROUPS);
   end
 
   /* verilator lint_on SYNCASYNCNET */

@@ -12,7 +12,8 @@ module pe_array_harness
     localparam int COLLECT_GROUP = 6,
     localparam int NUM_GROUPS = (NUM_PE + COLLECT_GROUP - 1) / COLLECT_GROUP,
     localparam int GROUP_PE = (NUM_PE < COLLECT_GROUP) ? NUM_PE : COLLECT_GROUP,
-    localparam int COLLECT_MAX = (5 * GROUP_PE + 1) * NUM_GROUPS
+    localparam int ROUND = GROUP_PE * NUM_GROUPS,
+    localparam int COLLECT_MAX = ROUND + 4 * ((ROUND > 2) ? ROUND : 2) + 2 * NUM_GROUPS
 ) (
     input  logic   clk,
     input  logic   rst_n,
@@ -142,25 +143,31 @@ module pe_array_harness
   end
 
   // COLLECTOR MODEL
-  // Collector state on the current cycle
+  // Collector state on the current cycle. The cut is the flush or abort of the cycle before.
   logic ctx_busy[NUM_CTX];
   int ctx_job[NUM_CTX];
   int ctx_done_at[NUM_CTX];
   logic pe_valid[NUM_PE];
   int pe_job[NUM_PE];
   int pe_last[NUM_PE];
-  logic group_valid[NUM_GROUPS];
-  int group_job[NUM_GROUPS];
+  int group_count[NUM_GROUPS];
+  int group_job[NUM_GROUPS][2];
+  int group_grant[NUM_GROUPS];
   int group_last[NUM_GROUPS];
-  logic out_valid;
-  int out_job;
+  int out_count;
+  int out_job[2];
+  int out_grant;
   int out_last;
+  logic cut_abort;
+  logic cut_flush_valid;
+  sym_tag_t cut_flush_tag;
+  logic [K_W-1:0] cut_flush_k;
   int done_at[MAX_JOBS];
   int resolved;
 
   function automatic logic dropped(int index);
-    return tim_abort || (tim_flush_valid && job_start[index].job.tag == tim_flush_tag &&
-                         job_start[index].job.k >= tim_flush_k);
+    return cut_abort || (cut_flush_valid && job_start[index].job.tag == cut_flush_tag &&
+                         job_start[index].job.k >= cut_flush_k);
   endfunction
 
   function automatic int group_size(int g);
@@ -193,11 +200,17 @@ module pe_array_harness
       pe_last[p]  = CTX_PER_PE - 1;
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      group_valid[g] = 1'b0;
+      group_count[g] = 0;
+      group_grant[g] = -1;
       group_last[g]  = group_size(g) - 1;
     end
-    out_valid = 1'b0;
+    out_count = 0;
+    out_grant = -1;
     out_last = NUM_GROUPS - 1;
+    cut_abort = 1'b0;
+    cut_flush_valid = 1'b0;
+    cut_flush_tag = '0;
+    cut_flush_k = '0;
     resolved = 0;
     checks = 0;
     errors = 0;
@@ -205,9 +218,7 @@ module pe_array_harness
     wait (rst_n);
     forever begin
       int t;
-      logic out_free;
-      logic group_free[NUM_GROUPS];
-      logic pe_free[NUM_PE];
+      logic pe_taken[NUM_PE];
       logic candidates[];
       int pick;
       @(posedge clk);
@@ -222,93 +233,134 @@ module pe_array_harness
                  pe_disp_ctx_free[c], !ctx_busy[c]);
         end
       end
+      for (int p = 0; p < NUM_PE; p++) begin
+        checks++;
+        if (u_array.result_ready[p] !== (group_grant[p/COLLECT_GROUP] == p % COLLECT_GROUP)) begin
+          errors++;
+          $error("NUM_PE %0d cycle %0d: result_ready of PE %0d is %0b", NUM_PE, t, p,
+                 u_array.result_ready[p]);
+        end
+      end
       checks++;
-      if (pe_llr_result_valid !== out_valid) begin
+      if (pe_llr_result_valid !== (out_count > 0)) begin
         errors++;
         $error("NUM_PE %0d cycle %0d: result valid %0b, expected %0b", NUM_PE, t,
-               pe_llr_result_valid, out_valid);
-      end else if (out_valid) begin
+               pe_llr_result_valid, out_count > 0);
+      end else if (out_count > 0) begin
         checks++;
-        if (pe_llr_result !== expected(out_job)) begin
+        if (pe_llr_result !== expected(out_job[0])) begin
           errors++;
           $error("NUM_PE %0d cycle %0d: result seq %0d, expected job %0d", NUM_PE, t,
-                 pe_llr_result.seq, out_job);
+                 pe_llr_result.seq, out_job[0]);
         end
       end
 
-      // Output register
-      out_free = !out_valid || pe_llr_result_ready;
-      if (out_valid && pe_llr_result_ready) begin
+      // Output buffer
+      if (out_count > 0 && pe_llr_result_ready) begin
         checks++;
-        if (job_taken[out_job]) begin
+        if (job_taken[out_job[0]]) begin
           errors++;
-          $error("NUM_PE %0d cycle %0d: job %0d taken twice", NUM_PE, t, out_job);
+          $error("NUM_PE %0d cycle %0d: job %0d taken twice", NUM_PE, t, out_job[0]);
         end
-        job_taken[out_job] = 1'b1;
-        if (t - done_at[out_job] > max_delay) begin
-          max_delay = t - done_at[out_job];
+        job_taken[out_job[0]] = 1'b1;
+        if (t - done_at[out_job[0]] > max_delay) begin
+          max_delay = t - done_at[out_job[0]];
         end
-        if (BURST && t - done_at[out_job] > COLLECT_MAX) begin
+        if (BURST && t - done_at[out_job[0]] > COLLECT_MAX) begin
           errors++;
           $error("NUM_PE %0d cycle %0d: job %0d taken %0d cycles after it finished", NUM_PE, t,
-                 out_job, t - done_at[out_job]);
+                 out_job[0], t - done_at[out_job[0]]);
         end
         resolved++;
+        out_job[0] = out_job[1];
+        out_count--;
       end
-      candidates = new[NUM_GROUPS];
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        candidates[g] = group_valid[g] && !dropped(group_job[g]);
-        group_free[g] = !group_valid[g] || dropped(group_job[g]);
-      end
-      pick = out_free ? first_after(candidates, out_last) : -1;
-      if (pick >= 0) begin
-        out_job = group_job[pick];
-        out_last = pick;
-        group_free[pick] = 1'b1;
-      end
-      out_valid = (pick >= 0) || !out_free;
 
-      // Group registers
+      // Group buffers: cut, then the output grant
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        int kept;
+        kept = 0;
+        for (int e = 0; e < group_count[g]; e++) begin
+          if (dropped(group_job[g][e])) begin
+            resolved++;
+          end else begin
+            group_job[g][kept] = group_job[g][e];
+            kept++;
+          end
+        end
+        group_count[g] = kept;
+      end
+      if (out_grant >= 0 && group_count[out_grant] > 0) begin
+        out_job[out_count] = group_job[out_grant][0];
+        out_count++;
+        group_job[out_grant][0] = group_job[out_grant][1];
+        group_count[out_grant]--;
+      end
+
+      // Group grants of this cycle
       for (int p = 0; p < NUM_PE; p++) begin
-        pe_free[p] = !pe_valid[p] || dropped(pe_job[p]);
+        pe_taken[p] = 1'b0;
       end
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        candidates = new[group_size(g)];
-        for (int i = 0; i < group_size(g); i++) begin
+        if (group_grant[g] >= 0) begin
           int p;
-          p = g * COLLECT_GROUP + i;
-          candidates[i] = pe_valid[p] && !dropped(pe_job[p]);
+          p = g * COLLECT_GROUP + group_grant[g];
+          pe_taken[p] = 1'b1;
+          if (pe_valid[p] && !dropped(pe_job[p])) begin
+            group_job[g][group_count[g]] = pe_job[p];
+            group_count[g]++;
+          end
         end
-        if (group_valid[g] && dropped(group_job[g])) begin
-          resolved++;
+      end
+
+      // Grants for the next cycle
+      out_grant = -1;
+      if (out_count < 2) begin
+        candidates = new[NUM_GROUPS];
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          candidates[g] = group_count[g] > 0;
         end
-        pick = group_free[g] ? first_after(candidates, group_last[g]) : -1;
-        if (pick >= 0) begin
-          group_job[g] = pe_job[g*COLLECT_GROUP+pick];
-          group_last[g] = pick;
-          pe_free[g*COLLECT_GROUP+pick] = 1'b1;
+        out_grant = first_after(candidates, out_last);
+        if (out_grant >= 0) begin
+          out_last = out_grant;
         end
-        group_valid[g] = (pick >= 0) || !group_free[g];
+      end
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        group_grant[g] = -1;
+        if (group_count[g] < 2) begin
+          candidates = new[group_size(g)];
+          for (int i = 0; i < group_size(g); i++) begin
+            int p;
+            p = g * COLLECT_GROUP + i;
+            candidates[i] = pe_valid[p] && !pe_taken[p] && !dropped(pe_job[p]);
+          end
+          group_grant[g] = first_after(candidates, group_last[g]);
+          if (group_grant[g] >= 0) begin
+            group_last[g] = group_grant[g];
+          end
+        end
       end
 
       // PE registers
       for (int p = 0; p < NUM_PE; p++) begin
+        logic pe_free;
+        if (pe_valid[p] && dropped(pe_job[p])) begin
+          resolved++;
+        end
+        pe_free = !pe_valid[p] || pe_taken[p] || dropped(pe_job[p]);
         candidates = new[CTX_PER_PE];
         for (int c = 0; c < CTX_PER_PE; c++) begin
           int index;
           index = p * CTX_PER_PE + c;
           candidates[c] = ctx_busy[index] && t >= ctx_done_at[index] && !dropped(ctx_job[index]);
         end
-        if (pe_valid[p] && dropped(pe_job[p])) begin
-          resolved++;
-        end
-        pick = pe_free[p] ? first_after(candidates, pe_last[p]) : -1;
+        pick = pe_free ? first_after(candidates, pe_last[p]) : -1;
         if (pick >= 0) begin
           pe_job[p] = ctx_job[p*CTX_PER_PE+pick];
           pe_last[p] = pick;
           ctx_busy[p*CTX_PER_PE+pick] = 1'b0;
         end
-        pe_valid[p] = (pick >= 0) || !pe_free[p];
+        pe_valid[p] = (pick >= 0) || !pe_free;
       end
 
       // Contexts
@@ -329,6 +381,12 @@ module pe_array_harness
         end
         next_job++;
       end
+
+      // Cut of the next cycle
+      cut_abort = tim_abort;
+      cut_flush_valid = tim_flush_valid;
+      cut_flush_tag = tim_flush_tag;
+      cut_flush_k = tim_flush_k;
 
       if (errors > 10) begin
         $fatal(1, "NUM_PE %0d: too many errors", NUM_PE);
