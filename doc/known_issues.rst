@@ -49,4 +49,5 @@ failures as known.
 - The egress checker's ``a_word_not_lost`` and ``a_read_takes_port`` restate the RTL's bank enables, so they fail only if those enables change. A lost or misplaced word is caught end to end by ``a_word_data_kept`` and ``a_word_on_its_slot``, which compare the output with the checker's own record of every write.
 - The full design has 3,950,210 cells and 283 RAM macros (``make synth``), 2.66 million of them in the 24 PEs and 0.96 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` does not exist yet.
 - ``.ci/run`` has been timed on a clean clone limited to two cores of this 8-core machine (``taskset -c 0,1``, so ``JOBS`` is 2), not on a real 2-core machine, and other jobs ran on the remaining six cores meanwhile. At commit 859a834 it took 41 minutes (2,441 s): lint 73 s, coverage 1,645 s, elab 69 s, formal 244 s and mutants 410 s. The same run at commit e955367, before the build changes, took 77 minutes (4,649 s): lint 81 s, coverage 3,258 s, elab 79 s, formal 258 s and mutants 973 s. Most of the time is the coverage run, in which the model's top-level case writer runs for about 740 s, the top-level simulations take about 590 s of CPU time and the accuracy test about 180 s, and the builds most of the rest. The dispatcher's bounded proof alone takes about 250 s of the formal run. The RE ingest unit test was moved to -O1 after that run and has not been timed in a full run. Eight top-level tests were added after it (about 7 minutes of CPU time), and the last clean run on all eight cores took 15 minutes (924 s).
-- A collection register that is taken can load again on the same cycle, so a PE's ``result_ready`` depends in that cycle on the round robins of the output and group registers, and the PE's load of a finished context follows it in the same cycle. ``make synth`` times this path through the PE's model. In an ``asd_pe_array`` run with the array's round robin written as a package function (logically the same, checked with a Yosys equivalence run), the worst path to a PE's ``result_ready`` started at the flush inputs (0.9 ns of input delay), reached the PE at 1.60 ns and had 0.91 ns of slack against the 0.50 ns setup time of the PE's model, and in the top-level run ``pe_llr_result_ready`` left ``asd_llr`` at 0.11 ns with 2.09 ns of slack into the array. The final ``make synth`` run reports only the worst path of each unit, which is not this one.
+- The ``make synth`` figures of ``asd_pe_array`` and of the whole design were measured before the collector got its registered grants and two-entry buffers and before the flush and abort pulses were registered in the array. ``make synth`` has not been run since. Its PE constraints still give the flush inputs of ``asd_pe`` 0.9 ns of input delay, although they now come from flops of the array.
+- ``a_ready_registered`` in the array's checker compares every ``result_ready`` at the clock edge with the round-robin pick over the previous cycle's candidates. It cannot see a combinational path that gives the same value, so that ``result_ready`` is driven straight from the grant flops is shown by reading the RTL only.

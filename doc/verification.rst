@@ -243,6 +243,41 @@ case files and a format check, for use by case writers. Run as a script
 (test ``tb-case-format``) it checks the schedule against cycles worked out
 by hand and checks that the format check finds two planted faults.
 
+Result collection tests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The collector's rules of the search section (cycle rule, worst-case delay,
+flush and abort) are tested below the top level by two tests. The model
+self-test checks the reference model against the rules, and the unit test
+checks ``asd_pe_array`` against a cycle model of the same rules written in
+its testbench.
+
+.. list-table:: Result collection tests
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``model-collect``
+     - COLLECT_MAX is 128 at ``NUM_PE`` = 24 and 11 at one PE. A lone result
+       finished on V is taken on V + 4. A flush pulsed on c kills a running
+       context and a start of c on c + 1, drops a start on c + 1, lets a
+       result in a group buffer on c leave on c + 1 and drops one that
+       enters the group buffer on c. Bursts, random loads, random cuts and
+       random LLR stalls at 24 PEs and one PE take every result exactly once
+       or drop it by a matching cut, and with ready high no result exceeds
+       COLLECT_MAX. The constructed worst case of the search section reaches
+       exactly COLLECT_MAX at 24 PEs and at one PE.
+   * - ``unit-pe-array``
+     - One, seven and 24 PEs (stand-in PEs) under random dispatch, cuts and
+       LLR stalls, and one and 24 PEs in bursts with ready high. Every cycle
+       it compares ``pe_disp_ctx_free``, every PE's ``result_ready`` and the
+       output with the cycle model and checks COLLECT_MAX in the bursts. The
+       bound checker asserts that every ``result_ready`` and the output grant
+       equal the round-robin pick over candidates of the cycle before, given
+       room in the buffer on the current cycle (``a_ready_registered``,
+       ``a_output_grant``), and that a result taken from a PE reaches the LLR
+       unit within 2 * NUM_GROUPS cycles with ready high.
+
 Top-level tests
 ~~~~~~~~~~~~~~~
 

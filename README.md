@@ -53,8 +53,9 @@ hand-written SystemVerilog for one 333 MHz clock on ASAP7.
 - Depth-first single-tree search with soft output, or K-best (K up to 8), on
   four interleaved contexts per PE. The regularization bias sigma^2 |s|^2 is
   removed from the leaf metric.
-- Results collected through registered PE, group and output registers
-  with a round robin at each level, within 124 cycles of a search's end.
+- Results collected through PE registers and two-entry group and output
+  buffers, each level with a round robin whose grant is registered, within
+  128 cycles of a search's end.
 - Node budgets from a per-RE allowance and a pooled surplus with floor, cap
   and carry-over, cut by the time left before each RE's output slot.
 - Reorder buffer addressed by a running sequence number, fractional pacing,
