@@ -50,4 +50,5 @@ failures as known.
 - The full design has 3,950,210 cells and 283 RAM macros (``make synth``), 2.66 million of them in the 24 PEs and 0.96 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` does not exist yet.
 - ``.ci/run`` has been timed on a clean clone limited to two cores of this 8-core machine (``taskset -c 0,1``, so ``JOBS`` is 2), not on a real 2-core machine, and other jobs ran on the remaining six cores meanwhile. At commit 859a834 it took 41 minutes (2,441 s): lint 73 s, coverage 1,645 s, elab 69 s, formal 244 s and mutants 410 s. The same run at commit e955367, before the build changes, took 77 minutes (4,649 s): lint 81 s, coverage 3,258 s, elab 79 s, formal 258 s and mutants 973 s. Most of the time is the coverage run, in which the model's top-level case writer runs for about 740 s, the top-level simulations take about 590 s of CPU time and the accuracy test about 180 s, and the builds most of the rest. The dispatcher's bounded proof alone takes about 250 s of the formal run. The RE ingest unit test was moved to -O1 after that run and has not been timed in a full run. Eight top-level tests were added after it (about 7 minutes of CPU time), and the last clean run on all eight cores took 15 minutes (924 s).
 - The ``make synth`` figures of ``asd_pe_array`` and of the whole design were measured before the collector got its registered grants and two-entry buffers and before the flush and abort pulses were registered in the array. ``make synth`` has not been run since. Its PE constraints still give the flush inputs of ``asd_pe`` 0.9 ns of input delay, although they now come from flops of the array.
+- The array registers the flush and abort pulses once per group, but Yosys merges the four copies into one set of 16 flops, so in ``make syn-unit UNIT=asd_pe_array FILES=syn/shell/asd_pe_array.f`` a single copy drives all 24 PEs and the four group buffers. A ``keep`` attribute on the registers did not stop the merge. That run's worst setup path is no longer on the flush inputs but from ``pe_llr_result_ready`` into the output buffer, with 1.72 ns of slack (1.27 ns before the change, from the dispatch and flush inputs into the PEs).
 - ``a_ready_registered`` in the array's checker compares every ``result_ready`` at the clock edge with the round-robin pick over the previous cycle's candidates. It cannot see a combinational path that gives the same value, so that ``result_ready`` is driven straight from the grant flops is shown by reading the RTL only.
