@@ -353,6 +353,161 @@ case, with its status in the test plan.
      - Settled. The section gives it as a consequence of the capacity check
        and applies the priority order only when that check is broken.
      - ``top_rob_seq_alias``
+   * - 37
+     - The collection bound went from 124 to 128 cycles, but three places
+       keep the old figures. The timing section says that the result of RE
+       X is taken by R_X + W_X - 20, and at 24 PEs the constructed worst
+       case (every PE register and group buffer full on V, every context
+       finished, the target last in its PE and group round robins) takes it
+       on V + 128, which is R_X + W_X - 16. Row 20 still gives R_k + W - 20,
+       and the note below this table still gives V + 124 and 7 cycles of
+       margin in E_TAIL.
+     - minor
+     - Use R_X + W_X - 16, R_k + W - 16, V + 128 (V + 11 with one PE) and 3
+       cycles of margin. The conclusions stand, because the result is still
+       taken 8 cycles before the read on R_X + W_X - 8.
+     - ``model-collect``
+   * - 38
+     - The E_TAIL paragraph says that the group and the output buffer each
+       add up to NUM_GROUPS cycles to the collection. At 24 PEs the previous
+       bound (5 G + 1) NUM_GROUPS is 124 and the new one 128, so the two
+       levels add NUM_GROUPS in all, and per level they would give 132.
+     - minor
+     - Say that the target can find one result ahead of it in its group
+       buffer, which costs one more pick of the output round robin, so the
+       bound grows by NUM_GROUPS cycles.
+     - ``model-collect`` (constructed worst case at every ``NUM_PE`` from 1
+       to 24)
+   * - 39
+     - The abort paragraph of the dispatcher section says that results taken
+       on cycle a or earlier return no credit. With the cut one cycle late, a
+       result of the aborted symbol that enters the output buffer on a is
+       taken on a + 1, and its credit C_(a+1) reaches S_(a+5).
+     - minor
+     - Say "a + 1 or earlier". No word changes today, because M_(a+2) is 0
+       and no job leaves before the first rotation slot of a strobe sampled
+       on a - 1 or later, at least 64 cycles on, so the credit is clipped
+       to 0.
+     - ``top_abort_strobe_same_cycle``, ``model-collect`` (abort case)
+   * - 40
+     - The stand-in array of the dispatcher vectors still follows the old
+       abort rule: on abort cycle a it hands over no result, discards a start
+       and frees every context from a + 1. The array now takes a start on a,
+       can hand over one result on a + 1 and frees the contexts from a + 2,
+       so ``unit-dispatch`` never gives the dispatcher a result on a + 1.
+     - minor
+     - The stand-in should follow the flush and abort table of the search
+       section. Listed in the known issues until then.
+     - none in ``unit-dispatch``, ``top_abort_strobe_same_cycle`` at the
+       top level
+   * - 41
+     - The reorder-buffer write bounds of the writer's tag change use the
+       previous collector. With COLLECT_MAX = 128, a search finished on D_k
+       has its word written by D_k + 132 = r - 4, not r - 8. A cut RE writes
+       by T + 57, not T + 56, and an aborted RE by a + 5 from the output
+       buffer, not a + 4 from the output register (one such result is taken
+       on a + 1 in ``top_abort_strobe_same_cycle``). That change's own row
+       on the write on the read cycle repeats r - 8.
+     - minor
+     - Update the three figures when the two changes are merged. The
+       conclusions stand: r - 4 is before r, T + 57 is before the first read
+       of the cutting symbol on T + 248, and no slot of an aborted tag is
+       pulsed from a on.
+     - ``model-collect`` for COLLECT_MAX, the rest by reading the sections
+   * - 42
+     - A flush pulsed on c matches a context that finishes on c. If the PE
+       register is empty, the context loads on c, is free from c + 1 and the
+       register is dropped on c + 1 before any grant can move it. If the
+       register holds another result, the context stays finished, is killed
+       on c + 1 and is free from c + 2.
+     - none
+     - Holds as the flush and abort table says.
+     - ``model-collect`` (directed cases)
+   * - 43
+     - A start on the pulse cycle c is taken, killed on c + 1 and free from
+       c + 2, and a start on c + 1 is dropped. The cut acts on c + 1 alone,
+       so a matching start on c + 2 would survive.
+     - none
+     - Holds, because no cut job can start after c. The lowered limits are
+       visible from T + 49, so the dispatcher starts a cut job on T + 49 at
+       the latest, and the first flush pulse comes on T + 49.
+     - ``model-collect`` (directed cases), ``top_flush_two_tags``
+   * - 44
+     - Flushes of tag 0 pulsed on 200 and of tag 1 on 201, one PE. Result A
+       (tag 0) moves to the output buffer on 200 and is taken on 201. Result
+       B (tag 1) moves to the output buffer on 201, when only tag 0 is cut,
+       and is taken on 202. Result C (tag 1) enters the group buffer on 201
+       and is dropped there on 202. Context D (tag 0, finished on 201) is
+       killed on 201, and context E (tag 1, finished on 201) loads on 201 and
+       is dropped from the register on 202.
+     - none
+     - Holds. Each cut acts on its own cycle, and the last result of each
+       tag leaves on the cycle after its own pulse.
+     - ``model-collect`` (directed cases), ``top_flush_two_tags``
+   * - 45
+     - A result of a cut RE in the output buffer or a group buffer when the
+       flush reaches the array.
+     - none
+     - Holds. With ready high the output buffer names a group only when it
+       will hold at most one result, so it never holds two, and a matching
+       result in it is taken on c + 1. The last word of a cut RE is written
+       by T + 57, before the first write of the cutting symbol on T + 73.
+       The LLR unit lowers ready only on the first cycle after reset, when
+       no result can have reached it, and nothing else stalls the collector.
+     - ``top_flush_output_buffer``, ``top_flush_group_buffer``,
+       ``model-collect`` (stalled output buffer, random stalls)
+   * - 46
+     - A software abort at RE 203 with 95 contexts running and a new strobe
+       sampled on the abort's own sample cycle A. The pulse comes on A + 1
+       and reaches the array on A + 2, which drops the contexts and a result
+       in a PE register and takes one result of the aborted symbol from the
+       output buffer.
+     - none
+     - Holds. The new strobe is processed in full, its first rotation slot
+       is at least 64 cycles after A, and every context is free from A + 3.
+     - ``top_abort_strobe_same_cycle``
+   * - 47
+     - Recomputed COLLECT_MAX. Is there a pattern that takes longer than 128
+       cycles at 24 PEs?
+     - none
+     - None found. The constructed case reaches the formula exactly at 1 to
+       6 PEs and at multiples of 6, and stays below it at other sizes. Random
+       start states with every context finishing within three cycles, half
+       of them with random flushes, reach 128 at 24 PEs and 10 at one PE.
+       E_TAIL holds 128 + 4 + 1 + 8 = 141 of 144 cycles, and COLLECT_MAX is
+       below E_TAIL + NUM_PE * 4 at every size, as the capacity checks need.
+     - ``model-collect``
+   * - 48
+     - Reset in mid-collection, and the first cycle after it, when the LLR
+       unit holds ready low.
+     - none
+     - Holds. Reset clears the flush and abort registers of the array, and
+       no result can reach the output buffer within a cycle of reset.
+     - ``top_reset_search`` (not run in this review)
+   * - 49
+     - Writer's tag in the reorder-buffer entry state: a tag released and
+       reused within the life of a record, and a write of a cut RE on the
+       cycle its tag is released.
+     - none
+     - Holds. A tag released on X is not valid from X to X + 48 at least,
+       so every entry it wrote last is retired on X, a write on X is
+       dropped, and the next holder first writes on its R_0 + 9 >= X + 73.
+       In operation no write comes that late. A cut RE writes by T + 57,
+       and its symbol keeps its tag until after the RE's scheduled output
+       slot, which is T + 255 or later. A word written on e + 4 belongs to
+       an RE whose symbol is released on e + 17 or later.
+     - by reading the results and timing sections only
+   * - 50
+     - Writer's tag: a record of a cut RE and the 65,536 seq wrap, and an
+       abort on a read cycle.
+     - none
+     - Holds. An RE with the same 16-bit seq and the cut RE's tag belongs
+       to a later holder of the tag, so the release has retired the record
+       before it. No read falls on an abort cycle, because the pulse on
+       A + 1 comes after the last slot of every aborted tag and a newer
+       symbol reads first on T + 248 or later. If both met, the abort would
+       win and the read would see the state of the cycle before.
+     - by reading the results and timing sections only
 
 Noted and not a fault: at L = 1,024 the time limit keeps budgets at about 220
 nodes or less, so the cap of 256 takes effect only above an L of about 1,150.
@@ -365,3 +520,8 @@ taken on exactly V + 124 at ``NUM_PE`` = 24 (V + 6 with one PE), and no
 burst, random or flush pattern in ``model-collect`` goes beyond it. The 7
 cycles of margin in E_TAIL are therefore all there is, and any change to the
 collector must recompute COLLECT_MAX and E_TAIL.
+
+Rows 37 to 50 come from a review of the registered collection grants with
+the flush and abort one cycle after their pulse, and of the writer's tag in
+the reorder-buffer entry state, made from the specification and the model.
+Rows 42 to 50 are cases that hold.

@@ -278,6 +278,14 @@ its testbench.
        ``a_output_grant``), and that a result taken from a PE reaches the LLR
        unit within 2 * NUM_GROUPS cycles with ready high.
 
+``model-collect`` also runs the directed cases of design review rows 42 to
+44 (a flush meeting a finishing context, starts on and after the pulse
+cycle, two flushes of different tags on consecutive cycles, an abort with a
+result moving into the output buffer, a stalled output buffer), the
+constructed worst case at every ``NUM_PE`` from 1 to 24, and 24 random
+collection states each at 24 PEs and one PE, half of them with random
+flushes.
+
 Top-level tests
 ~~~~~~~~~~~~~~~
 
@@ -525,6 +533,30 @@ it covers, by number.
        leave with their LLR words while the new symbol's first REs are
        erasures
      - 27
+     - passes
+   * - ``top_flush_two_tags``
+     - one strobe flushes two older symbols from k = 0 on consecutive
+       pulses, each with searches running (P = 8.0, one per-slot channel
+       load)
+     - 43, 44
+     - passes
+   * - ``top_flush_output_buffer``
+     - P = 2.0 and one per-slot channel load, a cut on the output timeline
+       alone that meets a result of a cut RE in the output buffer, another
+       in a PE register and a finished context
+     - 45
+     - passes
+   * - ``top_flush_group_buffer``
+     - the same one cycle later, with results of cut REs in a group buffer
+       and a PE register
+     - 45
+     - passes
+   * - ``top_abort_strobe_same_cycle``
+     - a software abort with 95 searches running and a strobe sampled on the
+       abort's sample cycle, one result of the aborted symbol taken from the
+       output buffer as the abort reaches the array (one per-slot channel
+       load)
+     - 39, 46
      - passes
 
 Finding 11 (the PE loop timing) is covered by synthesis and timing of one

@@ -228,6 +228,144 @@ def cut_timing(checks):
     return failures
 
 
+def meeting_cases(checks):
+    """Directed cases of cuts that meet other operations on one PE, traced by hand from the cycle
+    rule. Returns the failures."""
+    failures = []
+
+    def result(serial, tag, k=0):
+        return {"serial": serial, "tag": tag, "k": k, "finished": 0}
+
+    # Flush pulsed on the cycle a matching context finishes, with the PE register empty: the
+    # context loads on 200 and the register is dropped on 201.
+    collector = collect.Collector(1)
+    collector.start(0, 200, result(1, 2))
+    _, loaded, _ = collector.step(200, flushes=[(2, 0)])
+    taken, _, killed = collector.step(201)
+    if loaded != [0] or taken is not None or killed or collector.held():
+        failures.append(f"finish on the pulse: loaded {loaded}, taken {taken}, killed {killed}, "
+                        f"{collector.held()} held")
+
+    # The same with the PE register busy: the context is killed on 201 and free from 202
+    collector = collect.Collector(1)
+    collector.pe_register[0] = result(2, 1)
+    collector.start(0, 200, result(3, 2))
+    _, loaded, _ = collector.step(200, flushes=[(2, 0)])
+    _, loaded_next, killed = collector.step(201)
+    if loaded or loaded_next or killed != [0]:
+        failures.append(f"finish on the pulse behind a full register: loaded {loaded} and "
+                        f"{loaded_next}, killed {killed}")
+
+    # A cut acts on one cycle only, so a matching start two cycles after the pulse survives
+    collector = collect.Collector(1)
+    collector.step(200, flushes=[(2, 0)])
+    collector.step(201)
+    collector.step(202)
+    if collector.dropped(result(4, 2)):
+        failures.append("a start two cycles after the pulse is dropped")
+
+    # Flushes of tag 0 on 200 and of tag 1 on 201. Results 10 (tag 0) and 11 (tag 1) leave
+    # through the output buffer on 201 and 202, and 12 (tag 1) enters the group buffer on 201
+    # and is dropped there on 202. Context 1 (tag 0) finishes on 201 and is killed, and
+    # context 2 (tag 1) loads on 201 and is dropped from the register on 202.
+    collector = collect.Collector(1)
+    collector.group_buffer[0] = [result(10, 0), result(11, 1)]
+    collector.output_grant = 0
+    collector.output_pointer = 0
+    collector.pe_register[0] = result(12, 1)
+    collector.group_pointer[0] = 0
+    collector.start(1, 201, result(13, 0))
+    collector.start(2, 201, result(14, 1))
+    events = []
+    for t, flushes in ((200, [(0, 0)]), (201, [(1, 0)]), (202, []), (203, []), (204, [])):
+        taken, loaded, killed = collector.step(t, flushes=flushes)
+        events.append((t, taken["serial"] if taken else None, loaded, killed))
+    expected = [(200, None, [], []), (201, 10, [2], [1]), (202, 11, [], []), (203, None, [], []),
+                (204, None, [], [])]
+    if events != expected or collector.held():
+        failures.append(f"consecutive flushes: {events}, {collector.held()} held")
+
+    # Abort pulsed on 200: the result moving into the output buffer on 200 leaves on 201,
+    # everything else is dropped on 201 and every context is free from 202
+    collector = collect.Collector(1)
+    collector.group_buffer[0] = [result(20, 3), result(21, 3)]
+    collector.output_grant = 0
+    collector.output_pointer = 0
+    collector.start(0, 190, result(22, 0))
+    collector.start(1, 300, result(23, 1))
+    collector.pe_register[0] = result(24, 2)
+    events = []
+    for t in range(200, 204):
+        taken, loaded, killed = collector.step(t, abort=(t == 200))
+        events.append((t, taken["serial"] if taken else None, loaded, sorted(killed)))
+    expected = [(200, None, [], []), (201, 20, [], [0, 1]), (202, None, [], []), (203, None, [], [])]
+    if events != expected or collector.held():
+        failures.append(f"abort: {events}, {collector.held()} held")
+
+    # With the LLR unit stalled a matching result in the output buffer stays until it is taken
+    collector = collect.Collector(1)
+    collector.output = [result(30, 1), result(31, 1)]
+    taken = []
+    for t in range(200, 206):
+        outcome = collector.step(t, ready=t >= 203, flushes=[(1, 0)] if t == 200 else [])[0]
+        if outcome is not None:
+            taken.append((t, outcome["serial"]))
+    if taken != [(203, 30), (204, 31)]:
+        failures.append(f"stalled output buffer: taken {taken}")
+
+    for failure in failures:
+        checks.check(False, failure)
+    return failures
+
+
+def random_states(checks, num_pe, rng, trials):
+    """Random collection states, every context finishing within three cycles of V and starts as
+    fast as the dispatcher allows, with random flushes in half the trials. The longest
+    collection is returned."""
+    worst = 0
+    for trial in range(trials):
+        driver = Driver(num_pe, checks, f"random state {num_pe} PE trial {trial}")
+        collector = driver.collector
+        finish = 1000
+        placeholder = [-1]
+
+        def filler():
+            placeholder[0] -= 1
+            return {"serial": placeholder[0], "tag": int(rng.integers(0, 4)),
+                    "k": int(rng.integers(0, 4096)), "finished": 0}
+
+        for g in range(collector.groups):
+            collector.group_buffer[g] = [filler() for _ in range(int(rng.choice([0, 1, 2, 2])))]
+            collector.group_pointer[g] = int(rng.integers(len(collector.members[g])))
+            if len(collector.group_buffer[g]) < collect.BUFFER_DEPTH and rng.random() < 0.7:
+                collector.group_grant[g] = int(rng.integers(len(collector.members[g])))
+        for pe in range(num_pe):
+            collector.pe_register[pe] = filler() if rng.random() < 0.9 else None
+            collector.pe_pointer[pe] = int(rng.integers(CONTEXTS))
+        collector.output_pointer = int(rng.integers(collector.groups))
+        holding = [g for g in range(collector.groups) if collector.group_buffer[g]]
+        if holding:
+            collector.output_grant = int(rng.choice(holding))
+        for context in range(num_pe * CONTEXTS):
+            finished = finish - int(rng.integers(0, 3))
+            driver.start(finished - 4 - SEARCH_FIXED_LAT, context, 1, tag=int(rng.integers(0, 4)))
+        cuts = trial % 2 == 1
+        for t in range(finish - 3, finish + 400):
+            flushes = []
+            if cuts and rng.random() < 0.03:
+                flushes = [(int(rng.integers(0, 4)), int(rng.integers(0, 4096)))]
+            driver.step(t, flushes=flushes)
+            phase = t % CONTEXTS
+            free = [pe for pe in range(num_pe) if driver.free(pe * CONTEXTS + phase, t)]
+            if t >= finish and free:
+                pe = free[int(rng.integers(len(free)))]
+                driver.start(t, pe * CONTEXTS + phase, int(rng.integers(1, 3)), tag=int(rng.integers(0, 4)))
+        driver.drain(finish + 400)
+        driver.finish()
+        worst = max(worst, driver.worst)
+    return worst
+
+
 def test_collect(args, Checks):
     checks = Checks("model-collect")
     rng = np.random.default_rng(args.seed)
@@ -243,6 +381,14 @@ def test_collect(args, Checks):
 
     # A flush pulsed on 200 reaches the array on 201
     checks.check(cut_timing(checks) == [], "cut timing")
+    checks.check(meeting_cases(checks) == [], "cuts meeting other operations")
+
+    # Constructed worst case at every size, exact where the bound is reached
+    for num_pe in range(1, 25):
+        _, delay = constructed_worst(checks, num_pe, f"worst {num_pe} PE")
+        exact = num_pe <= collect.COLLECT_GROUP or num_pe % collect.COLLECT_GROUP == 0
+        checks.check(delay == collect.collect_max(num_pe) if exact else delay <= collect.collect_max(num_pe),
+                     f"constructed worst case at {num_pe} PE takes {delay} cycles")
 
     worst = {}
     for num_pe in (24, 1):
@@ -257,6 +403,7 @@ def test_collect(args, Checks):
                     ready=lambda t: rng.random() < 0.7)
         driver, delay = constructed_worst(checks, num_pe, f"worst {num_pe} PE")
         worst[("constructed", num_pe)] = delay
+        worst[("random state", num_pe)] = random_states(checks, num_pe, rng, 24)
         checks.check(delay == collect.collect_max(num_pe),
                      f"constructed worst case at {num_pe} PE takes {delay} cycles")
     for (kind, num_pe), value in sorted(worst.items()):
