@@ -284,7 +284,9 @@ cycle, two flushes of different tags on consecutive cycles, an abort with a
 result moving into the output buffer, a stalled output buffer), the
 constructed worst case at every ``NUM_PE`` from 1 to 24, and 24 random
 collection states each at 24 PEs and one PE, half of them with random
-flushes.
+flushes. It also compares the model cycle by cycle with a second reading of
+the cycle rule, written separately from the search section, at 1, 5, 7, 13
+and 24 PEs under random starts, flushes, aborts and LLR stalls.
 
 Top-level tests
 ~~~~~~~~~~~~~~~

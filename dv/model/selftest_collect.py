@@ -366,6 +366,144 @@ def random_states(checks, num_pe, rng, trials):
     return worst
 
 
+class SecondReading:
+    """The cycle rule of the collector written again from the search section, one list per
+    level, to compare with collect.Collector cycle by cycle."""
+
+    def __init__(self, num_pe):
+        self.num_pe = num_pe
+        self.groups = collect.group_count(num_pe)
+        self.sizes = [min(num_pe, (g + 1) * collect.COLLECT_GROUP) - g * collect.COLLECT_GROUP
+                      for g in range(self.groups)]
+        self.contexts = [[None] * CONTEXTS for _ in range(num_pe)]
+        self.registers = [None] * num_pe
+        self.register_pointers = [CONTEXTS - 1] * num_pe
+        self.buffers = [[] for _ in range(self.groups)]
+        self.group_pointers = [size - 1 for size in self.sizes]
+        self.group_grants = [None] * self.groups
+        self.output = []
+        self.output_pointer = self.groups - 1
+        self.output_grant = None
+        self.registered_cut = None
+
+    @staticmethod
+    def pick(pointer, candidates, size):
+        for step in range(1, size + 1):
+            index = (pointer + step) % size
+            if index in candidates:
+                return index
+        return None
+
+    def cycle(self, t, ready, pulse, starts):
+        """pulse is None, "abort" or (tag, first k). starts are (context, finish, result)."""
+        cut = self.registered_cut
+        self.registered_cut = pulse
+
+        def matched(result):
+            if result is None or cut is None:
+                return False
+            return cut == "abort" or (result["tag"] == cut[0] and result["k"] >= cut[1])
+
+        taken = self.output.pop(0) if self.output and ready else None
+        buffers = [[result for result in buffer if not matched(result)] for buffer in self.buffers]
+        if self.output_grant is not None and buffers[self.output_grant]:
+            self.output.append(buffers[self.output_grant].pop(0))
+        granted = [False] * self.num_pe
+        for g, local in enumerate(self.group_grants):
+            if local is None:
+                continue
+            pe = g * collect.COLLECT_GROUP + local
+            granted[pe] = True
+            if self.registers[pe] is not None and not matched(self.registers[pe]):
+                buffers[g].append(self.registers[pe])
+
+        # Grants for the next cycle
+        self.output_grant = None
+        if len(self.output) <= 1:
+            self.output_grant = self.pick(self.output_pointer,
+                                          {g for g in range(self.groups) if buffers[g]}, self.groups)
+            if self.output_grant is not None:
+                self.output_pointer = self.output_grant
+        for g in range(self.groups):
+            self.group_grants[g] = None
+            if len(buffers[g]) > 1:
+                continue
+            first = g * collect.COLLECT_GROUP
+            candidates = {pe - first for pe in range(first, first + self.sizes[g])
+                          if self.registers[pe] is not None and not matched(self.registers[pe])
+                          and not granted[pe]}
+            self.group_grants[g] = self.pick(self.group_pointers[g], candidates, self.sizes[g])
+            if self.group_grants[g] is not None:
+                self.group_pointers[g] = self.group_grants[g]
+
+        # PE registers and contexts
+        loaded, killed = [], []
+        for pe in range(self.num_pe):
+            if self.registers[pe] is not None and not granted[pe] and not matched(self.registers[pe]):
+                continue
+            self.registers[pe] = None
+            candidates = {c for c in range(CONTEXTS) if self.contexts[pe][c] is not None
+                          and self.contexts[pe][c][0] <= t and not matched(self.contexts[pe][c][1])}
+            c = self.pick(self.register_pointers[pe], candidates, CONTEXTS)
+            if c is not None:
+                self.registers[pe] = self.contexts[pe][c][1]
+                self.contexts[pe][c] = None
+                self.register_pointers[pe] = c
+                loaded.append(pe * CONTEXTS + c)
+        for pe in range(self.num_pe):
+            for c in range(CONTEXTS):
+                if self.contexts[pe][c] is not None and matched(self.contexts[pe][c][1]):
+                    self.contexts[pe][c] = None
+                    killed.append(pe * CONTEXTS + c)
+        for context, finish, result in starts:
+            if not matched(result):
+                self.contexts[context // CONTEXTS][context % CONTEXTS] = (finish, result)
+        self.buffers = buffers
+        return taken, sorted(loaded), sorted(killed)
+
+
+def second_reading(checks, num_pe, rng, cycles):
+    """Random starts, flushes, aborts and LLR stalls into both readings. Returns the first
+    cycle on which they differ, or None."""
+    model = collect.Collector(num_pe)
+    reading = SecondReading(num_pe)
+    busy = set()
+    free_from = {}
+    serial = 0
+    for t in range(cycles):
+        ready = rng.random() < 0.8
+        pulse, abort, flushes = None, False, ()
+        draw = rng.random()
+        if draw < 0.003:
+            pulse, abort = "abort", True
+        elif draw < 0.03:
+            pulse = (int(rng.integers(0, 4)), int(rng.integers(0, 64)))
+            flushes = (pulse,)
+        starts = []
+        phase = t % CONTEXTS
+        free = [pe * CONTEXTS + phase for pe in range(num_pe)
+                if pe * CONTEXTS + phase not in busy and free_from.get(pe * CONTEXTS + phase, 0) <= t - 1]
+        if free and rng.random() < 0.9:
+            result = {"serial": serial, "tag": int(rng.integers(0, 4)), "k": int(rng.integers(0, 64))}
+            serial += 1
+            starts.append((free[0], t + CONTEXTS * int(rng.integers(1, 8)) + SEARCH_FIXED_LAT, result))
+        other = reading.cycle(t, ready, pulse, starts)
+        taken, loaded, killed = model.step(t, ready=ready, abort=abort, flushes=flushes)
+        for context, finish, result in starts:
+            if model.dropped(result):
+                free_from[context] = t + 1
+            else:
+                model.start(context, finish, result)
+                busy.add(context)
+        if (taken, sorted(loaded), sorted(killed)) != other:
+            checks.check(False, f"second reading at {num_pe} PE differs on cycle {t}")
+            return t
+        for context in loaded + killed:
+            busy.discard(context)
+            free_from[context] = t + 1
+    return None
+
+
 def test_collect(args, Checks):
     checks = Checks("model-collect")
     rng = np.random.default_rng(args.seed)
@@ -382,6 +520,8 @@ def test_collect(args, Checks):
     # A flush pulsed on 200 reaches the array on 201
     checks.check(cut_timing(checks) == [], "cut timing")
     checks.check(meeting_cases(checks) == [], "cuts meeting other operations")
+    for num_pe in (1, 5, 7, 13, 24):
+        second_reading(checks, num_pe, rng, 4000)
 
     # Constructed worst case at every size, exact where the bound is reached
     for num_pe in range(1, 25):
