@@ -215,7 +215,7 @@ case, with its status in the test plan.
        refusals.
      - minor
      - The checks keep W + NUM_PE * 4. A result is taken by D_k +
-       COLLECT_MAX = R_k + W - 20, which is before R_k + W + 96, so the
+       COLLECT_MAX = R_k + W - 16, which is before R_k + W + 96, so the
        collection of every RE still ends before the rotation slot of the RE
        510 places later. The test keeps W = 924.
      - ``top_b2b_min_p``
@@ -384,7 +384,7 @@ case, with its status in the test plan.
      - minor
      - Settled without an RTL change. The section now gives the latest
        write of each source against the read cycle r (rotation erasure
-       r - 175, dispatcher erasure r - 146, LLR word r - 8) and the writes
+       r - 175, dispatcher erasure r - 146, LLR word r - 4) and the writes
        of other REs to the entry, so within the timing checks no write meets
        a read. The rule acts only on a write later than its own timeline,
        and the read misses then in any case. A window beyond the
@@ -429,8 +429,8 @@ case, with its status in the test plan.
        and the note below this table still gives V + 124 and 7 cycles of
        margin in E_TAIL.
      - minor
-     - Use R_X + W_X - 16, R_k + W - 16, V + 128 (V + 11 with one PE) and 3
-       cycles of margin. The conclusions stand, because the result is still
+     - The figures are now R_X + W_X - 16, R_k + W - 16, V + 128 (V + 11
+       with one PE) and 3 cycles of margin. The conclusions stand, because the result is still
        taken 8 cycles before the read on R_X + W_X - 8.
      - ``model-collect``
    * - 38
@@ -439,9 +439,9 @@ case, with its status in the test plan.
        bound (5 G + 1) NUM_GROUPS is 124 and the new one 128, so the two
        levels add NUM_GROUPS in all, and per level they would give 132.
      - minor
-     - Say that the target can find one result ahead of it in its group
-       buffer, which costs one more pick of the output round robin, so the
-       bound grows by NUM_GROUPS cycles.
+     - The paragraph now says that the target can find one result ahead of
+       it in its group buffer, which costs one more pick of the output round
+       robin, so the bound grows by NUM_GROUPS cycles.
      - ``model-collect`` (constructed worst case at every ``NUM_PE`` from 1
        to 24)
    * - 39
@@ -450,7 +450,7 @@ case, with its status in the test plan.
        result of the aborted symbol that enters the output buffer on a is
        taken on a + 1, and its credit C_(a+1) reaches S_(a+5).
      - minor
-     - Say "a + 1 or earlier". No word changes today, because M_(a+2) is 0
+     - The paragraph now says "a + 1 or earlier". No word changes, because M_(a+2) is 0
        and no job leaves before the first rotation slot of a strobe sampled
        on a - 1 or later, at least 64 cycles on, so the credit is clipped
        to 0.
@@ -475,7 +475,7 @@ case, with its status in the test plan.
        on a + 1 in ``top_abort_strobe_same_cycle``). That change's own row
        on the write on the read cycle repeats r - 8.
      - minor
-     - Update the three figures when the two changes are merged. The
+     - The three figures are updated in the results section. The
        conclusions stand: r - 4 is before r, T + 57 is before the first read
        of the cutting symbol on T + 248, and no slot of an aborted tag is
        pulsed from a on.
@@ -582,12 +582,8 @@ This follows from four cycles per node.
 Also noted and not a fault: the collection bound is tight. With every
 register full, every context finished, the PE register loaded on V - 1 and
 the target context last in all three round robins, a result finished on V is
-taken on exactly V + 124 at ``NUM_PE`` = 24 (V + 6 with one PE), and no
-burst, random or flush pattern in ``model-collect`` goes beyond it. The 7
+taken on exactly V + 128 at ``NUM_PE`` = 24 (V + 11 with one PE) since the
+grants were registered (V + 124 and V + 6 before), and no burst, random or
+flush pattern in ``model-collect`` goes beyond it. The 3
 cycles of margin in E_TAIL are therefore all there is, and any change to the
 collector must recompute COLLECT_MAX and E_TAIL.
-
-Rows 37 to 50 come from a review of the registered collection grants with
-the flush and abort one cycle after their pulse, and of the writer's tag in
-the reorder-buffer entry state, made from the specification and the model.
-Rows 42 to 50 are cases that hold.

@@ -128,7 +128,7 @@ later only jobs presented after a leave. The turn on cycle a itself runs as
 usual, because it was decided on the cycle before. A start on cycle a is
 accepted by the PE array and dropped there on a + 1, when the abort reaches
 the array, so it returns no result. Every context is free from a + 2. It also sets S_(a+2) = 0 and
-M_(a+2) = 0, and results taken on cycle a or earlier return no credit.
+M_(a+2) = 0, and results taken on cycle a + 1 or earlier return no credit.
 
 Queue bound
 ^^^^^^^^^^^
@@ -180,8 +180,9 @@ That is 141 cycles, which leaves 3 cycles of margin. The collector's round
 robins are fair per PE, and a finished context can have four results of its
 own PE ahead of it, which is why COLLECT_MAX is more than one cycle per
 context. Its grants are registered, so a PE is picked one cycle ahead, and
-its group and the output buffer each add up to NUM_GROUPS cycles more than
-a single register would.
+the target can find one result ahead of it in its group buffer. That costs
+one more pick of the output round robin, so the bound is NUM_GROUPS cycles
+longer than with single registers.
 
 Ports
 ^^^^^
@@ -552,7 +553,7 @@ specification that write comes well before r:
      - before D_k - SEARCH_FIXED_LAT, at most r - 146
      - queue bound of the dispatcher, D_k = O_k - E_TAIL
    * - LLR word
-     - D_k + COLLECT_MAX + 4 = r - 8
+     - D_k + COLLECT_MAX + 4 = r - 4
      - search finished by D_k, collection, LLR unit
 
 The other writes that can reach entry e are those of the REs whose seq
@@ -562,11 +563,11 @@ differs from k's by a multiple of 512, and of the cut and aborted REs:
   before r.
 - The RE 512 places later is first written on its R + 9, after r, by the
   reorder-buffer and joint checks of the timing section.
-- A cut RE writes by T + 56 of the cutting strobe, and the first read of
+- A cut RE writes by T + 57 of the cutting strobe, and the first read of
   the cutting symbol is on T + L - 8 >= T + 248. A cut RE with a seq 512
   higher than a kept RE is written after that RE's read, as above.
-- An aborted RE writes on a + 4 at the latest (``tim_abort`` on a, an
-  LLR word from the collector's output register), and no slot of an aborted
+- An aborted RE writes on a + 5 at the latest (``tim_abort`` on a, an
+  LLR word taken from the collector's output buffer on a + 1), and no slot of an aborted
   symbol is pulsed after a. A symbol strobed on a or later has its first
   read 248 cycles or more after its strobe.
 

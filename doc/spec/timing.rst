@@ -241,7 +241,7 @@ pacing, so R_Y - R_X > 509 * P_min + 2. The reorder-buffer check of X's
 symbol and the joint checks of the later ones keep W_X + 96 at or below
 510 * P_min. X's word is read on R_X + W_X - 8 and Y's first write is on
 R_Y + 9, so the read stays ahead of the write for W_X up to 58,554, and the
-result taken by R_X + W_X - 20 stays ahead of Y's dispatch as well. This is
+result taken by R_X + W_X - 16 stays ahead of Y's dispatch as well. This is
 ``W_MAX`` of the search-window check. A larger W would need P above 115,
 and its strobe is ignored, so the bound holds for every symbol that gets
 slots.
