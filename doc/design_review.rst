@@ -462,10 +462,11 @@ case, with its status in the test plan.
        can hand over one result on a + 1 and frees the contexts from a + 2,
        so ``unit-dispatch`` never gives the dispatcher a result on a + 1.
      - minor
-     - The stand-in should follow the flush and abort table of the search
-       section. Listed in the known issues until then.
-     - none in ``unit-dispatch``, ``top_abort_strobe_same_cycle`` at the
-       top level
+     - The stand-in now follows the abort rows of the flush and abort table
+       of the search section. No vector case has a result ready on its abort
+       cycle yet, which is listed in the known issues.
+     - ``unit-dispatch`` (abort case), ``top_abort_strobe_same_cycle`` at
+       the top level
    * - 41
      - The reorder-buffer write bounds of the writer's tag change use the
        previous collector. With COLLECT_MAX = 128, a search finished on D_k

@@ -50,4 +50,4 @@ failures as known.
 - The ``make synth`` figures of ``asd_pe_array`` and of the whole design were measured before the collector got its registered grants and two-entry buffers and before the flush and abort pulses were registered in the array. ``make synth`` has not been run since. Its PE constraints still give the flush inputs of ``asd_pe`` 0.9 ns of input delay, although they now come from flops of the array.
 - The array registers the flush and abort pulses once per group, but Yosys merges the four copies into one set of 16 flops, so in ``make syn-unit UNIT=asd_pe_array FILES=syn/shell/asd_pe_array.f`` a single copy drives all 24 PEs and the four group buffers. A ``keep`` attribute on the registers did not stop the merge. That run's worst setup path is no longer on the flush inputs but from ``pe_llr_result_ready`` into the output buffer, with 1.72 ns of slack (1.27 ns before the change, from the dispatch and flush inputs into the PEs).
 - ``a_ready_registered`` in the array's checker compares every ``result_ready`` at the clock edge with the round-robin pick over the previous cycle's candidates. It cannot see a combinational path that gives the same value, so that ``result_ready`` is driven straight from the grant flops is shown by reading the RTL only.
-- The stand-in array of the dispatcher vectors (``dv/model/schedule.py``) still follows the abort rule from before the flush and abort were registered in the array. It hands over no result on or after the abort cycle a, discards a start on a and frees every context from a + 1, while the array can hand over one result on a + 1 and frees the contexts from a + 2. ``unit-dispatch`` therefore never gives the dispatcher a result on a + 1. Only the top-level tests do (``top_abort_strobe_same_cycle``).
+- The stand-in array of the dispatcher vectors (``dv/model/schedule.py``) follows the abort rule of the registered cut (a start on the abort cycle a is taken and dropped, one result ready on a can be handed over on a + 1, and the contexts are free from a + 2), but no dispatcher vector case has a result ready on its abort cycle, so ``unit-dispatch`` never gives the dispatcher a result on a + 1. ``top_abort_strobe_same_cycle`` makes that case at the top level.

@@ -103,6 +103,7 @@ class StandIn:
     def __init__(self, contexts):
         self.busy = {}
         self.free_from = [0] * contexts
+        self.aborted = None
 
     def start(self, t, context, job, budget):
         nodes = min(job["n"], budget)
@@ -110,7 +111,9 @@ class StandIn:
         self.free_from[context] = None
 
     def hand_over(self, t):
-        ready = [(entry[0], context) for context, entry in self.busy.items() if entry[0] <= t]
+        # On the cycle after an abort pulse only a result that was ready on the pulse cycle leaves.
+        last = t - 1 if self.aborted is not None else t
+        ready = [(entry[0], context) for context, entry in self.busy.items() if entry[0] <= last]
         if not ready:
             return None
         _, context = min(ready)
@@ -119,9 +122,16 @@ class StandIn:
         return seq, nodes
 
     def abort(self, t):
+        """Abort pulse on t: the array acts on it on t + 1, frees every context from t + 2, and
+        can still hand over on t + 1 the one result that waited in its output buffer on t."""
+        self.aborted = t
+
+    def cut(self, t):
+        """Drops every search on the cycle after the abort pulse, after that cycle's hand-over."""
         for context in list(self.busy):
             del self.busy[context]
             self.free_from[context] = t + 1
+        self.aborted = None
 
     def free(self, context, cycle):
         return self.free_from[context] is not None and self.free_from[context] <= cycle
@@ -221,7 +231,9 @@ def generate_dispatch(rng, case, out, num_pe=2):
         abort = t in aborts
         if abort:
             lines.append(f"abort {t}")
-        handed = None if abort else stand_in.hand_over(t)
+        handed = stand_in.hand_over(t)
+        if stand_in.aborted is not None and stand_in.aborted < t:
+            stand_in.cut(t)
         if handed:
             lines.append(f"result {t} {handed[0]} {handed[1]}")
             dispatcher.take_result(t, handed[0], handed[1])
@@ -237,8 +249,7 @@ def generate_dispatch(rng, case, out, num_pe=2):
         if event and event[0] == "dispatch":
             _, job, context, budget = event
             lines.append(f"dispatch {t} {job['seq']} {context} {budget}")
-            if not abort:
-                stand_in.start(t, context, job, budget)
+            stand_in.start(t, context, job, budget)
         elif event and event[0] == "erase":
             lines.append(f"erase {t} {event[1]['seq']}")
         if abort:
