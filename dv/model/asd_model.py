@@ -9,6 +9,7 @@ import numpy as np
 import asd_pack
 import collect
 import control
+import ingest
 import llr
 import qr
 import rotate
@@ -28,6 +29,7 @@ LLR_LATENCY = 4
 QR_LATENCY = 150
 IRQ_RAW, IRQ_ENABLE, IRQ_STATUS = 0x010, 0x014, 0x018
 IRQ_ENABLE_ALL = 0x1FFF
+STRAY_SYMBOL = 15  # a symbol index that no definition strobes
 
 # Channel load timing bounds in cycles. The memory answers a burst within 256 cycles and may
 # leave gaps between beats. The slow bound allows 16 cycles per group after a first burst of
@@ -126,6 +128,7 @@ class TopModel:
         self.rng = np.random.default_rng(int(definition.get("seed", 1)))
         self.epoch_start = plan.logic_start(plan.RESET_RELEASE)
         self.writes = []
+        self.reads = []
         self.pushes = []
         self.aborts = []
         self.beats = []
@@ -154,10 +157,10 @@ class TopModel:
 
     # APB SCHEDULE
 
-    def place_writes(self, earliest, accesses, latest=None):
-        """Setup cycles two apart from earliest on, clear of the writes already placed."""
+    def place_writes(self, earliest, accesses, latest=None, reads=False):
+        """Setup cycles two apart from earliest on, clear of the accesses already placed."""
         taken = set()
-        for cycle, _, _ in self.writes:
+        for cycle, _, _ in self.writes + self.reads:
             taken |= {cycle, cycle + 1}
         cycle = earliest
         placed = []
@@ -169,7 +172,10 @@ class TopModel:
             cycle += 2
         if latest is not None and placed and placed[-1][0] + 2 > latest:
             raise Unsupported(f"register writes from cycle {earliest} do not finish by cycle {latest}")
-        self.writes += placed
+        if reads:
+            self.reads += placed
+        else:
+            self.writes += placed
         return placed
 
     @staticmethod
@@ -340,6 +346,16 @@ class TopModel:
                 self.beats = [beat for beat in self.beats
                               if beat["spec_index"] not in self.epochs[number] or beat["cycle"] < epoch_end - 2]
 
+        # Ingest counters read while the beats come in
+        every = self.definition.get("counter_reads")
+        if every:
+            if len(self.epochs) > 1:
+                raise Unsupported("counter reads in a run with a reset")
+            first = min(beat["cycle"] for beat in self.beats)
+            last = max(beat["cycle"] for beat in self.beats) + 100
+            for cycle in range(first, last, int(every)):
+                self.place_writes(cycle, [(plan.COUNTERS[name], None) for name in ingest.COUNTERS], reads=True)
+
     def place_for_arrival(self, index, rule, epoch_start):
         """Strobe cycle that puts the first rotation read of a group at an offset from its store write.
 
@@ -422,26 +438,33 @@ class TopModel:
         start = strobe + int(samples.get("start", CHECK_CYCLES + 1))
         stride = int(samples.get("stride", 1))
         placed = {int(k): int(offset) for k, offset in samples.get("at", [])}
+        generated = [plan.symbol_samples(self.rng, load, cfg, samples, k) for k in range(count)]
+        stream = [(k, "paced") for k in range(count) if k not in omit and not k % stride]
+        if "errors" in samples:
+            stream = error_mix(stream, samples["errors"], cfg["re_count"])
         previous_cycle = None
-        for k in range(count):
-            indices, sample = plan.symbol_samples(self.rng, load, cfg, samples, k)
-            if k in omit or k % stride:
-                continue
+        for k, mode in stream:
+            indices, sample = generated[k % count]
             rotation = strobe + plan.INPUT_LEAD_DEFAULT + timing.pace(k, cfg["pacing"])
             if k in placed:
                 cycle = strobe + placed[k]
             elif fast:
                 cycle = start
-            elif k in on_deadline:
+            elif mode in ("copy", "stray"):
+                cycle = previous_cycle + 1
+            elif k in on_deadline or mode == "on_deadline":
                 cycle = rotation - X_ING
             elif k in late:
                 cycle = rotation - X_ING + 1
+            elif isinstance(mode, int):
+                cycle = rotation - X_ING + 1 + mode
             else:
                 cycle = rotation - plan.SAMPLE_LEAD
             if previous_cycle is not None and not fast:
                 cycle = max(cycle, previous_cycle + 1)
             previous_cycle = cycle
-            self.beats.append({"cycle": cycle, "symbol": spec["symbol"], "k": k, "sample": sample,
+            symbol_index = STRAY_SYMBOL if mode == "stray" else spec["symbol"]
+            self.beats.append({"cycle": cycle, "symbol": symbol_index, "k": k, "sample": sample,
                                "indices": indices, "spec_index": index})
 
     # SIMULATION
@@ -490,7 +513,7 @@ class TopModel:
             self.reset_state["fetching"] = any(
                 held.pop <= self.epoch_end and self.epoch_end + 300 <= held.pop + fetch_fast(held.load.groups)
                 for held in fast.loads_held)
-        self.ingest()
+        self.run_ingest()
         jobs, erasures = self.rotate_all()
         rob = self.dispatch(jobs, erasures)
         self.egress(rob)
@@ -528,88 +551,15 @@ class TopModel:
                                       f"its discard on cycle {slow.discarded}")
         return total
 
-    def symbol_for_beat(self, symbol_index, cycle):
-        chosen = None
-        for symbol in self.symbols:
-            if symbol.symbol == symbol_index and symbol.valid(cycle):
-                if chosen is None or symbol.valid_from > chosen.valid_from:
-                    chosen = symbol
-        return chosen
-
-    def ingest(self):
-        """Beat classification and RE buffer writes; sets the written cycle of each RE."""
-        self.written = {}
-        holder = {}
-        previous_slot = {}
-        highest = {}
-        accepted = None
-        free_at = {}
-        for beat in sorted(self.epoch_beats, key=lambda item: item["cycle"]):
-            # tready is low in reset, on the first cycle out of it, and while the holding
-            # register keeps a beat whose entry still holds an RE
-            offer = beat["cycle"] if accepted is None else max(beat["cycle"], accepted + 1)
-            cycle = max(offer, free_at.get("ready", offer), self.epoch_start + 1)
-            accepted = cycle
-            beat["taken"] = cycle
-            symbol = self.symbol_for_beat(beat["symbol"], cycle)
-            k = beat["k"]
-            if symbol is None:
-                self.counters["PAST_LIMIT"] += 1
-                continue
-            tag_key = (symbol.tag, symbol.index)
-            if k >= symbol.live_limit(cycle):
-                self.counters["PAST_LIMIT"] += 1
-                highest[tag_key] = max(highest.get(tag_key, -1), k)
-                continue
-            if tag_key in highest and k <= highest[tag_key]:
-                if self.written.get((symbol.index, k)) is not None:
-                    self.counters["DUPLICATE"] += 1
-                else:
-                    self.counters["SEQUENCE"] += 1
-                continue
-            highest[tag_key] = k
-            if cycle >= symbol.rotation_slot(k) - X_ING + 1:
-                self.counters["LATE_SAMPLE"] += 1
-                continue
-
-            # Write when the entry is free
-            entry = k % RE_BUFFER
-            write = max(cycle + 1, holder.get(entry, 0))
-            free_at["ready"] = write
-            if k >= symbol.live_limit(write) or not symbol.valid(write):
-                self.counters["PAST_LIMIT"] += 1
-                continue
-            if symbol.rotation_slot(k) + 1 <= write:
-                self.counters["LATE_SAMPLE"] += 1
-                continue
-            self.written[(symbol.index, k)] = (write, beat)
-
-            # Cases of the RE buffer: a write on the cycle the entry comes free after a wait,
-            # by a read or a cut, and a write on the RE's own rotation slot
-            if write == holder.get(entry) and write > cycle + 1:
-                self.count("write_on_free_by_" + ("read" if write >= previous_slot.get(entry, write) + 2 else "cut"))
-            if write == symbol.rotation_slot(k):
-                self.count("write_on_rotation_slot")
-            previous_slot[entry] = symbol.rotation_slot(k)
-            for flush, older, first in self.control.flushes:
-                if older is symbol and k >= first and 1 <= flush - write <= 2:
-                    self.count(f"flush_{flush - write}_after_write")
-            holder[entry] = self.entry_freed(symbol, k, write)
-        return self.written
-
-    def entry_freed(self, symbol, k, write):
-        """First cycle the entry is free again after holding RE k.
-
-        A hit frees it on the cycle after the read on R_k + 1. A flush or an abort frees it on
-        the cycle the live limit falls to k or below, and a release on the release cycle.
-        """
-        freed = symbol.rotation_slot(k) + 2
-        for start, value in symbol.live:
-            if value <= k and start > write:
-                freed = min(freed, start)
-        if symbol.release is not None:
-            freed = min(freed, symbol.release)
-        return freed
+    def run_ingest(self):
+        beats = sorted(self.epoch_beats, key=lambda item: item["cycle"])
+        unit = ingest.Ingest(self.symbols, self.control.aborts, self.control.flushes, self.epoch_start).run(beats)
+        for name, value in unit.counters.items():
+            self.counters[name] += value
+        for name, value in unit.cases.items():
+            self.count(name, value)
+        self.ingest_unit = unit
+        self.written = unit.written
 
     def group_word(self, load, group, bank):
         key = (load.index, group)
@@ -680,8 +630,8 @@ class TopModel:
                     continue
                 present = slot + 9
                 record = {"seq": symbol.seq(k), "tag": symbol.tag, "k": k}
-                written = self.written.get((symbol.index, k))
-                if written is None or written[0] > slot:
+                beat = self.ingest_unit.read(symbol, k)
+                if beat is None:
                     erasures.append((present, dict(record, reason=0), symbol))
                     continue
                 if not (channel_valid if exact else self.group_valid(symbol, group, slot + 2)):
@@ -690,9 +640,9 @@ class TopModel:
                     continue
                 word = self.group_word(symbol.load, group, symbol.bank)
                 deadline = rotate.job_deadline(slot - self.epoch_start, cfg["latency"], symbol.input_lead)
-                job = rotate.form_job(word, written[1]["sample"], cfg, symbol.load.regularize,
+                job = rotate.form_job(word, beat["sample"], cfg, symbol.load.regularize,
                                       symbol.seq(k), symbol.tag, k, deadline)
-                self.truth[(symbol.index, k)] = written[1]["indices"]
+                self.truth[(symbol.index, k)] = beat["indices"]
                 jobs.append((present, job, symbol))
         return jobs, erasures
 
@@ -990,6 +940,7 @@ class TopModel:
 
     def irq_raw(self):
         """IRQ_RAW at the end of the run, from the events of the last epoch."""
+        # Ingest drops move their counters only and set no bit
         counters = self.counters
         events = [counters["CFG_ERRORS"], counters["REFUSED"], counters["DESC_MISS"], counters["DESC_DISCARDS"],
                   0, self.control.lead_writes, len(self.control.aborts), 0, counters["AXI_ERRORS"],
@@ -1022,15 +973,21 @@ class TopModel:
             records.append((beat["taken"], 3, f"take {beat['taken']} {tuser:x}"))
         for cycle, level in self.sink_levels():
             records.append((cycle, 4, f"ready {cycle} {level}"))
+        names = {address: name for name, address in plan.COUNTERS.items()}
+        for cycle, address, _ in self.reads:
+            value = self.ingest_unit.counter_value(names[address], cycle)
+            records.append((cycle, 1, f"rd {cycle} {address:x} {value:x} ffffffff 0"))
         cycle = reads_start
         for name, address in plan.COUNTERS.items():
             records.append((cycle, 5, f"rd {cycle} {address:x} {self.counters[name]:x} ffffffff 0"))
             cycle += 2
+        raw = self.irq_raw()
+        interrupts = [(IRQ_RAW, raw), (IRQ_STATUS, 0)]
         if self.abandoned:
-            raw = self.irq_raw()
-            for address, value in ((IRQ_ENABLE, IRQ_ENABLE_ALL), (IRQ_RAW, raw), (IRQ_STATUS, raw & IRQ_ENABLE_ALL)):
-                records.append((cycle, 5, f"rd {cycle} {address:x} {value:x} ffffffff 0"))
-                cycle += 2
+            interrupts = [(IRQ_ENABLE, IRQ_ENABLE_ALL), (IRQ_RAW, raw), (IRQ_STATUS, raw & IRQ_ENABLE_ALL)]
+        for address, value in interrupts:
+            records.append((cycle, 5, f"rd {cycle} {address:x} {value:x} ffffffff 0"))
+            cycle += 2
         end = cycle + 20
         records.append((end, 6, f"end {end}"))
         records.sort(key=lambda item: (item[1], item[0]))
@@ -1058,6 +1015,49 @@ class TopModel:
                    "model_counts": dict(sorted(self.model_counts.items())),
                    "arrival_offsets": {str(group): offset for group, offset in sorted(self.arrival_offsets.items())}}
         (out / "model_summary.json").write_text(json.dumps(summary, indent=2) + "\n")
+
+
+def error_mix(stream, errors, re_count):
+    """The stream with beats skipped, swapped, late, on their deadline, repeated, stray or past the RE count.
+
+    Rates are in percent per beat. A late beat is offered 0 to 40 cycles after its deadline, and a
+    repeated beat follows its first copy at once or after up to 60 other beats, so that the copy
+    meets its RE in the buffer or after its rotation read.
+    """
+    rng = np.random.default_rng(int(errors["seed"]))
+    kinds = ("skip", "reorder", "late", "on_deadline", "duplicate", "stray")
+    bounds = np.cumsum([float(errors.get(kind, 0)) / 100 for kind in kinds])
+    mixed = []
+    copies = []
+    position = 0
+    while position < len(stream):
+        k, mode = stream[position]
+        draw = rng.random()
+        kind = next((name for name, bound in zip(kinds, bounds) if draw < bound), None)
+        step = [(k, mode)]
+        if kind == "skip":
+            step = []
+        elif kind == "reorder" and position + 1 < len(stream):
+            step = [stream[position + 1], (k, mode)]
+            position += 1
+        elif kind == "late":
+            step = [(k, int(rng.choice([0, 0, 1, 2, 5, 12, 40])))]
+        elif kind == "on_deadline":
+            step = [(k, "on_deadline")]
+        elif kind == "duplicate":
+            delay = 0 if rng.random() < 0.5 else int(rng.integers(1, 61))
+            copies.append((len(mixed) + delay, k))
+        elif kind == "stray":
+            step.append((int(rng.integers(0, re_count)), "stray"))
+        for item in step:
+            mixed.append(item)
+            due = [copy for copy in copies if copy[0] <= len(mixed) - 1]
+            copies = [copy for copy in copies if copy[0] > len(mixed) - 1]
+            mixed += [(copy_k, "copy") for _, copy_k in due]
+        position += 1
+    mixed += [(copy_k, "copy") for _, copy_k in copies]
+    mixed += [(re_count + extra, "paced") for extra in range(int(errors.get("past_limit", 0)))]
+    return mixed
 
 
 def next_ready(levels, cycle):

@@ -249,7 +249,7 @@ def test_top(args, Checks):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("test", choices=["pack", "layout", "maxlog", "qr", "search", "collect", "top"])
+    parser.add_argument("test", choices=["pack", "layout", "maxlog", "qr", "search", "collect", "ingest", "top"])
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     if args.test == "pack":
@@ -260,6 +260,9 @@ def main():
         test_maxlog(args)
     elif args.test == "top":
         test_top(args, Checks)
+    elif args.test == "ingest":
+        import selftest_ingest
+        selftest_ingest.test_ingest(args, Checks)
     elif args.test == "collect":
         import selftest_collect
         selftest_collect.test_collect(args, Checks)
