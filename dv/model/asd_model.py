@@ -443,9 +443,22 @@ class TopModel:
         if "errors" in samples:
             stream = error_mix(stream, samples["errors"], cfg["re_count"])
         previous_cycle = None
-        for k, mode in stream:
+        echoes = []
+
+        def emit(k, cycle, symbol_index):
+            nonlocal previous_cycle
+            if previous_cycle is not None and not fast:
+                cycle = max(cycle, previous_cycle + 1)
+            previous_cycle = cycle
             indices, sample = generated[k % count]
+            self.beats.append({"cycle": cycle, "symbol": symbol_index, "k": k, "sample": sample,
+                               "indices": indices, "spec_index": index})
+
+        for k, mode in stream:
             rotation = strobe + plan.INPUT_LEAD_DEFAULT + timing.pace(k, cfg["pacing"])
+            if isinstance(mode, str) and mode.startswith("echo") and not fast:
+                echoes.append((rotation + int(mode[4:]), k))
+                continue
             if k in placed:
                 cycle = strobe + placed[k]
             elif fast:
@@ -460,12 +473,13 @@ class TopModel:
                 cycle = rotation - X_ING + 1 + mode
             else:
                 cycle = rotation - plan.SAMPLE_LEAD
-            if previous_cycle is not None and not fast:
-                cycle = max(cycle, previous_cycle + 1)
-            previous_cycle = cycle
-            symbol_index = STRAY_SYMBOL if mode == "stray" else spec["symbol"]
-            self.beats.append({"cycle": cycle, "symbol": symbol_index, "k": k, "sample": sample,
-                               "indices": indices, "spec_index": index})
+            for target, echo_k in sorted(echoes):
+                if target < cycle:
+                    emit(echo_k, target, spec["symbol"])
+                    echoes.remove((target, echo_k))
+            emit(k, cycle, STRAY_SYMBOL if mode == "stray" else spec["symbol"])
+        for target, echo_k in sorted(echoes):
+            emit(echo_k, target, spec["symbol"])
 
     # SIMULATION
 
@@ -487,6 +501,15 @@ class TopModel:
         self.expected = []
         for number in range(len(self.epochs)):
             self.run_epoch(number)
+
+        # Counter reads on the cycle of a pulse, which they must not see, and on the cycle after
+        names = {address: name for name, address in plan.COUNTERS.items()}
+        for cycle, address, _ in self.reads:
+            pulses = {pulse for pulse, name in self.ingest_unit.pulses if name == names[address]}
+            if cycle in pulses:
+                self.count("counter_read_on_pulse")
+            if cycle - 1 in pulses:
+                self.count("counter_read_after_pulse")
         return self
 
     def run_epoch(self, number):
@@ -1020,9 +1043,10 @@ class TopModel:
 def error_mix(stream, errors, re_count):
     """The stream with beats skipped, swapped, late, on their deadline, repeated, stray or past the RE count.
 
-    Rates are in percent per beat. A late beat is offered 0 to 40 cycles after its deadline, and a
-    repeated beat follows its first copy at once or after up to 60 other beats, so that the copy
-    meets its RE in the buffer or after its rotation read.
+    Rates are in percent per beat. A late beat is offered 0 to 40 cycles after its deadline. The
+    second copy of a repeated beat follows the first at once or after up to 60 other beats, or is
+    offered on the RE's rotation slot or the cycle after it, so that it is accepted on the cycle
+    before the hit read of its RE or on the read itself.
     """
     rng = np.random.default_rng(int(errors["seed"]))
     kinds = ("skip", "reorder", "late", "on_deadline", "duplicate", "stray")
@@ -1045,8 +1069,12 @@ def error_mix(stream, errors, re_count):
         elif kind == "on_deadline":
             step = [(k, "on_deadline")]
         elif kind == "duplicate":
-            delay = 0 if rng.random() < 0.5 else int(rng.integers(1, 61))
-            copies.append((len(mixed) + delay, k))
+            draw = rng.random()
+            if draw < 0.8:
+                delay = 0 if draw < 0.4 else int(rng.integers(1, 61))
+                copies.append((len(mixed) + delay, k))
+            else:
+                step.append((k, f"echo{int(rng.integers(0, 2))}"))
         elif kind == "stray":
             step.append((int(rng.integers(0, re_count)), "stray"))
         for item in step:

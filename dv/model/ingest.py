@@ -1,7 +1,7 @@
 X_ING = 8
 RE_BUFFER = 1024
 
-# Counter of each outcome, as the register section names them
+# Outcomes, named as their counters
 LATE, DUPLICATE, SEQUENCE, PAST_LIMIT = "LATE_SAMPLE", "DUPLICATE", "SEQUENCE", "PAST_LIMIT"
 COUNTERS = (LATE, DUPLICATE, SEQUENCE, PAST_LIMIT)
 
@@ -146,12 +146,23 @@ class Ingest:
             self.drop(beat, cycle + 1, PAST_LIMIT)
             return
         if highest is not None and k <= highest:
-            self.drop(beat, cycle + 1, DUPLICATE if self.holds(symbol, k, cycle + 1) else SEQUENCE)
+            if self.holds(symbol, k, cycle + 1):
+                self.drop(beat, cycle + 1, DUPLICATE)
+                if cycle + 1 == symbol.rotation_slot(k) + 1:
+                    self.count("duplicate_on_hit_read")
+            else:
+                self.drop(beat, cycle + 1, SEQUENCE)
+                if self.holds(symbol, k, cycle):
+                    self.count("sequence_as_entry_frees")
             return
         self.highest[symbol.index] = k
         if k < self.expired(symbol, cycle):
             self.drop(beat, cycle + 1, LATE)
+            if cycle == symbol.rotation_slot(k) - X_ING + 1:
+                self.count("late_by_one_cycle")
             return
+        if cycle == symbol.rotation_slot(k) - X_ING:
+            self.count("on_deadline")
 
         # Rule 5, on the first cycle the entry is free
         entry = k % RE_BUFFER
@@ -159,9 +170,11 @@ class Ingest:
         beat["write"] = write
         if k >= symbol.live_limit(write) or not symbol.valid(write):
             self.drop(beat, write, PAST_LIMIT)
+            self.count("past_limit_at_write")
             return
         if symbol.rotation_slot(k) + 1 <= write:
             self.drop(beat, write, LATE)
+            self.count("late_at_write")
             return
         occupant = self.entries.get(entry)
         self.entries[entry] = Occupant(symbol, k, write, self.freed_cycle(symbol, k, write))

@@ -80,6 +80,8 @@ def test_ingest(args, Checks):
     check(unit, beats[2], ingest.DUPLICATE, r5 + 1, "copy on the slot, held until R_k + 2")
     check(unit, beats[3], ingest.SEQUENCE, r5 + 2, "copy after the hit read")
     checks.check(unit.read(a, 5) is beats[0], "the first copy is read")
+    checks.check(unit.cases == {"duplicate_on_hit_read": 1, "sequence_as_entry_frees": 1},
+                 f"cases of the copies {unit.cases}")
 
     # Swapped and skipped beats
     beats = [beat(1100, 3, 8), beat(1101, 3, 7), beat(1102, 3, 20)]
@@ -104,6 +106,7 @@ def test_ingest(args, Checks):
     unit = run([old, new], beats)
     freed = new.rotation_slot(0) + 2
     check(unit, beats[1], ingest.LATE, freed, "beat that waited past its rotation read")
+    checks.check(unit.cases.get("late_at_write") == 1, "late at the write counted")
 
     # A flush while the beat waits drops it as past-limit at the write
     cut = Entry(0, 0, 3, 1000)
