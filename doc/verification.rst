@@ -252,6 +252,21 @@ layers, 8 ports and 256-QAM with the register defaults, a per-symbol channel
 and strobes at NR spacing. The last column names the design review finding
 it covers, by number.
 
+Every case ends with a full read of every counter, IRQ_RAW and IRQ_STATUS,
+and the testbench compares each with the model. The ingest counters
+(LATE_SAMPLE, DUPLICATE, SEQUENCE and PAST_LIMIT), the take cycle of every
+beat and the erasures that missing, late and dropped beats leave come from
+the model's own ingest rules (``dv/model/ingest.py``), written from the
+ingest section and not from the unit's testbench. Ingest events set no
+interrupt bit. The model self-test ``model-ingest``
+(``python3 dv/model/selftest.py ingest``) checks these rules against
+outcomes and pulse cycles worked out by hand from the ingest section, for
+beats on their deadline and one cycle after it, before their table entry,
+past the live limit, repeated while their entry holds the RE and after the
+hit, swapped, waiting for their entry, late or cut while waiting, after an
+abort, on the newest of two entries with one symbol index and on a reused
+tag.
+
 .. list-table:: Top-level tests
    :header-rows: 1
 
@@ -490,6 +505,29 @@ it covers, by number.
        leave with their LLR words while the new symbol's first REs are
        erasures
      - 27
+     - passes
+   * - ``top_ingest_error_mix_1``
+     - three symbols of 1,500 REs with bad beats mixed in (seeds 1 to 3),
+       the ingest counters read every 700 cycles
+     -
+     - passes
+   * - ``top_ingest_error_mix_2``
+     - P = 2.0, an early strobe cuts a symbol while its beats still come,
+       bad beats in every symbol (seeds 11 to 13), the ingest counters
+       read every 500 cycles
+     -
+     - passes
+   * - ``top_ingest_error_mix_3``
+     - bad beats in a symbol sent as fast as ``tready`` allows and in a
+       paced symbol aborted at RE 600 (seeds 21 to 23), the ingest
+       counters read every 600 cycles
+     -
+     - passes
+   * - ``top_ingest_late_at_write``
+     - an early strobe keeps RE 3,072 of the previous symbol while RE 0 of
+       the new one takes their shared entry first, so RE 3,072 waits past
+       its own rotation read and is dropped as late at the write
+     -
      - passes
 
 Finding 11 (the PE loop timing) is covered by synthesis and timing of one
@@ -968,6 +1006,10 @@ three case files, and the testbench reads only those.
    * - ``model_counts``
      - least number of times each named case of the RE buffer or the
        reorder buffer occurs in the model's run (table below)
+   * - ``counter_reads``
+     - interval in cycles of reads of LATE_SAMPLE, DUPLICATE, SEQUENCE and
+       PAST_LIMIT from the first beat to 100 cycles after the last, each
+       compared with the model's count of pulses before its setup cycle
 
 .. list-table:: Symbol keys
    :header-rows: 1
@@ -1008,9 +1050,21 @@ three case files, and the testbench reads only those.
        every n-th k is sent), ``skip`` (runs of first k and count that are
        not sent), ``at`` (pairs of k and a cycle after the strobe on which
        that beat is offered), ``garbage_ports``, ``points`` and ``noise`` for
-       directed samples, and ``noisy_parity``, ``noisy_from`` and
+       directed samples, ``noisy_parity``, ``noisy_from`` and
        ``noisy_snr_db`` to add noise only to REs of one parity from a given
-       k on, at another SNR
+       k on, at another SNR, and ``errors`` (below)
+
+The ``errors`` key of ``samples`` mixes bad beats into the stream from its
+own ``seed``. Each beat in turn is skipped, swapped with the next one, sent
+late, sent on its ingest deadline, sent twice or followed by a stray beat,
+with the rate of each in percent (``skip``, ``reorder``, ``late``,
+``on_deadline``, ``duplicate``, ``stray``). A late beat is offered 0 to 40
+cycles after its deadline, and the beats behind it follow it. The second
+copy of a repeated beat comes at once, after up to 60 other beats, or on
+R_k or R_k + 1, so that it meets its RE in the buffer, on the cycle before
+the hit read, on the read itself or after it. A stray beat carries symbol
+index 15, which no definition strobes, and a random k.
+``past_limit`` beats with k from the RE count on end the stream.
 
 The case must end with a full read (mask ``ffffffff``) of every counter
 named in ``counters``. Before simulation the runner fails the test if the
@@ -1027,9 +1081,9 @@ times than intended, or when a beat named in ``at`` is not both offered and
 taken on its cycle.
 
 The model counts these cases, per run, in ``model_counts`` of its summary.
-They describe entry histories of the RE buffer (entries of 1,024 by k) and
-the reorder buffer (entries of 512 by seq) that break a scheme which keeps
-entry records apart from the entries.
+Most of them describe entry histories of the RE buffer (entries of 1,024 by
+k) and the reorder buffer (entries of 512 by seq) that break a scheme which
+keeps entry records apart from the entries.
 
 .. list-table:: Model counts
    :header-rows: 1
@@ -1072,6 +1126,19 @@ entry records apart from the entries.
      - the same, with the sequence number wrapped at 2^16 between the two
    * - ``seq_wraps``
      - how often the sequence number wrapped at 2^16 in the run
+   * - ``on_deadline``, ``late_by_one_cycle``
+     - a beat accepted on its ingest deadline R_k - X_ING, or one cycle
+       after it
+   * - ``duplicate_on_hit_read``, ``sequence_as_entry_frees``
+     - a repeated beat accepted on the cycle of its RE's hit read, so still
+       a duplicate, or one cycle later, so a sequence error
+   * - ``late_at_write``, ``past_limit_at_write``
+     - a beat that waited for its entry and is dropped at the write as
+       late or as past-limit
+   * - ``counter_read_on_pulse``, ``counter_read_after_pulse``
+     - a read of ``counter_reads`` with its setup phase on the cycle of a
+       pulse of its counter, which it must not count yet, or on the cycle
+       after it
 
 With ``access_after_reset`` the case offers, on the first cycle with
 ``rst_n`` high again, a stale RE beat of the interrupted symbol, the first
