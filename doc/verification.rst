@@ -520,7 +520,8 @@ tag.
    * - ``top_ingest_error_mix_3``
      - bad beats in a symbol sent as fast as ``tready`` allows and in a
        paced symbol aborted at RE 600 (seeds 21 to 23), the ingest
-       counters read every 600 cycles
+       counters read every 600 cycles, a beat written on the cycle of a
+       missed read of its entry
      -
      - passes
    * - ``top_ingest_late_at_write``
@@ -1099,6 +1100,9 @@ keeps entry records apart from the entries.
    * - ``write_on_rotation_slot``
      - a beat is written on its own rotation slot, the last cycle that is
        still on time
+   * - ``write_on_missed_read``
+     - a beat is written on the cycle of a rotation read of another RE of
+       its entry, which misses
    * - ``miss_over_same_tag``, ``miss_over_flushed_same_tag``
      - a rotation read that must miss finds its entry last written by an
        earlier symbol on the same tag, or by a cut RE of one

@@ -97,6 +97,15 @@ class Ingest:
             return cycle
         return max(cycle, occupant.freed)
 
+    def missed_read_on(self, entry, cycle):
+        """A rotation read of another RE of the entry on the cycle, which finds the entry free."""
+        for symbol in self.symbols:
+            for other in range(entry, symbol.cfg["re_count"], RE_BUFFER):
+                slot = symbol.rotation_slot(other)
+                if slot + 1 == cycle and other < symbol.live_limit(slot) and symbol.valid(slot):
+                    return True
+        return False
+
     def read(self, symbol, k):
         """Beat that the rotation read on R_k + 1 finds, or None for a miss (an erasure).
 
@@ -187,6 +196,8 @@ class Ingest:
             self.count("write_on_free_by_" + ("read" if write >= previous_slot[entry] + 2 else "cut"))
         if write == symbol.rotation_slot(k):
             self.count("write_on_rotation_slot")
+        if self.missed_read_on(entry, write):
+            self.count("write_on_missed_read")
         previous_slot[entry] = symbol.rotation_slot(k)
         for flush, older, first in self.flushes:
             if older is symbol and k >= first and 1 <= flush - write <= 2:
