@@ -46,58 +46,58 @@ def outcome(unit, item):
 
 def test_ingest(args, Checks):
     checks = Checks("model-ingest")
-    a = Entry(0, 0, 3, 1000)
+    current = Entry(0, 0, 3, 1000)
 
     def check(unit, item, name, cycle, what):
         got = outcome(unit, item)
         checks.check(got == (name, cycle), f"{what}: {got}, expected {(name, cycle)}")
 
     # Deadline R_k - X_ING, one cycle after it, and no entry before T + 49
-    r10 = a.rotation_slot(10)
+    r10 = current.rotation_slot(10)
     beats = [beat(1040, 3, 0), beat(r10 - 8, 3, 10)]
-    unit = run([a], beats)
+    unit = run([current], beats)
     check(unit, beats[0], ingest.PAST_LIMIT, 1041, "beat before the entry appears")
     check(unit, beats[1], "written", r10 - 7, "beat on its deadline")
-    checks.check(unit.read(a, 10) is beats[1], "the beat on its deadline is read")
-    late = a.rotation_slot(11) - 7
+    checks.check(unit.read(current, 10) is beats[1], "the beat on its deadline is read")
+    late = current.rotation_slot(11) - 7
     beats = [beat(late, 3, 11)]
-    unit = run([a], beats)
+    unit = run([current], beats)
     check(unit, beats[0], ingest.LATE, late + 1, "beat one cycle after its deadline")
-    checks.check(unit.read(a, 11) is None, "a late beat leaves an erasure")
+    checks.check(unit.read(current, 11) is None, "a late beat leaves an erasure")
 
     # Past the live limit, which still raises the highest k
     beats = [beat(1100, 3, 2048), beat(1101, 3, 5)]
-    unit = run([a], beats)
+    unit = run([current], beats)
     check(unit, beats[0], ingest.PAST_LIMIT, 1101, "beat past the RE count")
     check(unit, beats[1], ingest.SEQUENCE, 1102, "beat below a past-limit beat")
 
     # A repeated beat is a duplicate while its entry holds it, and a sequence error after the hit
-    r5 = a.rotation_slot(5)
+    r5 = current.rotation_slot(5)
     beats = [beat(1100, 3, 5), beat(1101, 3, 5), beat(r5, 3, 5), beat(r5 + 1, 3, 5)]
-    unit = run([a], beats)
+    unit = run([current], beats)
     check(unit, beats[0], "written", 1101, "first copy")
     check(unit, beats[1], ingest.DUPLICATE, 1102, "second copy at once")
     check(unit, beats[2], ingest.DUPLICATE, r5 + 1, "copy on the slot, held until R_k + 2")
     check(unit, beats[3], ingest.SEQUENCE, r5 + 2, "copy after the hit read")
-    checks.check(unit.read(a, 5) is beats[0], "the first copy is read")
+    checks.check(unit.read(current, 5) is beats[0], "the first copy is read")
     checks.check(unit.cases == {"duplicate_on_hit_read": 1, "sequence_as_entry_frees": 1},
                  f"cases of the copies {unit.cases}")
 
     # Swapped and skipped beats
     beats = [beat(1100, 3, 8), beat(1101, 3, 7), beat(1102, 3, 20)]
-    unit = run([a], beats)
+    unit = run([current], beats)
     check(unit, beats[1], ingest.SEQUENCE, 1102, "beat below the highest k")
     check(unit, beats[2], "written", 1103, "beat that skips forward")
-    checks.check(unit.read(a, 7) is None and unit.read(a, 9) is None, "swapped and skipped REs miss")
+    checks.check(unit.read(current, 7) is None and unit.read(current, 9) is None, "swapped and skipped REs miss")
 
     # RE k + 1,024 waits for the hit of RE k, and tready stays low meanwhile
-    r0 = a.rotation_slot(0)
+    r0 = current.rotation_slot(0)
     beats = [beat(1100, 3, 0), beat(1101, 3, 1024), beat(1102, 3, 1025)]
-    unit = run([a], beats)
+    unit = run([current], beats)
     check(unit, beats[1], "written", r0 + 2, "beat written on the cycle its entry is freed by the hit")
     checks.check(beats[2]["taken"] == r0 + 2, f"next beat taken on {beats[2]['taken']}, expected {r0 + 2}")
     checks.check(unit.cases.get("write_on_free_by_read") == 1, "write on free by read counted")
-    checks.check(unit.read(a, 0) is beats[0] and unit.read(a, 1024) is beats[1], "both REs read")
+    checks.check(unit.read(current, 0) is beats[0] and unit.read(current, 1024) is beats[1], "both REs read")
 
     # A wait that outlasts the waiting RE's own slot is late at the write
     old = Entry(0, 0, 3, 1000)
@@ -141,7 +141,7 @@ def test_ingest(args, Checks):
 
     # A counter read sees the pulses before its setup cycle
     beats = [beat(1100, 3, 9), beat(1101, 3, 9)]
-    unit = run([a], beats)
+    unit = run([current], beats)
     checks.check(unit.counter_value(ingest.DUPLICATE, 1102) == 0, "no pulse seen on its own cycle")
     checks.check(unit.counter_value(ingest.DUPLICATE, 1103) == 1, "pulse seen on the next cycle")
     checks.finish()
