@@ -162,7 +162,7 @@ rules that applies decides the beat:
      - k >= ``live_limit`` of t
      - dropped, past-limit
    * - 3
-     - t has seen a beat and k <= the highest k seen for t
+     - t has a highest k seen (below) and k is at or below it
      - dropped, duplicate or sequence (below)
    * - 4
      - k < ``tim_ing_expired[t]``
@@ -199,6 +199,8 @@ On cycle w it is dropped instead of written:
   w. This needs a wait for an entry that holds an RE whose slot comes after
   that of (t, k), which a stream can only cause by going back to an older
   symbol.
+
+When both hold on cycle w, the beat is dropped as past-limit.
 
 A written beat makes its entry hold (t, k) from cycle w + 1, whatever
 else would have cleared the entry's valid bit on cycle w. ``tready`` is
@@ -309,7 +311,8 @@ Counters
 Every accepted beat is either written or gives exactly one pulse on one of
 the four counter outputs. The pulse is on cycle c + 1 for rules 1 to 4 and
 on cycle w for a drop at the write. The register unit adds them to
-LATE_SAMPLE, DUPLICATE, SEQUENCE and PAST_LIMIT.
+LATE_SAMPLE, DUPLICATE, SEQUENCE and PAST_LIMIT. Ingest drops set no status
+or interrupt bit and are only counted.
 
 Assertions
 ~~~~~~~~~~
