@@ -2,8 +2,10 @@ Known issues
 ============
 
 Failing tests, missed targets and features not yet built are listed here,
-one bullet each. The test runner reads the test entries and reports their
-failures as known.
+one bullet each. The test runner reads the test entries and reports a
+failure of such a test as known only when the test exits with status 1,
+which the tests use for a missed figure or check. A crash, a time-out or any
+other status is a failure.
 
 - ``accuracy``: 0.807 of the default-budget LLR bits are within 2 LSB of clipped max-log, pooled over 15 to 35 dB, below the required 0.95 (the cause is given below)
 - The port checker counts the 256-cycle quiet time before the first channel read from the first edge with ``rst_n`` high, so it accepts a read up to two cycles early, and it checks ``rready`` from one cycle after the other ports leave reset.

@@ -136,12 +136,14 @@ def main():
                 if name in known:
                     print(f"      NOTE: {name} is listed as a known failure but passed; "
                           "remove it from doc/known_issues.rst")
-            elif name in known:
+            elif name in known and status == "exit 1":
                 known_failed += 1
                 print(f"KNOWN {name} ({status}): {known[name]}")
             else:
                 failed += 1
                 print(f"FAIL  {name} ({status}), log {log_path.relative_to(ROOT)}")
+                if name in known:
+                    print("      NOTE: a known failure counts only with exit status 1 (a missed check)")
                 print(tail(log_path))
             sys.stdout.flush()
 

@@ -42,7 +42,7 @@ def symbol_run(layers, ports, mods, snr, seed):
     model = asd_model.TopModel(definition(layers, ports, mods, snr, seed)).run()
     load = model.loads[0]
     size = top_plan.GROUP_SIZES[load.group_size]
-    words = {tuser & 0xFFF: (tuser, data) for _, tuser, _, _, data, _ in model.expected}
+    words = {tuser & 0xFFF: (tuser, data) for _, tuser, _, _, data, _, _ in model.expected}
     res = []
     for beat in sorted(model.beats, key=lambda item: item["k"]):
         k = beat["k"]

@@ -9,6 +9,10 @@ ROOT = Path(__file__).resolve().parents[2]
 ACCURACY_SCRIPT = ROOT / "dv" / "model" / "accuracy.py"
 RESULTS = ROOT / "build" / "accuracy" / "results.json"
 NEEDED_RTL = ("asd_top.sv", "asd_pe_array.sv")
+# Exit status 1 is a missed figure. A run that measures nothing exits 2, so the test runner never
+# takes a crash for the known miss.
+MISSED = 1
+NOT_MEASURED = 2
 
 # Requirement figures: key in the results file, description, limit, and whether the
 # measured value must stay at or below the limit (True) or reach it (False).
@@ -36,10 +40,10 @@ def main():
         print_table([(description, ("<= " if at_most else ">= ") + str(limit), "not yet measured",
                       "FAIL") for _, description, limit, at_most in FIGURES])
         print(f"accuracy: {', '.join(missing)} not in rtl/, figures not yet measured FAIL")
-        return 1
+        return NOT_MEASURED
     if not ACCURACY_SCRIPT.exists():
         print(f"accuracy: {ACCURACY_SCRIPT.relative_to(ROOT)} does not exist FAIL")
-        return 1
+        return NOT_MEASURED
 
     RESULTS.parent.mkdir(parents=True, exist_ok=True)
     RESULTS.unlink(missing_ok=True)
@@ -48,16 +52,18 @@ def main():
     # The script exits 1 when a figure is missed, so only a missing results file is a crash.
     if not RESULTS.exists():
         print(f"accuracy: model accuracy script exit {status}, no results FAIL")
-        return 1
+        return NOT_MEASURED
     results = json.loads(RESULTS.read_text())
 
     rows = []
     failed = 0
+    missing_figures = 0
     for key, description, limit, at_most in FIGURES:
         value = results.get(key)
         if not isinstance(value, (int, float)):
             rows.append((description, str(limit), "missing", "FAIL"))
             failed += 1
+            missing_figures += 1
             continue
         passed = value <= limit if at_most else value >= limit
         failed += not passed
@@ -68,9 +74,11 @@ def main():
     print("LLRs within 2 LSB per SNR: " + ", ".join(f"{snr} dB {value:.3f}" for snr, value in by_snr.items()))
     if status != 0 and not failed:
         print(f"accuracy: model accuracy script exit {status} with every figure met FAIL")
-        return 1
+        return NOT_MEASURED
     print(f"accuracy: {len(FIGURES) - failed} of {len(FIGURES)} figures met")
-    return 1 if failed else 0
+    if missing_figures:
+        return NOT_MEASURED
+    return MISSED if failed else 0
 
 
 if __name__ == "__main__":

@@ -89,7 +89,9 @@ last eight top-level tests were added, and 15 minutes on eight cores with them.
   are unit tests against the reference model's vectors, model self-tests
   and the top-level tests, each of which compares every output word, its
   cycle and its `tuser` with the bit-exact model in `dv/model/`. Tests
-  listed in `doc/known_issues.rst` are run and reported as known.
+  listed in `doc/known_issues.rst` are run, and their failure is reported as
+  known only when they exit with status 1 (a missed figure), never on a
+  crash or a time-out.
   Exclusions from the measure are in `dv/coverage_exclude.txt`.
 - `make elab` reads the design into Yosys and checks for latches, loops,
   undriven and multiply driven nets.
