@@ -26,14 +26,6 @@ module asd_pe
     output result_t result
 );
 
-  typedef enum logic [2:0] {
-    CTX_IDLE   = 3'd0,
-    CTX_SEARCH = 3'd1,
-    CTX_WAIT   = 3'd2,
-    CTX_FINISH = 3'd3,
-    CTX_DONE   = 3'd4   // holds its result until the result register loads it
-  } ctx_state_e;
-
   localparam int NUM_LOWER = MAX_LAYERS - 1;
   localparam int INC_W = PED_W + 1;
   localparam logic signed [RADIUS_W-1:0] RADIUS_OPEN = RADIUS_W'(PED_MAX);
@@ -42,12 +34,14 @@ module asd_pe
   localparam int NODE_ADDR_W = CTX_LOCAL_W + 1 + KBEST_INDEX_W;  // context, list, slot
 
   // CONTEXT STATE
-  ctx_state_e ctx_state_q[CTX_PER_PE];
-  logic [LEVEL_W-1:0] level_q[CTX_PER_PE];
-  logic first_q[CTX_PER_PE];
-  logic [NODE_W-1:0] nodes_q[CTX_PER_PE];
-  level_enum_t enum_q[CTX_PER_PE][MAX_LAYERS];
-  logic [KBEST_INDEX_W-1:0] parent_q[CTX_PER_PE];  // K-best survivor being expanded
+  logic [CTX_PER_PE-1:0] ctx_busy;
+  logic [CTX_PER_PE-1:0] ctx_searching;
+  logic [CTX_PER_PE-1:0] ctx_done;
+  logic [LEVEL_W-1:0] ctx_level[CTX_PER_PE];
+  logic ctx_first[CTX_PER_PE];
+  logic [NODE_W-1:0] ctx_nodes[CTX_PER_PE];
+  logic [KBEST_INDEX_W-1:0] ctx_parent[CTX_PER_PE];
+  level_enum_t ctx_enums[CTX_PER_PE][MAX_LAYERS];
 
   // ISSUE PHASE
   // The phase is rebuilt from a local flop one cycle ahead so that the
@@ -76,6 +70,7 @@ module asd_pe
       .write_valid(start_accept),
       .write_ctx(start_ctx),
       .write_data(start),
+      .read_ctx(phase),
       .s1_job(s1_job),
       .heads(heads)
   );
@@ -90,7 +85,7 @@ module asd_pe
 
   always_comb begin
     for (int c = 0; c < CTX_PER_PE; c++) begin
-      kill_ctx[c] = (ctx_state_q[c] != CTX_IDLE) && flush_match(heads[c].tag, heads[c].k);
+      kill_ctx[c] = ctx_busy[c] && flush_match(heads[c].tag, heads[c].k);
     end
   end
 
@@ -144,7 +139,7 @@ module asd_pe
       .s3_cand_full(s3_cand_full),
       .s3_cand_last_ped(s3_cand_last_ped),
       .s4_ctx(s4_ctx_q),
-      .s4_parent(parent_q[s4_ctx_q]),
+      .s4_parent(ctx_parent[s4_ctx_q]),
       .s4_k(s4_job_q.kbest_k),
       .s4_survivor_count(s4_survivor_count),
       .s4_select(s4_select),
@@ -172,8 +167,8 @@ module asd_pe
   logic signed [RS_W-1:0] s1_diag;
 
   assign s1_ctx   = phase;
-  assign s1_valid = (ctx_state_q[s1_ctx] == CTX_SEARCH) && !kill_ctx[s1_ctx];
-  assign s1_level = level_q[s1_ctx];
+  assign s1_valid = ctx_searching[s1_ctx] && !kill_ctx[s1_ctx];
+  assign s1_level = ctx_level[s1_ctx];
   assign s1_top   = (s1_level == LEVEL_W'(s1_job.visit.layers - 3'd1));
   assign s1_mod   = s1_job.visit.level_mods[s1_level];
   assign s1_diag  = s1_job.r.diag[s1_level];
@@ -244,9 +239,9 @@ module asd_pe
     if (s1_valid) begin
       s2_ctx_q <= s1_ctx;
       s2_level_q <= s1_level;
-      s2_first_q <= first_q[s1_ctx];
-      s2_sym_re_q <= first_q[s1_ctx] ? s1_slice_re : enum_q[s1_ctx][s1_level].sym_re;
-      s2_sym_im_q <= first_q[s1_ctx] ? s1_slice_im : enum_q[s1_ctx][s1_level].sym_im;
+      s2_first_q <= ctx_first[s1_ctx];
+      s2_sym_re_q <= ctx_first[s1_ctx] ? s1_slice_re : ctx_enums[s1_ctx][s1_level].sym_re;
+      s2_sym_im_q <= ctx_first[s1_ctx] ? s1_slice_im : ctx_enums[s1_ctx][s1_level].sym_im;
       s2_up_re_q <= s1_up_re;
       s2_up_im_q <= s1_up_im;
     end
@@ -481,7 +476,7 @@ module asd_pe
   assign s4_ped_sum = INC_W'(s4_parent_ped_q) + INC_W'(s4_increment);
   assign s4_ped = s4_ped_sum[PED_W] ? PED_MAX : s4_ped_sum[PED_W-1:0];
   assign s4_inside = $signed(RADIUS_W'({1'b0, s4_ped})) <= s4_radius_widened_q;
-  assign s4_nodes_next = nodes_q[s4_ctx_q] + 1'b1;
+  assign s4_nodes_next = ctx_nodes[s4_ctx_q] + 1'b1;
   assign s4_budget_done = (s4_nodes_next == s4_job_q.budget);
 
   // A further child of this survivor must leave one node for the first child
@@ -490,19 +485,19 @@ module asd_pe
     int remaining;
     int reserve;
     remaining = int'(s4_job_q.budget) - int'(s4_nodes_next) - 1;
-    reserve = int'(s4_survivor_count) - int'(parent_q[s4_ctx_q]) - 1 +
+    reserve = int'(s4_survivor_count) - int'(ctx_parent[s4_ctx_q]) - 1 +
         int'(s4_job_q.kbest_k) * int'(s4_level_q);
     s4_reserve_ok = (remaining >= reserve);
   end
 
-  assign s4_more_parents = (KBEST_COUNT_W'(parent_q[s4_ctx_q]) + 1'b1 < s4_survivor_count);
+  assign s4_more_parents = (KBEST_COUNT_W'(ctx_parent[s4_ctx_q]) + 1'b1 < s4_survivor_count);
 
   asd_pe_step u_step (
       .level(s4_level_q),
       .first(s4_first_q),
       .layers(s4_job_q.layers),
       .level_mods(s4_job_q.level_mods),
-      .enums(enum_q[s4_ctx_q]),
+      .enums(ctx_enums[s4_ctx_q]),
       .sym_re(s4_sym_re_q),
       .sym_im(s4_sym_im_q),
       .up_re(s4_up_re_q),
@@ -589,7 +584,7 @@ module asd_pe
 
   always_comb begin
     for (int c = 0; c < CTX_PER_PE; c++) begin
-      ctx_finished[c] = (ctx_state_q[c] == CTX_DONE) && !kill_ctx[c];
+      ctx_finished[c] = ctx_done[c] && !kill_ctx[c];
     end
   end
 
@@ -617,7 +612,7 @@ module asd_pe
       .load(result_load),
       .load_ctx(result_ctx),
       .head(heads[result_ctx]),
-      .nodes(nodes_q[result_ctx]),
+      .nodes(ctx_nodes[result_ctx]),
       .x_ml(result_x_ml),
       .diff(result_diff),
       .erasure(result_erasure),
@@ -628,90 +623,34 @@ module asd_pe
   );
 
   // CONTEXT STATE UPDATE
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int c = 0; c < CTX_PER_PE; c++) begin
-        ctx_state_q[c] <= CTX_IDLE;
-        level_q[c] <= '0;
-        first_q[c] <= 1'b0;
-        nodes_q[c] <= '0;
-        parent_q[c] <= '0;
-      end
-    end else begin
-      for (int c = 0; c < CTX_PER_PE; c++) begin
-        if (kill_ctx[c]) begin
-          ctx_state_q[c] <= CTX_IDLE;
-        end else if (start_accept && start_ctx == CTX_LOCAL_W'(c)) begin
-          ctx_state_q[c] <= CTX_SEARCH;
-          level_q[c] <= LEVEL_W'(start.job.layers - 3'd1);
-          first_q[c] <= 1'b1;
-          nodes_q[c] <= '0;
-          parent_q[c] <= '0;
-        end else if (s4_live && s4_ctx_q == CTX_LOCAL_W'(c)) begin
-          nodes_q[c] <= s4_nodes_next;
-          case (s4_move)
-            MOVE_DESCEND: begin
-              level_q[c] <= s4_level_q - 2'd1;
-              first_q[c] <= 1'b1;
-            end
-            MOVE_STAY: begin
-              first_q[c] <= 1'b0;
-            end
-            MOVE_ASCEND: begin
-              level_q[c] <= s4_ascend_level;
-              first_q[c] <= 1'b0;
-            end
-            MOVE_PARENT: begin
-              parent_q[c] <= parent_q[c] + 1'b1;
-              first_q[c]  <= 1'b1;
-            end
-            MOVE_LEVEL: begin
-              level_q[c]  <= s4_level_q - 2'd1;
-              parent_q[c] <= '0;
-              first_q[c]  <= 1'b1;
-            end
-            default: begin
-              ctx_state_q[c] <= CTX_WAIT;
-            end
-          endcase
-        end else if (phase == CTX_LOCAL_W'(c) && ctx_state_q[c] == CTX_WAIT) begin
-          ctx_state_q[c] <= CTX_FINISH;
-        end else if (phase == CTX_LOCAL_W'(c) && ctx_state_q[c] == CTX_FINISH) begin
-          ctx_state_q[c] <= CTX_DONE;
-        end else if (result_load && result_ctx == CTX_LOCAL_W'(c)) begin
-          ctx_state_q[c] <= CTX_IDLE;
-        end
-      end
-    end
-  end
-
-  // Level enumerators, written only by a live S4 visit
-  always_ff @(posedge clk) begin
-    if (s4_live) begin
-      case (s4_move)
-        MOVE_DESCEND: begin
-          enum_q[s4_ctx_q][s4_level_q] <= s4_enum[s4_level_q];
-        end
-        MOVE_STAY: begin
-          enum_q[s4_ctx_q][s4_level_q] <= s4_stay_enum;
-        end
-        MOVE_ASCEND: begin
-          enum_q[s4_ctx_q][s4_ascend_level] <= s4_ascend_enum;
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  // STATUS
-  logic [CTX_PER_PE-1:0] ctx_busy;
-
-  always_comb begin
-    for (int c = 0; c < CTX_PER_PE; c++) begin
-      ctx_busy[c] = (ctx_state_q[c] != CTX_IDLE);
-    end
-  end
+  asd_pe_context u_context (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phase(phase),
+      .start_valid(start_accept),
+      .start_ctx(start_ctx),
+      .start_layers(start.job.layers),
+      .kill(kill_ctx),
+      .s4_live(s4_live),
+      .s4_ctx(s4_ctx_q),
+      .s4_level(s4_level_q),
+      .s4_move(s4_move),
+      .s4_nodes_next(s4_nodes_next),
+      .s4_enum(s4_enum),
+      .s4_stay_enum(s4_stay_enum),
+      .s4_ascend_level(s4_ascend_level),
+      .s4_ascend_enum(s4_ascend_enum),
+      .result_load(result_load),
+      .result_ctx(result_ctx),
+      .busy(ctx_busy),
+      .searching(ctx_searching),
+      .done(ctx_done),
+      .level(ctx_level),
+      .first(ctx_first),
+      .nodes(ctx_nodes),
+      .parent(ctx_parent),
+      .enums(ctx_enums)
+  );
 
   assign ctx_free = ~ctx_busy;
 

@@ -13,6 +13,7 @@ rtl/asd_pe_job_store.sv
 rtl/asd_pe_kbest.sv
 rtl/asd_pe_nodes.sv
 rtl/asd_pe_step.sv
+rtl/asd_pe_context.sv
 rtl/asd_pe_result.sv
 rtl/asd_pe.sv
 rtl/asd_pe_array.sv

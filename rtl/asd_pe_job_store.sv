@@ -1,23 +1,21 @@
-// Per-context job store of one search PE, turning with the issue phase.
+// Per-context job store of one search PE, read by the context in S1.
 module asd_pe_job_store
   import asd_pkg::*;
   import asd_pe_pkg::*;
 (
     input logic clk,
 
-    input logic                        write_valid,  // start of the context in S1 on this cycle
+    input logic                        write_valid,
     input logic      [CTX_LOCAL_W-1:0] write_ctx,
     input pe_start_t                   write_data,
 
-    output loop_job_t s1_job,  // job of the context in S1
-    output job_head_t heads[CTX_PER_PE]
+    input  logic      [CTX_LOCAL_W-1:0] read_ctx,             // issue phase, straight from its flop
+    output loop_job_t                   s1_job,
+    output job_head_t                   heads   [CTX_PER_PE]
 );
 
   // LOOP FIELDS
-  // Entry k holds the job of the context that reaches S1 k cycles later, so
-  // S1 reads entry 0 without a multiplexer and a start, which always names
-  // the context in S1, enters at the back.
-  loop_job_t ring_q[CTX_PER_PE];
+  loop_job_t entry_q[CTX_PER_PE];
   loop_job_t write_loop;
 
   always_comb begin
@@ -33,14 +31,17 @@ module asd_pe_job_store
     write_loop.visit.clip = write_data.job.clip;
   end
 
+  // A start always names the context in S1, so the entry written here is
+  // read again four cycles later and needs no forwarding.
   always_ff @(posedge clk) begin
-    for (int k = 0; k < CTX_PER_PE - 1; k++) begin
-      ring_q[k] <= ring_q[k+1];
+    for (int c = 0; c < CTX_PER_PE; c++) begin
+      if (write_valid && write_ctx == CTX_LOCAL_W'(c)) begin
+        entry_q[c] <= write_loop;
+      end
     end
-    ring_q[CTX_PER_PE-1] <= write_valid ? write_loop : ring_q[0];
   end
 
-  assign s1_job = ring_q[0];
+  assign s1_job = entry_q[read_ctx];
 
   // HEADS
   // The heads hold data only. Every reader qualifies them with the context

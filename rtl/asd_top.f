@@ -12,6 +12,7 @@ rtl/asd_fifo.sv
 rtl/asd_llr.sv
 rtl/asd_pe.sv
 rtl/asd_pe_array.sv
+rtl/asd_pe_context.sv
 rtl/asd_pe_enum.sv
 rtl/asd_pe_gray_mult.sv
 rtl/asd_pe_job_store.sv
