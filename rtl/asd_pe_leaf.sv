@@ -28,12 +28,15 @@ module asd_pe_leaf
 );
 
   localparam int CLIP_W = MET_W + 1;
+  localparam int OFFSET_W = MET_W + 1;
+  localparam int THRESHOLD_W = MET_W + 2;
+  localparam logic signed [OFFSET_W-1:0] OFFSET_LOW = {1'b1, {MET_W{1'b0}}};
 
   // SOFT STATE
   logic signed [MET_W-1:0] lam_ml_q[CTX_PER_PE];
   logic [MAX_LAYERS-1:0][1:0][3:0] x_ml_q[CTX_PER_PE];
   logic [MAX_BITS-1:0] x_ml_bits_q[CTX_PER_PE];
-  logic signed [MET_W-1:0] lam_bar_q[CTX_PER_PE][MAX_BITS];
+  logic signed [OFFSET_W-1:0] lam_bar_offset_q[CTX_PER_PE][MAX_BITS];  // lambda_bar - lambda_ML
   logic [CTX_PER_PE-1:0] fresh_q;  // no leaf accepted yet, every lambda_bar reads as INF
   logic [MAX_LAYERS-1:0][MET_W-1:0] layer_max_q[CTX_PER_PE];
 
@@ -55,7 +58,7 @@ module asd_pe_leaf
 
   logic l3_valid_q;
   logic [CTX_LOCAL_W-1:0] l3_ctx_q;
-  logic signed [MET_W-1:0] l3_bar_q[MAX_BITS];
+  logic signed [OFFSET_W-1:0] l3_offset_q[MAX_BITS];
   logic [MAX_BITS-1:0] l3_used_q;
   logic signed [MET_W-1:0] l3_lam_ml_q;
   logic [MAX_LAYERS-1:0][1:0][3:0] l3_x_ml_q;
@@ -63,7 +66,8 @@ module asd_pe_leaf
 
   logic l4_valid_q;
   logic [CTX_LOCAL_W-1:0] l4_ctx_q;
-  logic signed [MET_W-1:0] l4_pair_max_q[MAX_LAYERS][2];
+  logic signed [OFFSET_W-1:0] l4_pair_max_q[MAX_LAYERS][2];
+  logic signed [MET_W-1:0] l4_lam_ml_q;
   logic [MAX_LAYERS-1:0][1:0][3:0] l4_x_ml_q;
   logic [MAX_BITS-1:0] l4_x_ml_bits_q;
 
@@ -122,9 +126,20 @@ module asd_pe_leaf
   // differs and min(lambda_bar, clip bound) elsewhere, so the two bounds are
   // taken once per leaf and each bit needs one compare. A differing bit of a
   // new x_ML takes min(old lambda_ML, clip bound).
+  // Each lambda_bar is stored as its offset from the context's lambda_ML, so
+  // the result needs no subtractor behind the flush-dependent context select.
+  // The compares and the bounds move into the offset domain once per leaf,
+  // and a kept metric is shifted by the drop of lambda_ML. A fresh context
+  // has lambda_ML at INF, so its INF metrics have offset zero.
   logic signed [CLIP_W-1:0] l2_lam_bound;
   logic signed [MET_W-1:0] l2_old_bound;
-  logic signed [MET_W-1:0] l2_bar[MAX_BITS];
+  logic signed [OFFSET_W-1:0] l2_shift;
+  logic signed [THRESHOLD_W-1:0] l2_lam_threshold;
+  logic signed [THRESHOLD_W-1:0] l2_clip_threshold;
+  logic signed [OFFSET_W-1:0] l2_lam_offset;
+  logic signed [OFFSET_W-1:0] l2_clip_offset;
+  logic signed [OFFSET_W-1:0] l2_old_offset;
+  logic signed [OFFSET_W-1:0] l2_offset[MAX_BITS];
 
   assign l2_lam_bound = ($signed(
       CLIP_W'(l2_lam_q)
@@ -133,20 +148,29 @@ module asd_pe_leaf
       CLIP_W'(l2_lam_ml_old_q)
   ) > l2_clip_bound_q) ? MET_W'(l2_clip_bound_q) : l2_lam_ml_old_q;
 
+  assign l2_shift = OFFSET_W'(l2_lam_ml_old_q) - OFFSET_W'(l2_lam_ml_new_q);
+  assign l2_lam_threshold = THRESHOLD_W'(l2_lam_bound) - THRESHOLD_W'(l2_lam_ml_old_q);
+  assign l2_clip_threshold = THRESHOLD_W'(l2_clip_bound_q) - THRESHOLD_W'(l2_lam_ml_old_q);
+  assign l2_lam_offset = OFFSET_W'($signed(MET_W'(l2_lam_bound))) - OFFSET_W'(l2_lam_ml_new_q);
+  assign l2_clip_offset = OFFSET_W'($signed(MET_W'(l2_clip_bound_q))) - OFFSET_W'(l2_lam_ml_new_q);
+  assign l2_old_offset = OFFSET_W'(l2_old_bound) - OFFSET_W'(l2_lam_ml_new_q);
+
   always_comb begin
     for (int b = 0; b < MAX_BITS; b++) begin
-      logic signed [ MET_W-1:0] current;
-      logic signed [CLIP_W-1:0] bound;
-      current = fresh_q[l2_ctx_q] ? MET_INF : lam_bar_q[l2_ctx_q][b];
-      bound   = l2_differs_q[b] ? l2_lam_bound : l2_clip_bound_q;
+      logic signed [   OFFSET_W-1:0] current;
+      logic signed [   OFFSET_W-1:0] kept;
+      logic signed [THRESHOLD_W-1:0] threshold;
+      current = fresh_q[l2_ctx_q] ? '0 : lam_bar_offset_q[l2_ctx_q][b];
+      kept = current + l2_shift;
+      threshold = l2_differs_q[b] ? l2_lam_threshold : l2_clip_threshold;
       if (!l2_used_q[b]) begin
-        l2_bar[b] = current;
+        l2_offset[b] = kept;
       end else if (l2_differs_q[b] && l2_new_ml_q) begin
-        l2_bar[b] = l2_old_bound;
-      end else if ($signed(CLIP_W'(current)) > bound) begin
-        l2_bar[b] = MET_W'(bound);
+        l2_offset[b] = l2_old_offset;
+      end else if (THRESHOLD_W'(current) > threshold) begin
+        l2_offset[b] = l2_differs_q[b] ? l2_lam_offset : l2_clip_offset;
       end else begin
-        l2_bar[b] = current;
+        l2_offset[b] = kept;
       end
     end
   end
@@ -162,7 +186,7 @@ module asd_pe_leaf
   always_ff @(posedge clk) begin
     if (l2_valid_q) begin
       l3_ctx_q <= l2_ctx_q;
-      l3_bar_q <= l2_bar;
+      l3_offset_q <= l2_offset;
       l3_used_q <= l2_used_q;
       l3_lam_ml_q <= l2_lam_ml_new_q;
       l3_x_ml_q <= l2_x_ml_q;
@@ -171,16 +195,17 @@ module asd_pe_leaf
   end
 
   // L3 PER-LAYER MAXIMUM, FIRST LEVELS
-  logic signed [MET_W-1:0] l3_pair_max[MAX_LAYERS][2];
+  // The maxima are taken over offsets, and lambda_ML is added back in L4.
+  logic signed [OFFSET_W-1:0] l3_pair_max[MAX_LAYERS][2];
 
   always_comb begin
     for (int l = 0; l < MAX_LAYERS; l++) begin
       for (int h = 0; h < 2; h++) begin
-        logic signed [MET_W-1:0] masked[4];
-        logic signed [MET_W-1:0] first_max;
-        logic signed [MET_W-1:0] second_max;
+        logic signed [OFFSET_W-1:0] masked[4];
+        logic signed [OFFSET_W-1:0] first_max;
+        logic signed [OFFSET_W-1:0] second_max;
         for (int j = 0; j < 4; j++) begin
-          masked[j] = l3_used_q[8*l+4*h+j] ? l3_bar_q[8*l+4*h+j] : MET_LOW;
+          masked[j] = l3_used_q[8*l+4*h+j] ? l3_offset_q[8*l+4*h+j] : OFFSET_LOW;
         end
         first_max = (masked[0] > masked[1]) ? masked[0] : masked[1];
         second_max = (masked[2] > masked[3]) ? masked[2] : masked[3];
@@ -201,6 +226,7 @@ module asd_pe_leaf
     if (l3_valid_q) begin
       l4_ctx_q <= l3_ctx_q;
       l4_pair_max_q <= l3_pair_max;
+      l4_lam_ml_q <= l3_lam_ml_q;
       l4_x_ml_q <= l3_x_ml_q;
       l4_x_ml_bits_q <= l3_x_ml_bits_q;
     end
@@ -218,7 +244,7 @@ module asd_pe_leaf
   always_ff @(posedge clk) begin
     for (int c = 0; c < CTX_PER_PE; c++) begin
       if (l3_write && l3_ctx_q == CTX_LOCAL_W'(c)) begin
-        lam_bar_q[c] <= l3_bar_q;
+        lam_bar_offset_q[c] <= l3_offset_q;
       end
     end
   end
@@ -229,10 +255,13 @@ module asd_pe_leaf
 
   assign l4_write = l4_valid_q && !kill_ctx[l4_ctx_q];
 
+  // A layer without a used bit keeps MET_LOW
   always_comb begin
     for (int l = 0; l < MAX_LAYERS; l++) begin
-      l4_layer_max[l] = (l4_pair_max_q[l][0] > l4_pair_max_q[l][1]) ?
+      logic signed [OFFSET_W-1:0] largest;
+      largest = (l4_pair_max_q[l][0] > l4_pair_max_q[l][1]) ?
           l4_pair_max_q[l][0] : l4_pair_max_q[l][1];
+      l4_layer_max[l] = (largest == OFFSET_LOW) ? MET_LOW : MET_W'(OFFSET_W'(l4_lam_ml_q) + largest);
     end
   end
 
@@ -277,8 +306,8 @@ module asd_pe_leaf
   // An erased result ignores the differences, so a fresh context needs no INF here
   always_comb begin
     for (int b = 0; b < MAX_BITS; b++) begin
-      logic signed [MET_W:0] difference;
-      difference = (MET_W + 1)'(lam_bar_q[result_ctx][b]) - (MET_W + 1)'(lam_ml_q[result_ctx]);
+      logic signed [OFFSET_W-1:0] difference;
+      difference = lam_bar_offset_q[result_ctx][b];
       if (difference[MET_W]) begin
         result_diff[b] = '0;
       end else if (difference[MET_W-1:DIFF_W] != '0) begin
