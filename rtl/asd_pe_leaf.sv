@@ -58,18 +58,10 @@ module asd_pe_leaf
 
   logic l3_valid_q;
   logic [CTX_LOCAL_W-1:0] l3_ctx_q;
-  logic signed [OFFSET_W-1:0] l3_offset_q[MAX_BITS];
-  logic [MAX_BITS-1:0] l3_used_q;
+  logic signed [OFFSET_W-1:0] l3_pair_max_q[MAX_LAYERS][2];
   logic signed [MET_W-1:0] l3_lam_ml_q;
   logic [MAX_LAYERS-1:0][1:0][3:0] l3_x_ml_q;
   logic [MAX_BITS-1:0] l3_x_ml_bits_q;
-
-  logic l4_valid_q;
-  logic [CTX_LOCAL_W-1:0] l4_ctx_q;
-  logic signed [OFFSET_W-1:0] l4_pair_max_q[MAX_LAYERS][2];
-  logic signed [MET_W-1:0] l4_lam_ml_q;
-  logic [MAX_LAYERS-1:0][1:0][3:0] l4_x_ml_q;
-  logic [MAX_BITS-1:0] l4_x_ml_bits_q;
 
   // L1 METRIC AND ACCEPTANCE
   logic signed [MET_W-1:0] l1_lam;
@@ -175,28 +167,26 @@ module asd_pe_leaf
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      l3_valid_q <= 1'b0;
-    end else begin
-      l3_valid_q <= l2_valid_q && !kill_ctx[l2_ctx_q];
-    end
-  end
+  // L2 METRIC WRITE
+  // The metrics are written one cycle ahead of x_ML and the per-layer
+  // maxima. Their next reader is the context's next leaf, at least four
+  // cycles later, while the radius must see x_ML and the maxima of a leaf
+  // only from the second visit after it.
+  logic l2_write;
+
+  assign l2_write = l2_valid_q && !kill_ctx[l2_ctx_q];
 
   always_ff @(posedge clk) begin
-    if (l2_valid_q) begin
-      l3_ctx_q <= l2_ctx_q;
-      l3_offset_q <= l2_offset;
-      l3_used_q <= l2_used_q;
-      l3_lam_ml_q <= l2_lam_ml_new_q;
-      l3_x_ml_q <= l2_x_ml_q;
-      l3_x_ml_bits_q <= l2_x_ml_bits_q;
+    for (int c = 0; c < CTX_PER_PE; c++) begin
+      if (l2_write && l2_ctx_q == CTX_LOCAL_W'(c)) begin
+        lam_bar_offset_q[c] <= l2_offset;
+      end
     end
   end
 
-  // L3 PER-LAYER MAXIMUM, FIRST LEVELS
-  // The maxima are taken over offsets, and lambda_ML is added back in L4.
-  logic signed [OFFSET_W-1:0] l3_pair_max[MAX_LAYERS][2];
+  // L2 PER-LAYER MAXIMUM, FIRST LEVELS
+  // The maxima are taken over offsets, and lambda_ML is added back in L3.
+  logic signed [OFFSET_W-1:0] l2_pair_max[MAX_LAYERS][2];
 
   always_comb begin
     for (int l = 0; l < MAX_LAYERS; l++) begin
@@ -205,63 +195,46 @@ module asd_pe_leaf
         logic signed [OFFSET_W-1:0] first_max;
         logic signed [OFFSET_W-1:0] second_max;
         for (int j = 0; j < 4; j++) begin
-          masked[j] = l3_used_q[8*l+4*h+j] ? l3_offset_q[8*l+4*h+j] : OFFSET_LOW;
+          masked[j] = l2_used_q[8*l+4*h+j] ? l2_offset[8*l+4*h+j] : OFFSET_LOW;
         end
         first_max = (masked[0] > masked[1]) ? masked[0] : masked[1];
         second_max = (masked[2] > masked[3]) ? masked[2] : masked[3];
-        l3_pair_max[l][h] = (first_max > second_max) ? first_max : second_max;
+        l2_pair_max[l][h] = (first_max > second_max) ? first_max : second_max;
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      l4_valid_q <= 1'b0;
+      l3_valid_q <= 1'b0;
     end else begin
-      l4_valid_q <= l3_valid_q && !kill_ctx[l3_ctx_q];
+      l3_valid_q <= l2_write;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (l3_valid_q) begin
-      l4_ctx_q <= l3_ctx_q;
-      l4_pair_max_q <= l3_pair_max;
-      l4_lam_ml_q <= l3_lam_ml_q;
-      l4_x_ml_q <= l3_x_ml_q;
-      l4_x_ml_bits_q <= l3_x_ml_bits_q;
+    if (l2_valid_q) begin
+      l3_ctx_q <= l2_ctx_q;
+      l3_pair_max_q <= l2_pair_max;
+      l3_lam_ml_q <= l2_lam_ml_new_q;
+      l3_x_ml_q <= l2_x_ml_q;
+      l3_x_ml_bits_q <= l2_x_ml_bits_q;
     end
   end
 
-  // L3 METRIC WRITE
-  // The metrics are written one cycle ahead of x_ML and the per-layer
-  // maxima. Their next reader is the context's next leaf, at least four
-  // cycles later, while the radius must see x_ML and the maxima of a leaf
-  // only from the second visit after it.
+  // L3 STATE WRITE
   logic l3_write;
+  logic [MAX_LAYERS-1:0][MET_W-1:0] l3_layer_max;
 
   assign l3_write = l3_valid_q && !kill_ctx[l3_ctx_q];
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < CTX_PER_PE; c++) begin
-      if (l3_write && l3_ctx_q == CTX_LOCAL_W'(c)) begin
-        lam_bar_offset_q[c] <= l3_offset_q;
-      end
-    end
-  end
-
-  // L4 STATE WRITE
-  logic l4_write;
-  logic [MAX_LAYERS-1:0][MET_W-1:0] l4_layer_max;
-
-  assign l4_write = l4_valid_q && !kill_ctx[l4_ctx_q];
 
   // A layer without a used bit keeps MET_LOW
   always_comb begin
     for (int l = 0; l < MAX_LAYERS; l++) begin
       logic signed [OFFSET_W-1:0] largest;
-      largest = (l4_pair_max_q[l][0] > l4_pair_max_q[l][1]) ?
-          l4_pair_max_q[l][0] : l4_pair_max_q[l][1];
-      l4_layer_max[l] = (largest == OFFSET_LOW) ? MET_LOW : MET_W'(OFFSET_W'(l4_lam_ml_q) + largest);
+      largest = (l3_pair_max_q[l][0] > l3_pair_max_q[l][1]) ?
+          l3_pair_max_q[l][0] : l3_pair_max_q[l][1];
+      l3_layer_max[l] = (largest == OFFSET_LOW) ? MET_LOW : MET_W'(OFFSET_W'(l3_lam_ml_q) + largest);
     end
   end
 
@@ -283,14 +256,14 @@ module asd_pe_leaf
           x_ml_bits_q[c] <= '0;
           layer_max_q[c] <= {MAX_LAYERS{MET_INF}};
         end else begin
-          if (l3_write && l3_ctx_q == CTX_LOCAL_W'(c)) begin
+          if (l2_write && l2_ctx_q == CTX_LOCAL_W'(c)) begin
             fresh_q[c]  <= 1'b0;
-            lam_ml_q[c] <= l3_lam_ml_q;
+            lam_ml_q[c] <= l2_lam_ml_new_q;
           end
-          if (l4_write && l4_ctx_q == CTX_LOCAL_W'(c)) begin
-            x_ml_q[c] <= l4_x_ml_q;
-            x_ml_bits_q[c] <= l4_x_ml_bits_q;
-            layer_max_q[c] <= l4_layer_max;
+          if (l3_write && l3_ctx_q == CTX_LOCAL_W'(c)) begin
+            x_ml_q[c] <= l3_x_ml_q;
+            x_ml_bits_q[c] <= l3_x_ml_bits_q;
+            layer_max_q[c] <= l3_layer_max;
           end
         end
       end

@@ -19,7 +19,7 @@ bind asd_pe asd_pe_chk u_asd_pe_chk (
     .leaf(u_leaf.l1_leaf_q),
     .lam_bar_offset(u_leaf.lam_bar_offset_q),
     .lam_bar_fresh(u_leaf.fresh_q),
-    .layer_max_pending(u_leaf.l4_valid_q ? (4'b1 << u_leaf.l4_ctx_q) : 4'b0),
+    .layer_max_pending(u_leaf.l3_valid_q ? (4'b1 << u_leaf.l3_ctx_q) : 4'b0),
     .lam_ml(u_leaf.lam_ml_q),
     .x_ml(u_leaf.x_ml_q),
     .layer_max(u_leaf.layer_max_q),
