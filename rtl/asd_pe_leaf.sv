@@ -36,7 +36,8 @@ module asd_pe_leaf
   logic signed [MET_W-1:0] lam_ml_q[CTX_PER_PE];
   logic [MAX_LAYERS-1:0][1:0][3:0] x_ml_q[CTX_PER_PE];
   logic [MAX_BITS-1:0] x_ml_bits_q[CTX_PER_PE];
-  logic signed [OFFSET_W-1:0] lam_bar_offset_q[CTX_PER_PE][MAX_BITS];  // lambda_bar - lambda_ML
+  // Packed, so that synthesis keeps the metrics as flops rather than a memory
+  logic [CTX_PER_PE-1:0][MAX_BITS-1:0][OFFSET_W-1:0] lam_bar_offset_q;  // lambda_bar - lambda_ML
   logic [CTX_PER_PE-1:0] fresh_q;  // no leaf accepted yet, every lambda_bar reads as INF
   logic [MAX_LAYERS-1:0][MET_W-1:0] layer_max_q[CTX_PER_PE];
 
@@ -152,7 +153,7 @@ module asd_pe_leaf
       logic signed [   OFFSET_W-1:0] current;
       logic signed [   OFFSET_W-1:0] kept;
       logic signed [THRESHOLD_W-1:0] threshold;
-      current = fresh_q[l2_ctx_q] ? '0 : lam_bar_offset_q[l2_ctx_q][b];
+      current = fresh_q[l2_ctx_q] ? '0 : $signed(lam_bar_offset_q[l2_ctx_q][b]);
       kept = current + l2_shift;
       threshold = l2_differs_q[b] ? l2_lam_threshold : l2_clip_threshold;
       if (!l2_used_q[b]) begin
@@ -179,7 +180,9 @@ module asd_pe_leaf
   always_ff @(posedge clk) begin
     for (int c = 0; c < CTX_PER_PE; c++) begin
       if (l2_write && l2_ctx_q == CTX_LOCAL_W'(c)) begin
-        lam_bar_offset_q[c] <= l2_offset;
+        for (int b = 0; b < MAX_BITS; b++) begin
+          lam_bar_offset_q[c][b] <= l2_offset[b];
+        end
       end
     end
   end
@@ -280,7 +283,7 @@ module asd_pe_leaf
   always_comb begin
     for (int b = 0; b < MAX_BITS; b++) begin
       logic signed [OFFSET_W-1:0] difference;
-      difference = lam_bar_offset_q[result_ctx][b];
+      difference = $signed(lam_bar_offset_q[result_ctx][b]);
       if (difference[MET_W]) begin
         result_diff[b] = '0;
       end else if (difference[MET_W-1:DIFF_W] != '0) begin
