@@ -35,13 +35,15 @@ module asd_pe
 
   // CONTEXT STATE
   logic [CTX_PER_PE-1:0] ctx_busy;
-  logic [CTX_PER_PE-1:0] ctx_searching;
   logic [CTX_PER_PE-1:0] ctx_done;
-  logic [LEVEL_W-1:0] ctx_level[CTX_PER_PE];
-  logic ctx_first[CTX_PER_PE];
-  logic [NODE_W-1:0] ctx_nodes[CTX_PER_PE];
-  logic [KBEST_INDEX_W-1:0] ctx_parent[CTX_PER_PE];
-  level_enum_t ctx_enums[CTX_PER_PE][MAX_LAYERS];
+  logic s1_searching;
+  logic s1_first;
+  label_t s1_child_re;
+  label_t s1_child_im;
+  logic [NODE_W-1:0] s4_nodes;
+  logic [KBEST_INDEX_W-1:0] s4_parent;
+  level_enum_t s4_enums[MAX_LAYERS];
+  logic [NODE_W-1:0] result_nodes;
 
   // ISSUE PHASE
   // The phase is rebuilt from a local flop one cycle ahead so that the
@@ -139,7 +141,7 @@ module asd_pe
       .s3_cand_full(s3_cand_full),
       .s3_cand_last_ped(s3_cand_last_ped),
       .s4_ctx(s4_ctx_q),
-      .s4_parent(ctx_parent[s4_ctx_q]),
+      .s4_parent(s4_parent),
       .s4_k(s4_job_q.kbest_k),
       .s4_survivor_count(s4_survivor_count),
       .s4_select(s4_select),
@@ -167,8 +169,7 @@ module asd_pe
   logic signed [RS_W-1:0] s1_diag;
 
   assign s1_ctx   = phase;
-  assign s1_valid = ctx_searching[s1_ctx] && !kill_ctx[s1_ctx];
-  assign s1_level = ctx_level[s1_ctx];
+  assign s1_valid = s1_searching && !kill_ctx[s1_ctx];
   assign s1_top   = (s1_level == LEVEL_W'(s1_job.visit.layers - 3'd1));
   assign s1_mod   = s1_job.visit.level_mods[s1_level];
   assign s1_diag  = s1_job.r.diag[s1_level];
@@ -239,9 +240,9 @@ module asd_pe
     if (s1_valid) begin
       s2_ctx_q <= s1_ctx;
       s2_level_q <= s1_level;
-      s2_first_q <= ctx_first[s1_ctx];
-      s2_sym_re_q <= ctx_first[s1_ctx] ? s1_slice_re : ctx_enums[s1_ctx][s1_level].sym_re;
-      s2_sym_im_q <= ctx_first[s1_ctx] ? s1_slice_im : ctx_enums[s1_ctx][s1_level].sym_im;
+      s2_first_q <= s1_first;
+      s2_sym_re_q <= s1_first ? s1_slice_re : s1_child_re;
+      s2_sym_im_q <= s1_first ? s1_slice_im : s1_child_im;
       s2_up_re_q <= s1_up_re;
       s2_up_im_q <= s1_up_im;
     end
@@ -476,7 +477,7 @@ module asd_pe
   assign s4_ped_sum = INC_W'(s4_parent_ped_q) + INC_W'(s4_increment);
   assign s4_ped = s4_ped_sum[PED_W] ? PED_MAX : s4_ped_sum[PED_W-1:0];
   assign s4_inside = $signed(RADIUS_W'({1'b0, s4_ped})) <= s4_radius_widened_q;
-  assign s4_nodes_next = ctx_nodes[s4_ctx_q] + 1'b1;
+  assign s4_nodes_next = s4_nodes + 1'b1;
   assign s4_budget_done = (s4_nodes_next == s4_job_q.budget);
 
   // A further child of this survivor must leave one node for the first child
@@ -485,19 +486,19 @@ module asd_pe
     int remaining;
     int reserve;
     remaining = int'(s4_job_q.budget) - int'(s4_nodes_next) - 1;
-    reserve = int'(s4_survivor_count) - int'(ctx_parent[s4_ctx_q]) - 1 +
+    reserve = int'(s4_survivor_count) - int'(s4_parent) - 1 +
         int'(s4_job_q.kbest_k) * int'(s4_level_q);
     s4_reserve_ok = (remaining >= reserve);
   end
 
-  assign s4_more_parents = (KBEST_COUNT_W'(ctx_parent[s4_ctx_q]) + 1'b1 < s4_survivor_count);
+  assign s4_more_parents = (KBEST_COUNT_W'(s4_parent) + 1'b1 < s4_survivor_count);
 
   asd_pe_step u_step (
       .level(s4_level_q),
       .first(s4_first_q),
       .layers(s4_job_q.layers),
       .level_mods(s4_job_q.level_mods),
-      .enums(ctx_enums[s4_ctx_q]),
+      .enums(s4_enums),
       .sym_re(s4_sym_re_q),
       .sym_im(s4_sym_im_q),
       .up_re(s4_up_re_q),
@@ -612,7 +613,7 @@ module asd_pe
       .load(result_load),
       .load_ctx(result_ctx),
       .head(heads[result_ctx]),
-      .nodes(ctx_nodes[result_ctx]),
+      .nodes(result_nodes),
       .x_ml(result_x_ml),
       .diff(result_diff),
       .erasure(result_erasure),
@@ -643,13 +644,16 @@ module asd_pe
       .result_load(result_load),
       .result_ctx(result_ctx),
       .busy(ctx_busy),
-      .searching(ctx_searching),
       .done(ctx_done),
-      .level(ctx_level),
-      .first(ctx_first),
-      .nodes(ctx_nodes),
-      .parent(ctx_parent),
-      .enums(ctx_enums)
+      .s1_searching(s1_searching),
+      .s1_level(s1_level),
+      .s1_first(s1_first),
+      .s1_child_re(s1_child_re),
+      .s1_child_im(s1_child_im),
+      .s4_nodes(s4_nodes),
+      .s4_parent(s4_parent),
+      .s4_enums(s4_enums),
+      .result_nodes(result_nodes)
   );
 
   assign ctx_free = ~ctx_busy;

@@ -33,13 +33,16 @@ module asd_pe_context
 
     // STATE
     output logic [CTX_PER_PE-1:0] busy,
-    output logic [CTX_PER_PE-1:0] searching,
     output logic [CTX_PER_PE-1:0] done,  // holds its result until the result register loads it
-    output logic [LEVEL_W-1:0] level[CTX_PER_PE],
-    output logic first[CTX_PER_PE],
-    output logic [NODE_W-1:0] nodes[CTX_PER_PE],
-    output logic [KBEST_INDEX_W-1:0] parent[CTX_PER_PE],  // K-best survivor being expanded
-    output level_enum_t enums[CTX_PER_PE][MAX_LAYERS]
+    output logic s1_searching,  // context in S1, the one of this phase
+    output logic [LEVEL_W-1:0] s1_level,
+    output logic s1_first,
+    output label_t s1_child_re,  // enumerator's next child
+    output label_t s1_child_im,
+    output logic [NODE_W-1:0] s4_nodes,
+    output logic [KBEST_INDEX_W-1:0] s4_parent,  // K-best survivor being expanded
+    output level_enum_t s4_enums[MAX_LAYERS],
+    output logic [NODE_W-1:0] result_nodes
 );
 
   typedef enum logic [2:0] {
@@ -138,15 +141,18 @@ module asd_pe_context
   always_comb begin
     for (int c = 0; c < CTX_PER_PE; c++) begin
       busy[c] = (ctx_state_q[c] != CTX_IDLE);
-      searching[c] = (ctx_state_q[c] == CTX_SEARCH);
       done[c] = (ctx_state_q[c] == CTX_DONE);
     end
   end
 
-  assign level  = level_q;
-  assign first  = first_q;
-  assign nodes  = nodes_q;
-  assign parent = parent_q;
-  assign enums  = enum_q;
+  assign s1_searching = (ctx_state_q[phase] == CTX_SEARCH);
+  assign s1_level = level_q[phase];
+  assign s1_first = first_q[phase];
+  assign s1_child_re = enum_q[phase][s1_level].sym_re;
+  assign s1_child_im = enum_q[phase][s1_level].sym_im;
+  assign s4_nodes = nodes_q[s4_ctx];
+  assign s4_parent = parent_q[s4_ctx];
+  assign s4_enums = enum_q[s4_ctx];
+  assign result_nodes = nodes_q[result_ctx];
 
 endmodule

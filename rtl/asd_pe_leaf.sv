@@ -28,16 +28,14 @@ module asd_pe_leaf
 );
 
   localparam int CLIP_W = MET_W + 1;
-  localparam int OFFSET_W = MET_W + 1;
   localparam int THRESHOLD_W = MET_W + 2;
-  localparam logic signed [OFFSET_W-1:0] OFFSET_LOW = {1'b1, {MET_W{1'b0}}};
 
   // SOFT STATE
   logic signed [MET_W-1:0] lam_ml_q[CTX_PER_PE];
   logic [MAX_LAYERS-1:0][1:0][3:0] x_ml_q[CTX_PER_PE];
   logic [MAX_BITS-1:0] x_ml_bits_q[CTX_PER_PE];
   // Packed, so that synthesis keeps the metrics as flops rather than a memory
-  logic [CTX_PER_PE-1:0][MAX_BITS-1:0][OFFSET_W-1:0] lam_bar_offset_q;  // lambda_bar - lambda_ML
+  logic [CTX_PER_PE-1:0][MAX_BITS-1:0][MET_W-1:0] lam_bar_offset_q;  // lambda_bar - lambda_ML
   logic [CTX_PER_PE-1:0] fresh_q;  // no leaf accepted yet, every lambda_bar reads as INF
   logic [MAX_LAYERS-1:0][MET_W-1:0] layer_max_q[CTX_PER_PE];
 
@@ -59,7 +57,8 @@ module asd_pe_leaf
 
   logic l3_valid_q;
   logic [CTX_LOCAL_W-1:0] l3_ctx_q;
-  logic signed [OFFSET_W-1:0] l3_pair_max_q[MAX_LAYERS][2];
+  logic [MAX_LAYERS-1:0][1:0][MET_W-1:0] l3_pair_max_q;
+  logic [MAX_LAYERS-1:0] l3_layer_used_q;
   logic signed [MET_W-1:0] l3_lam_ml_q;
   logic [MAX_LAYERS-1:0][1:0][3:0] l3_x_ml_q;
   logic [MAX_BITS-1:0] l3_x_ml_bits_q;
@@ -119,20 +118,19 @@ module asd_pe_leaf
   // differs and min(lambda_bar, clip bound) elsewhere, so the two bounds are
   // taken once per leaf and each bit needs one compare. A differing bit of a
   // new x_ML takes min(old lambda_ML, clip bound).
-  // Each lambda_bar is stored as its offset from the context's lambda_ML, so
-  // the result needs no subtractor behind the flush-dependent context select.
-  // The compares and the bounds move into the offset domain once per leaf,
-  // and a kept metric is shifted by the drop of lambda_ML. A fresh context
-  // has lambda_ML at INF, so its INF metrics have offset zero.
+  // Each lambda_bar is kept as its offset from lambda_ML, which takes the
+  // subtractors off the result's flush-dependent select. A fresh context has
+  // lambda_ML at INF, so its metrics start at offset zero, and no lambda_bar
+  // falls below lambda_ML, so the offsets are unsigned.
   logic signed [CLIP_W-1:0] l2_lam_bound;
   logic signed [MET_W-1:0] l2_old_bound;
-  logic signed [OFFSET_W-1:0] l2_shift;
+  logic [MET_W-1:0] l2_shift;
   logic signed [THRESHOLD_W-1:0] l2_lam_threshold;
   logic signed [THRESHOLD_W-1:0] l2_clip_threshold;
-  logic signed [OFFSET_W-1:0] l2_lam_offset;
-  logic signed [OFFSET_W-1:0] l2_clip_offset;
-  logic signed [OFFSET_W-1:0] l2_old_offset;
-  logic signed [OFFSET_W-1:0] l2_offset[MAX_BITS];
+  logic [MET_W-1:0] l2_lam_offset;
+  logic [MET_W-1:0] l2_clip_offset;
+  logic [MET_W-1:0] l2_old_offset;
+  logic [MAX_BITS-1:0][MET_W-1:0] l2_offset;
 
   assign l2_lam_bound = ($signed(
       CLIP_W'(l2_lam_q)
@@ -141,26 +139,26 @@ module asd_pe_leaf
       CLIP_W'(l2_lam_ml_old_q)
   ) > l2_clip_bound_q) ? MET_W'(l2_clip_bound_q) : l2_lam_ml_old_q;
 
-  assign l2_shift = OFFSET_W'(l2_lam_ml_old_q) - OFFSET_W'(l2_lam_ml_new_q);
+  assign l2_shift = MET_W'(l2_lam_ml_old_q - l2_lam_ml_new_q);
   assign l2_lam_threshold = THRESHOLD_W'(l2_lam_bound) - THRESHOLD_W'(l2_lam_ml_old_q);
   assign l2_clip_threshold = THRESHOLD_W'(l2_clip_bound_q) - THRESHOLD_W'(l2_lam_ml_old_q);
-  assign l2_lam_offset = OFFSET_W'($signed(MET_W'(l2_lam_bound))) - OFFSET_W'(l2_lam_ml_new_q);
-  assign l2_clip_offset = OFFSET_W'($signed(MET_W'(l2_clip_bound_q))) - OFFSET_W'(l2_lam_ml_new_q);
-  assign l2_old_offset = OFFSET_W'(l2_old_bound) - OFFSET_W'(l2_lam_ml_new_q);
+  assign l2_lam_offset = MET_W'(l2_lam_bound) - l2_lam_ml_new_q;
+  assign l2_clip_offset = MET_W'(l2_clip_bound_q) - l2_lam_ml_new_q;
+  assign l2_old_offset = l2_old_bound - l2_lam_ml_new_q;
 
   always_comb begin
     for (int b = 0; b < MAX_BITS; b++) begin
-      logic signed [   OFFSET_W-1:0] current;
-      logic signed [   OFFSET_W-1:0] kept;
+      logic [MET_W-1:0] current;
+      logic [MET_W-1:0] kept;
       logic signed [THRESHOLD_W-1:0] threshold;
-      current = fresh_q[l2_ctx_q] ? '0 : $signed(lam_bar_offset_q[l2_ctx_q][b]);
+      current = fresh_q[l2_ctx_q] ? '0 : lam_bar_offset_q[l2_ctx_q][b];
       kept = current + l2_shift;
       threshold = l2_differs_q[b] ? l2_lam_threshold : l2_clip_threshold;
       if (!l2_used_q[b]) begin
         l2_offset[b] = kept;
       end else if (l2_differs_q[b] && l2_new_ml_q) begin
         l2_offset[b] = l2_old_offset;
-      end else if (THRESHOLD_W'(current) > threshold) begin
+      end else if ($signed({2'b00, current}) > threshold) begin
         l2_offset[b] = l2_differs_q[b] ? l2_lam_offset : l2_clip_offset;
       end else begin
         l2_offset[b] = kept;
@@ -180,30 +178,30 @@ module asd_pe_leaf
   always_ff @(posedge clk) begin
     for (int c = 0; c < CTX_PER_PE; c++) begin
       if (l2_write && l2_ctx_q == CTX_LOCAL_W'(c)) begin
-        for (int b = 0; b < MAX_BITS; b++) begin
-          lam_bar_offset_q[c][b] <= l2_offset[b];
-        end
+        lam_bar_offset_q[c] <= l2_offset;
       end
     end
   end
 
   // L2 PER-LAYER MAXIMUM, FIRST LEVELS
   // The maxima are taken over offsets, and lambda_ML is added back in L3.
-  logic signed [OFFSET_W-1:0] l2_pair_max[MAX_LAYERS][2];
+  logic [MAX_LAYERS-1:0][1:0][MET_W-1:0] l2_pair_max;
+  logic [MAX_LAYERS-1:0] l2_layer_used;
 
   always_comb begin
     for (int l = 0; l < MAX_LAYERS; l++) begin
       for (int h = 0; h < 2; h++) begin
-        logic signed [OFFSET_W-1:0] masked[4];
-        logic signed [OFFSET_W-1:0] first_max;
-        logic signed [OFFSET_W-1:0] second_max;
+        logic [MET_W-1:0] masked[4];
+        logic [MET_W-1:0] first_max;
+        logic [MET_W-1:0] second_max;
         for (int j = 0; j < 4; j++) begin
-          masked[j] = l2_used_q[8*l+4*h+j] ? l2_offset[8*l+4*h+j] : OFFSET_LOW;
+          masked[j] = l2_used_q[8*l+4*h+j] ? l2_offset[8*l+4*h+j] : '0;
         end
         first_max = (masked[0] > masked[1]) ? masked[0] : masked[1];
         second_max = (masked[2] > masked[3]) ? masked[2] : masked[3];
         l2_pair_max[l][h] = (first_max > second_max) ? first_max : second_max;
       end
+      l2_layer_used[l] = (l2_used_q[8*l+:8] != '0);
     end
   end
 
@@ -219,6 +217,7 @@ module asd_pe_leaf
     if (l2_valid_q) begin
       l3_ctx_q <= l2_ctx_q;
       l3_pair_max_q <= l2_pair_max;
+      l3_layer_used_q <= l2_layer_used;
       l3_lam_ml_q <= l2_lam_ml_new_q;
       l3_x_ml_q <= l2_x_ml_q;
       l3_x_ml_bits_q <= l2_x_ml_bits_q;
@@ -234,10 +233,10 @@ module asd_pe_leaf
   // A layer without a used bit keeps MET_LOW
   always_comb begin
     for (int l = 0; l < MAX_LAYERS; l++) begin
-      logic signed [OFFSET_W-1:0] largest;
+      logic [MET_W-1:0] largest;
       largest = (l3_pair_max_q[l][0] > l3_pair_max_q[l][1]) ?
           l3_pair_max_q[l][0] : l3_pair_max_q[l][1];
-      l3_layer_max[l] = (largest == OFFSET_LOW) ? MET_LOW : MET_W'(OFFSET_W'(l3_lam_ml_q) + largest);
+      l3_layer_max[l] = l3_layer_used_q[l] ? l3_lam_ml_q + largest : MET_LOW;
     end
   end
 
@@ -282,15 +281,9 @@ module asd_pe_leaf
   // An erased result ignores the differences, so a fresh context needs no INF here
   always_comb begin
     for (int b = 0; b < MAX_BITS; b++) begin
-      logic signed [OFFSET_W-1:0] difference;
-      difference = $signed(lam_bar_offset_q[result_ctx][b]);
-      if (difference[MET_W]) begin
-        result_diff[b] = '0;
-      end else if (difference[MET_W-1:DIFF_W] != '0) begin
-        result_diff[b] = '1;
-      end else begin
-        result_diff[b] = difference[DIFF_W-1:0];
-      end
+      logic [MET_W-1:0] difference;
+      difference = lam_bar_offset_q[result_ctx][b];
+      result_diff[b] = (difference[MET_W-1:DIFF_W] != '0) ? '1 : difference[DIFF_W-1:0];
     end
   end
 

@@ -31,7 +31,7 @@ module asd_pe_chk
     input leaf_t                   leaf,
 
     // Soft state
-    input logic [CTX_PER_PE-1:0][MAX_BITS-1:0][MET_W:0] lam_bar_offset,  // signed, from lam_ml
+    input logic [CTX_PER_PE-1:0][MAX_BITS-1:0][MET_W-1:0] lam_bar_offset,  // from lam_ml
     input logic [CTX_PER_PE-1:0] lam_bar_fresh,
     input logic [CTX_PER_PE-1:0] layer_max_pending,  // metrics written, maxima not yet
     input logic signed [MET_W-1:0] lam_ml[CTX_PER_PE],
@@ -70,8 +70,7 @@ module asd_pe_chk
   always_comb begin
     for (int c = 0; c < CTX_PER_PE; c++) begin
       for (int b = 0; b < MAX_BITS; b++) begin
-        lam_bar[c][b] = lam_bar_fresh[c] ? MET_INF :
-            MET_W'((MET_W + 1)'(lam_ml[c]) + $signed(lam_bar_offset[c][b]));
+        lam_bar[c][b] = lam_bar_fresh[c] ? MET_INF : lam_ml[c] + lam_bar_offset[c][b];
       end
     end
   end
