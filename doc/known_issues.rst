@@ -28,9 +28,9 @@ failures as known.
 - The channel fetch, channel store and rotation unit tests are driven by testbench models of the memory, the QR, the timing unit and the RE buffer written by the designer of the units. Only the rotation arithmetic is checked against the reference model (``gen_vectors.py rotate``), and the fetch and store rules are checked against cycle models in the testbenches, written from the channel specification.
 - The whole QR engine synthesizes to 958,421 cells and no RAM macro with 1.05 ns of setup slack (``make synth-unit UNIT=asd_qr``), 4% inside its budget of 1,000,000 cells. This is the count of the hierarchical netlist, because a flat run did not finish on this machine, and constants do not cross its kept module boundaries. The 24 Q cells of levels 1 to 3 take 413,000 of the cells (17,205 each), the six R cells 186,000, the eight Q cells of level 0 98,000, the four diagonal cells 74,000, the input buffer and the rest of the top 69,000, the column sort 48,000 and the deskew and metadata FIFOs 47,000. Each micro-rotation is mapped as an adder and a subtractor with a multiplexer, and a single adder with a conditional inversion came out larger with the flow's Kogge-Stone adders. The worst path runs from the input register through the masking into the partial sums of the column sort. The figure was measured before the signed-digit recoding of the gain constants moved from the two cells into the package. That move leaves the word-level netlist of both cells unchanged (compared after Yosys ``proc``, ``opt`` and ``wreduce``), but the engine has not been synthesized again since.
 - The QR column sort keys use the top 10 bits of each H component. For weak channels (entries near 2^-7 of full scale) several columns can share a key and then keep their index order instead of their norm order.
-- ``asd_pe`` synthesizes to 109,098 cells and 4 RAM macros (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``), above the 80,000 cells that the architecture allows one PE. The largest part is the leaf pipeline with the soft-output state of the four contexts (32 counter-hypothesis metrics each, a 32-lane update and the result differences), followed by the partial-sum products, the slicers and the loop registers. In ``make synth`` the PE has 109,094 cells, and the array at ``NUM_PE`` = 24 with its 24 PEs has 2,657,697 cells (39,441 of them in the collector and its glue).
-- ``asd_pe`` meets 3.0 ns at the slow corner with only 0.034 ns of setup slack at the floorplan stage (``make synth``), and this is the worst slack of the design. The path runs from the flush inputs, with 0.9 ns of input delay, through the context kill and the round robin of the result register to the multiplexer of the counter-hypothesis metrics and the 32 difference subtractors. The same round robin written as the array's shared function mapped this path 0.06 ns slower (-0.028 ns), so the result register keeps its own.
-- The job store of a PE moves its four 589-bit entries by one place on every cycle, so that S1 reads its job without a multiplexer. These flops toggle on every cycle, which costs power that an addressed register file would not.
+- ``asd_pe`` synthesizes to 118,908 cells and 4 RAM macros (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``), above the 80,000 cells that the architecture allows one PE. The same target gave 109,098 cells before the job store became a register file and the leaf pipeline moved to metric offsets. The largest part is the leaf pipeline with the soft-output state of the four contexts (32 counter-hypothesis metrics each and a 32-lane update), followed by the partial-sum products, the slicers and the loop registers. The last ``make synth`` run predates the register-file job store and the metric offsets. It gave the PE 109,094 cells, and the array at ``NUM_PE`` = 24 with its 24 PEs 2,657,697 cells (39,441 of them in the collector and its glue).
+- ``asd_pe`` meets 3.0 ns at the slow corner with 0.543 ns of setup slack at the floorplan stage (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``). The leaf pipeline keeps every lambda_bar as its offset from lambda_ML, so the path from the flush inputs (0.9 ns of input delay) through the context kill and the round robin of the result register ends in a multiplexer and a saturation, without the 32 difference subtractors that left 0.034 ns before. The worst path of the PE is now the metric update in L2 of the leaf pipeline. The last ``make synth`` run predates this change and still reports the 0.034 ns.
+- The job store of a PE is a register file of four 589-bit entries, written by a start and read in S1 by the issue phase, so its flops toggle only on a write. Each of its 2,356 bits needs a hold multiplexer and each of its 589 outputs a 4:1 read multiplexer, which the ring it replaced did without. A RAM behind ``asd_ram_1r1w`` would not help, because the wrapper builds memories of fewer than 4,096 bits from flops.
 - ``unit-pe-array`` drives the array through stand-in PEs in its testbench that follow the PE's collection rule, not through ``asd_pe``.
 - The PE's hard-decision assertion is checked only for jobs whose ``widen`` covers the largest bias sum, so the model's raw jobs with a smaller ``widen`` are compared with the model but not checked against the invariant.
 - ``asd_llr`` synthesizes to 77,206 cells (``make syn-unit UNIT=asd_llr FILES=rtl/asd_llr.f``, +0.68 ns at 3.0 ns), above its budget of 60,000. Its 32 exact products per result are 16 x 24-bit Booth products with a saturation test, and most of the area is in them. A gain rounded to 12 significant bits, which changes the arithmetic, gave only 75,037 cells, so the arithmetic was kept.

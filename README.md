@@ -147,7 +147,7 @@ architecture, in cells besides the RAM macros.
 | `asd_qr_rot` (24-bit R rotation cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.64 ns | 28,364 | |
 | `asd_rotate` | +0.80 ns | 79,424 | 100,000 |
 | `asd_dispatch` | +0.29 ns | 30,968 and 48 RAM macros | |
-| `asd_pe` (one PE, with K-best) | +0.03 ns | 109,098 and 4 RAM macros (missed) | 80,000 |
+| `asd_pe` (one PE, with K-best) | +0.54 ns | 118,908 and 4 RAM macros (missed) | 80,000 |
 | `asd_pe_array` at `NUM_PE` = 24 with port shells for the PEs (`syn/shell/asd_pe_array.f`) | +1.27 ns | 112,850, of which about 13,900 outside the 24 shells | |
 | `asd_llr` | +0.68 ns | 77,206 (missed) | 60,000 |
 | `asd_egress` | +1.18 ns | 19,100 and 33 RAM macros | 40,000 |
