@@ -21,7 +21,7 @@ other status is a failure.
 - The wrap of ``tim_now`` at 2^32 cycles is not simulated. The timing arithmetic is modulo 2^32 by construction, and no test runs long enough to cross it.
 - The timing and register unit tests compare the RTL against cycle models written from the specification by the same designer, with different algorithms (a direct scan over k for the overlap cut, a direct product for every slot cycle). The top-level reference model is the independent check.
 - The reference model follows the channel fetch exactly only for the first load of a test with a fixed-latency memory, and there it assumes windows for two delays the channel section leaves open (claim to first read, 0 or 1 cycle, and last beat of a group to its offer to the QR, 1 to 5 cycles). With the random-latency memory it bounds when each group reaches the store, and its case writer stops when a descriptor binding or a rotation read falls between the bounds.
-- The LLR accuracy figure from ``dv/model/accuracy.py`` is 0.807 of bits within 2 LSB of clipped max-log, pooled over 15 to 35 dB at 4 layers, 8 ports and 256-QAM with the default registers, below the requirement's 0.95. It is 0.417 at 15 dB, 0.643 at 20 dB, 0.975 at 25 dB, 0.999 at 30 dB and 1.0 at 35 dB. At 15 and 20 dB an exact single-tree search within the default clip needs thousands of node visits per RE (4,500 on average at 20 dB), against the 84 that the array sustains at P = 3.625, so most bits of the upper levels leave at the search clip while their max-log LLR lies below it. The default budget policy cannot move nodes between REs that are all this hard. K-best with K = 4 as the default gives 0.835 (and a 16-QAM hard-decision gap of 0.41 dB). The hard-decision gaps are 0.05 dB (4x4 16-QAM) and 0.0 dB (4-layer 256-QAM). A sliced depth-first search was measured in the reference model only (``make accuracy`` with the model's search changed, default counts). At level 1 each visit also gives the best leaf below it and, for every bit of level 0, the best leaf with that bit flipped, by decision-plane tests with the exact bias. After the first descent every upper-level bit gets a counter-hypothesis path completed greedily below its flip, paid from the RE's own budget, and the pruning test takes each path's own bias. It reaches 0.958 pooled (0.859 at 15 dB, 0.938 at 20 dB, 0.996 at 25 dB), with hard-decision gaps of -0.006 dB (16-QAM) and 0.0 dB (256-QAM), the same 84 visits per RE at 15 dB and no deadline miss. Its leaf-set datapath (two 18 x 25 multipliers, 30 comparators of 42 bits, 10 squares and two more side-pipeline stages, which lengthen the search's fixed latency by two cycles) is estimated from part sizes at 45,000 to 75,000 more cells per PE, so it is not in the design or the model, and without the leaf set the best scheme found reaches 0.921.
+- The LLR accuracy figure from ``dv/model/accuracy.py`` is 0.807 of bits within 2 LSB of clipped max-log, pooled over 15 to 35 dB at 4 layers, 8 ports and 256-QAM with the default registers, below the requirement's 0.95. It is 0.417 at 15 dB, 0.644 at 20 dB, 0.976 at 25 dB, 0.999 at 30 dB and 1.0 at 35 dB. At 15 and 20 dB an exact single-tree search within the default clip needs thousands of node visits per RE (4,500 on average at 20 dB), against the 84 that the array sustains at P = 3.625, so most bits of the upper levels leave at the search clip while their max-log LLR lies below it. The default budget policy cannot move nodes between REs that are all this hard. K-best with K = 4 as the default gives 0.835 (and a 16-QAM hard-decision gap of 0.41 dB). The hard-decision gaps are 0.04 dB (4x4 16-QAM) and 0.0 dB (4-layer 256-QAM). A sliced depth-first search was measured in the reference model only (``make accuracy`` with the model's search changed, default counts). At level 1 each visit also gives the best leaf below it and, for every bit of level 0, the best leaf with that bit flipped, by decision-plane tests with the exact bias. After the first descent every upper-level bit gets a counter-hypothesis path completed greedily below its flip, paid from the RE's own budget, and the pruning test takes each path's own bias. It reaches 0.958 pooled (0.859 at 15 dB, 0.938 at 20 dB, 0.996 at 25 dB), with hard-decision gaps of -0.006 dB (16-QAM) and 0.0 dB (256-QAM), the same 84 visits per RE at 15 dB and no deadline miss. Its leaf-set datapath (two 18 x 25 multipliers, 30 comparators of 42 bits, 10 squares and two more side-pipeline stages, which lengthen the search's fixed latency by two cycles) is estimated from part sizes at 45,000 to 75,000 more cells per PE, so it is not in the design or the model, and without the leaf set the best scheme found reaches 0.921.
 - The stored sigma^2 (UQ4.12) is about one LSB at 35 dB, so the clip distance of the search is 6.2 instead of 8.0 natural-log units there (25 instead of 32 LSB at the default LLR scale). The accuracy reference clips where the search clips, so this error is not counted in the LLR figure.
 - The channel fetch unit carries 0.5 beat per cycle only while each burst is outstanding for at most 256 cycles. With 256 cycles from the address handshake to the first beat, the largest latency of the testbench memory, eight 16-beat bursts carry 0.47 beat per cycle (printed by ``unit-chan-fetch``). That is below the QR's rate of one group per 8 cycles but above the 0.28 beat per cycle that a per-symbol reload of 819 groups needs.
 - The channel fetch unit keeps a whole 16-beat noise burst in flops (4,096 bits) and a 128-beat buffer in a two-port RAM, so that noise bursts have full length and eight bursts can be in flight with ``rready`` held high.

@@ -670,7 +670,7 @@ bit of the five points, and the requirement applies to the pooled figure.
    * - 4x4 16-QAM hard decision, gap to floating-point exhaustive ML at a
        vector error rate of 1e-2 (20,000 vectors per point)
      - 0.5 dB or less
-     - 0.05 dB
+     - 0.04 dB
    * - 4-layer 256-QAM hard decision, gap to an unconstrained
        floating-point sphere decoder
      - 1.0 dB or less
@@ -688,9 +688,9 @@ bit of the five points, and the requirement applies to the pooled figure.
    * - 15 dB
      - 41.7 percent
    * - 20 dB
-     - 64.3 percent
+     - 64.4 percent
    * - 25 dB
-     - 97.5 percent
+     - 97.6 percent
    * - 30 dB
      - 99.9 percent
    * - 35 dB

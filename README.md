@@ -118,7 +118,7 @@ OpenROAD flow in `$FLOW_HOME` and run outside CI.
 |---|---|---|---|
 | Top-level tests, every word, cycle and `tuser` as the model gives | all pass | 47 of 47 pass | `make coverage` |
 | Throughput at 4 layers, 8 ports, 256-QAM, 20 symbols at NR strobe spacing, four per SNR point from 15 to 35 dB | 91.7 M RE/s, zero deadline misses | no deadline miss, no flush, no erasure at P = 3.625 | `make coverage` (`top_throughput`) |
-| 4x4 16-QAM hard decision, gap to exhaustive ML at VER 1e-2 | <= 0.5 dB | 0.05 dB | `make accuracy` |
+| 4x4 16-QAM hard decision, gap to exhaustive ML at VER 1e-2 | <= 0.5 dB | 0.04 dB | `make accuracy` |
 | 4-layer 256-QAM hard decision, gap to a floating-point sphere decoder | <= 1.0 dB | 0.00 dB | `make accuracy` |
 | Default-budget LLRs within 2 LSB of clipped max-log, 15 to 35 dB pooled | >= 95% of bits | 80.7% (missed) | `make accuracy` |
 | Channel fetch rate with bursts outstanding 256 cycles | 0.5 beat per cycle | 0.500 (0.469 with 256 cycles to the first beat) | `make unit-chan_fetch` |
