@@ -26,10 +26,10 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
 .PHONY: help lint elab test coverage mutants accuracy formal format format-check syn-unit synth \
-  synth-unit synth-report
+  synth-unit synth-report gate gate-netlist
 
 help:
-	@echo "targets: lint elab test coverage formal mutants unit-<name> accuracy format format-check syn-unit UNIT=<module> FILES=<list> [HIERARCHICAL=1] synth synth-unit UNIT=<module> synth-report"
+	@echo "targets: lint elab test coverage formal mutants unit-<name> accuracy format format-check syn-unit UNIT=<module> FILES=<list> [HIERARCHICAL=1] synth synth-unit UNIT=<module> synth-report gate gate-netlist UNIT=<module>"
 
 # LINT
 # Each line of the units list is '<top> <file list> [PARAMETER=value ...]'.
@@ -262,3 +262,36 @@ synth-unit:
 
 synth-report:
 	@$(PYTHON) syn/report.py --synth $(SYNTH_HOME) $(SYNTH_UNITS)
+
+# GATE-LEVEL CHECK
+# Each line of the gate units list is synthesized with the unit synthesis set-up and the flow
+# stops at its Yosys netlist. The top test then runs on the netlists, and every netlist leaves
+# reset from unknown flop state in Icarus.
+GATE_HOME = $(abspath $(BUILD))/gate
+GATE_UNITS := dv/gate/units.list
+
+gate:
+	@$(PYTHON) dv/gate/run_gate.py --units $(GATE_UNITS) --jobs $(BUILD_JOBS)
+
+gate-netlist:
+	@test -n "$$FLOW_HOME" -a -d "$$FLOW_HOME" || { echo "gate-netlist: FLOW_HOME is not set FAIL"; exit 1; }
+	@line=$$(awk -v unit="$(UNIT)" '$$1 == unit' $(GATE_UNITS)); \
+	test -n "$$line" || { echo "gate-netlist: '$(UNIT)' is not a line of $(GATE_UNITS) FAIL"; exit 1; }; \
+	read -r unit files fields <<< "$$line"; \
+	params=; hierarchical=0; \
+	for field in $$fields; do \
+	  case $$field in \
+	    +hierarchical) hierarchical=1 ;; \
+	    *=*) params="$${params:+$$params }$${field%%=*} $${field#*=}" ;; \
+	    *) echo "gate-netlist $$unit: unknown field $$field FAIL"; exit 1 ;; \
+	  esac; \
+	done; \
+	test -f "$$files" || { echo "gate-netlist $$unit: file list $$files missing FAIL"; exit 1; }; \
+	work=$(GATE_HOME)/$$unit; mkdir -p $$work; \
+	verilog=$$(grep -v -E '^\s*(#|$$|\+define|rtl/chk/|dv/bind/|rtl/sim_models/)' $$files | sed 's#^#$(CURDIR)/#' | tr '\n' ' '); \
+	$(MAKE) --no-print-directory -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$$work SYN_UNIT=$$unit SYN_DIR=$(CURDIR)/syn SYN_VERILOG_FILES="$$verilog" \
+	  SYN_HIERARCHICAL=$$hierarchical VERILOG_TOP_PARAMS="$$params" NUM_CORES=$(BUILD_JOBS) \
+	  $$work/results/asap7/$$unit/base/1_2_yosys.v > $$work/flow.log 2>&1 \
+	  || { tail -30 $$work/flow.log; echo "gate-netlist $$unit: flow FAIL"; exit 1; }; \
+	echo "gate-netlist $$unit: $$work/results/asap7/$$unit/base/1_2_yosys.v"
