@@ -29,7 +29,7 @@ endif
   synth-unit synth-report gate gate-netlist
 
 help:
-	@echo "targets: lint elab test coverage formal mutants unit-<name> accuracy format format-check syn-unit UNIT=<module> FILES=<list> [HIERARCHICAL=1] synth synth-unit UNIT=<module> synth-report gate gate-netlist UNIT=<module>"
+	@echo "targets: lint elab test coverage formal mutants unit-<name> accuracy format format-check syn-unit UNIT=<module> FILES=<list> [HIERARCHICAL=1] synth synth-unit UNIT=<module> synth-report gate [GATE_ONLY=<modules>] gate-netlist UNIT=<module>"
 
 # LINT
 # Each line of the units list is '<top> <file list> [PARAMETER=value ...]'.
@@ -268,10 +268,12 @@ synth-report:
 # stops at its Yosys netlist. The top test then runs on the netlists, and every netlist leaves
 # reset from unknown flop state in Icarus.
 GATE_HOME = $(abspath $(BUILD))/gate
+# GATE_ONLY picks some units for a rerun, and the others are then reported as not run.
 GATE_UNITS := dv/gate/units.list
+GATE_ONLY ?=
 
 gate:
-	@$(PYTHON) dv/gate/run_gate.py --units $(GATE_UNITS) --jobs $(BUILD_JOBS)
+	@$(PYTHON) dv/gate/run_gate.py --units $(GATE_UNITS) --jobs $(BUILD_JOBS) $(foreach unit,$(GATE_ONLY),--only $(unit))
 
 gate-netlist:
 	@test -n "$$FLOW_HOME" -a -d "$$FLOW_HOME" || { echo "gate-netlist: FLOW_HOME is not set FAIL"; exit 1; }

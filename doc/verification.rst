@@ -1225,6 +1225,9 @@ How to run
        egress
    * - ``make mutants``
      - every row of the mutant table against its test
+   * - ``make gate``
+     - the synthesized unit netlists: reset from unknown state in Icarus,
+       and ``top_one_pe`` with the netlists in place of the RTL
 
 ``run_top.py`` calls ``dv/model/top_case.py <definition> <directory>`` to
 write the case into ``build/top/<test>/case/``, checks its format and its

@@ -236,23 +236,32 @@ def flatten(unit, parameters, timeout):
     return output, seconds, peak
 
 
-def top_file_list(replaced, netlists, name):
-    lines = []
+def list_files(path):
+    return {line.strip() for line in (ROOT / path).read_text().splitlines()
+            if line.strip() and not line.startswith(("#", "+"))}
+
+
+# The RTL of a replaced unit goes, with its checkers and binds, unless a unit still in RTL uses it.
+# Kept modules of a hierarchical netlist can carry the name of an RTL module.
+def top_file_list(units, replaced, netlists, name):
+    kept = set().union(*(list_files(unit["files"]) for unit in units if unit["name"] not in replaced))
+    dropped = set().union(*(list_files(unit["files"]) for unit in units if unit["name"] in replaced))
+    dropped = {path for path in dropped - kept if not path.endswith("_pkg.sv")}
+    modules = {Path(path).stem for path in dropped}
+    lines = [str(WAIVER), *(str(model) for model in SIM_MODELS), *(str(path) for path in netlists)]
     for line in (ROOT / "rtl" / "asd_top.f").read_text().splitlines():
         stem = Path(line.strip()).stem
-        unit = stem.removesuffix("_chk").removesuffix("_bind")
-        if unit in replaced and (stem == unit or line.startswith(("rtl/chk/", "dv/bind/"))):
+        if line.strip() in dropped or stem.removesuffix("_chk").removesuffix("_bind") in modules:
             continue
         lines.append(line)
-    lines[0:0] = [str(WAIVER), *(str(model) for model in SIM_MODELS), *(str(path) for path in netlists)]
     path = GATE / "top" / f"{name}.f"
     path.parent.mkdir(parents=True, exist_ok=True)
     path.write_text("\n".join(lines) + "\n")
     return path
 
 
-def top_test(replaced, netlists, name, jobs, timeout):
-    files = top_file_list(replaced, netlists, name)
+def top_test(units, replaced, netlists, name, jobs, timeout):
+    files = top_file_list(units, replaced, netlists, name)
     run_top.BUILD = GATE / "top" / name
     arguments = [TOP_TEST, "--jobs", str(jobs), "--timeout", str(timeout), "--top-files", str(files)]
     start = time.time()
@@ -265,7 +274,8 @@ def top_test(replaced, netlists, name, jobs, timeout):
         status = stop.code if isinstance(stop.code, int) else 1
     finally:
         sys.argv = saved
-    return report(f"{TOP_TEST}", name, status == 0, f"{(time.time() - start) / 60:.1f} min with the case and build")
+    return report(TOP_TEST, f"with {len(netlists)} netlists", status == 0,
+                  f"{(time.time() - start) / 60:.1f} min with the case and build")
 
 
 def main():
@@ -304,7 +314,8 @@ def main():
 
     # Every unit checked runs as a netlist at once, so the RTL left is the top level and its glue.
     if netlists:
-        if not top_test(set(netlists), list(netlists.values()), "all", args.jobs, args.timeout):
+        if not top_test(units, set(netlists), list(netlists.values()), "netlists", args.jobs,
+                        args.timeout):
             failures += 1
     else:
         print(f"gate {TOP_TEST}: no netlist to run FAIL")

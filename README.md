@@ -157,7 +157,7 @@ The whole QR engine (`asd_qr`) is synthesized hierarchically with
 +1.05 ns of setup slack, within its budget of 1,000,000 cells. Before the
 gain constants of its rotation and diagonal cells were written in canonical
 signed digits, the same target gave 1,061,307 cells and +1.10 ns. Not run yet: place and
-route (`make pnr`) and gate-level simulation, whose targets do not exist
+route (`make pnr`), whose target does not exist
 yet. The full design is synthesized by `make synth` (see below).
 
 ## Full-size synthesis
@@ -254,3 +254,45 @@ model (`make synth-unit` and `make synth-report` with
 `SYNTH_UNITS=syn/units_check.list` and a separate `SYNTH_HOME`). That run
 gives 39,468 cells in all and a worst setup slack of +0.883 ns, against
 36,978 cells and +0.692 ns for `asd_timing` synthesized flat.
+
+## Gate-level check
+
+`make gate` runs the synthesized netlists of the units. Every line of
+`dv/gate/units.list` is synthesized with `syn/config.mk` and the stock
+OpenROAD flow on ASAP7, and the flow stops at its Yosys netlist
+(`1_2_yosys.v` under `build/gate/<unit>/`, never committed). The lines carry
+the parameters of the one-PE build, so `asd_timing`, `asd_dispatch` and
+`asd_pe_array` (with its PE inside) are built at `NUM_PE` = 1. `asd_qr` is
+synthesized hierarchically, as in `make synth`. Each netlist then gets two
+checks:
+
+- Reset from unknown state. Icarus simulates the netlist with the
+  platform's Verilog cell models and the RAM macro models in
+  `rtl/sim_models/`, with every flop and RAM word starting from X and no
+  initial values. The testbench is written by `dv/gate/run_gate.py` from
+  the netlist's ports. It holds `rst_n` low for 16 cycles with every input
+  at zero, releases it and runs 200 more cycles. It fails on an X or Z on a
+  control output from the second reset cycle on, and on a ready output or a
+  valid of an AXI master port that is high during reset.
+- One-PE top test. Yosys reads the netlist with the functions of the
+  platform's Liberty cells and flattens the cells into it, and `top_one_pe`
+  then runs in Verilator with the netlists of all checked units in place of
+  their RTL at once. The RTL left is `asd_top`, its reset synchronizer and
+  the testbench. The case writing, the case checks, the build and the pass
+  rule are those of `dv/tb/run_top.py`.
+
+The control outputs are the ports named for a valid, a ready, an interrupt,
+`pslverr` or a busy or free flag, and every other one-bit output except the
+payload bits `tlast`, `hit`, `bank` and `regularize`. The list that was
+checked is written to `build/gate/reset/<unit>/ports.txt`. The checkers
+bound into a replaced unit (`rtl/chk`, `dv/bind`) look at its RTL internals,
+so they are left out of the netlist run. The port checker bound to
+`asd_top` stays.
+
+A netlist, testbench or simulation that cannot be built, times out or
+ends without its pass line is a failure. `make gate` prints one PASS or FAIL
+line per unit and check and exits non-zero on any failure or unit not run.
+It runs outside `.ci/run` and needs `$FLOW_HOME`, Yosys, Icarus Verilog and
+Verilator. `make gate-netlist UNIT=<module>` builds one netlist.
+
+GATE_RESULTS
