@@ -210,15 +210,19 @@ def flatten(unit, parameters, timeout):
         cell_libraries.append(str(target))
     macro_libraries = [str(PLATFORM / "lib" / "NLDM" / f"{model.stem}.lib") for model in SIM_MODELS]
 
+    output = work / f"{unit}.v"
+    if output.exists() and output.stat().st_mtime > netlist_path(unit).stat().st_mtime:
+        return output, None, None
+    written = work / f"{unit}.yosys.v"
+
     # Kept modules of a hierarchical netlist stay modules, so Verilator compiles each merged cell once.
     # The library cells are read with their functions and flattened into them.
-    output = work / f"{unit}.v"
     script = (f"read_verilog {netlist_path(unit)}; setattr -mod -set keep_hierarchy 1 *; "
               f"setattr -mod -unset keep_hierarchy {unit}; "
               f"read_liberty -ignore_miss_func {' '.join(cell_libraries)}; "
               f"read_liberty -lib {' '.join(macro_libraries)}; "
               f"hierarchy -check -top {unit}; flatten; hierarchy -top {unit}; opt_clean -purge; "
-              f"write_verilog -noattr {output}")
+              f"write_verilog -noattr {written}")
     status, seconds, peak = run_timed(["yosys", "-q", "-l", work / f"{unit}.log", "-p", script],
                                       work / f"{unit}.out", timeout)
     if status != 0:
@@ -226,7 +230,7 @@ def flatten(unit, parameters, timeout):
 
     # The netlist has no parameters left, so the values it was built with are declared again and
     # checked against the instance.
-    text = output.read_text()
+    text = written.read_text()
     header = text.index(");", text.index(f"module {unit}(")) + 2
     declarations = "".join(
         f"\n  parameter {name} = {value};\n"
@@ -309,7 +313,7 @@ def main():
             report("flatten", name, False, f"see {GATE / 'flat' / (name + '.log')}")
             failures += 1
             continue
-        report("flatten", name, True, figures(*flat[1:]))
+        report("flatten", name, True, "up to date" if flat[1] is None else figures(*flat[1:]))
         netlists[name] = flat[0]
 
     # Every unit checked runs as a netlist at once, so the RTL left is the top level and its glue.
