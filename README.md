@@ -295,4 +295,37 @@ line per unit and check and exits non-zero on any failure or unit not run.
 It runs outside `.ci/run` and needs `$FLOW_HOME`, Yosys, Icarus Verilog and
 Verilator. `make gate-netlist UNIT=<module>` builds one netlist.
 
-GATE_RESULTS
+We ran `make gate` on the RTL of commit e479424 with `BUILD_JOBS=2` and
+`GATE_ONLY` set to every unit but `asd_qr`, on a machine shared with other
+builds. The synthesis times and peak memories are those of the first
+`make gate-netlist` of each unit, run one after another. A rerun skips the
+flow and the flattening of a netlist that is up to date.
+
+| Unit | Built at | Synthesis | Peak memory | Reset from X | Control outputs checked |
+|---|---|---|---|---|---|
+| `asd_regs` | defaults | 0.6 min | 0.18 GB | pass | 6 |
+| `asd_timing` | `NUM_PE` = 1 | 5.0 min | 0.30 GB | pass | 14 |
+| `asd_re_ingest` | defaults | 10.9 min | 0.29 GB | pass | 5 |
+| `asd_chan_fetch` | defaults | 2.6 min | 0.23 GB | pass | 8 |
+| `asd_chan_store` | defaults | 2.7 min | 0.25 GB | pass | 3 |
+| `asd_rotate` | defaults | 20.1 min | 0.39 GB | pass | 6 |
+| `asd_dispatch` | `NUM_PE` = 1 | 3.1 min | 0.23 GB | pass | 3 |
+| `asd_llr` | defaults | 19.4 min | 0.33 GB | pass | 3 |
+| `asd_egress` | defaults | 1.7 min | 0.20 GB | pass | 6 |
+| `asd_pe_array` | `NUM_PE` = 1, with its PE | 10.6 min | 0.63 GB | pass | 2 |
+| `asd_qr` | hierarchical | not run | | not run | |
+
+The Icarus build and run of a reset check took at most 31 s and 35 s
+(`asd_pe_array`, 1.24 GB at most). Flattening a netlist for Verilator took
+at most 2.4 minutes (`asd_rotate`) and 1.47 GB (`asd_pe_array`).
+
+`top_one_pe` passes with the ten netlists in place of their RTL at once
+(`make gate`), every LLR word, cycle and `tuser` as the model gives. The
+model's case, the Verilator build and the run took 31.7 minutes together,
+of which the simulation took 67 s against 5 s for the RTL. The whole
+`make gate` run took 37 minutes with the netlists already built, and its
+peak was 7.1 GB in one process
+during the Verilator build.
+
+`asd_qr` was not run, so `make gate` ends with a failure for it. The
+known issues list the reason and what the check leaves out.
