@@ -324,8 +324,7 @@ at most 2.4 minutes (`asd_rotate`) and 1.47 GB (`asd_pe_array`).
 model's case, the Verilator build and the run took 31.7 minutes together,
 of which the simulation took 67 s against 5 s for the RTL. The whole
 `make gate` run took 37 minutes with the netlists already built, and its
-peak was 7.1 GB in one process
-during the Verilator build.
+peak was 7.1 GB in one process during the Verilator build.
 
 `asd_qr` was not run, so `make gate` ends with a failure for it. The
 known issues list the reason and what the check leaves out.
