@@ -168,6 +168,8 @@ def reset_check(unit, timeout):
     work.mkdir(parents=True, exist_ok=True)
     ports = read_ports(unit)
     checked = control_outputs(ports)
+    if not {("input", "clk", 1), ("input", "rst_n", 1)} <= set(ports):
+        return report("reset", unit, False, "no clk and rst_n inputs in the netlist")
     if not checked:
         return report("reset", unit, False, "no control output found in the netlist")
     (work / "ports.txt").write_text("".join(f"{name} {width}\n" for name, width in checked))
