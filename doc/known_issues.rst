@@ -43,7 +43,10 @@ other status is a failure.
 - The timing models of ``make synth`` are written at the floorplan stage, with ideal clocks and no wire parasitics, so the paths between units are timed without the wires between them. Hold slack is not reported.
 - Mutant M11 (``counts_ok_q <= 1'b1`` in the reset branch of ``asd_timing_channel``) is waived. The register is written at the counts step of every check, before the decision step that alone reads it, and a check cannot start while another runs, so its reset value never reaches an output. An ``eqy`` run on the whole unit did not finish in 10 minutes, so the equivalence is argued, not proved.
 - Mutant M30 (``want`` with the allowance cast to ``POOL_W - 1`` bits in ``asd_dispatch``) is waived. ``head_allowance_q`` is ``BUDGET_W`` bits wide, so the cast only zero-extends it and the sum is unchanged. ``eqy`` on the unit did not finish, and crashed with its partitions merged, so this equivalence is argued, not proved. No further row may be waived.
-- The gate-level check of the synthesized netlist (one top-level test, and leaving reset from X in Icarus) is not built.
+- ``asd_qr`` has not been through ``make gate``, so neither its reset from unknown state nor the one-PE top test with its netlist has been run. Its hierarchical synthesis took 37 minutes in ``make synth``, and on the shared machine the ten other netlists took 77 minutes one after another, which left no time for it. ``make gate`` reports it as not run, and the top test ran with the RTL of the QR engine.
+- The gate-level runs are zero-delay and carry no timing. The top test on the netlists takes the cell functions from the platform's Liberty files, not from its Verilog cell models, and Verilator starts those flops from random values, so only the Icarus reset check starts from X.
+- The reset check of ``make gate`` holds every input of a unit at zero. A control output that becomes unknown only under other idle inputs or after traffic is not caught, and data outputs are not checked.
+- The checkers bound into a unit (``rtl/chk``, ``dv/bind``) are left out when its netlist replaces the RTL in the top test of ``make gate``, because they look at RTL internals.
 - The RE buffer keeps its entry records in RAM, one copy beside the samples in each bank and one in a hold copy of 1,024 words of 7 bits, so ``asd_re_ingest`` takes 48 RAM macros (``make syn-unit UNIT=asd_re_ingest FILES=rtl/asd_re_ingest.f``). Sixteen of them hold only records, which use 7 of each macro's 64 bits.
 - The miss of a reorder-buffer read whose current record's source writes the entry again on the read cycle is made 48 times by the egress unit test (``read_cycle_rewrite``), but the behavioural RAM returns a random word for that read, which nearly always misses as well. The unit test would therefore not notice if the rule were taken out, and only the egress proof checks it.
 - The egress checker's ``a_word_not_lost`` and ``a_read_takes_port`` restate the RTL's bank enables, so they fail only if those enables change. A lost or misplaced word is caught end to end by ``a_word_data_kept`` and ``a_word_on_its_slot``, which compare the output with the checker's own record of every write.
