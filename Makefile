@@ -26,10 +26,10 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
 .PHONY: help lint elab test coverage mutants accuracy formal format format-check syn-unit synth \
-  synth-unit synth-report
+  synth-unit synth-report pnr pnr-unit pnr-report
 
 help:
-	@echo "targets: lint elab test coverage formal mutants unit-<name> accuracy format format-check syn-unit UNIT=<module> FILES=<list> [HIERARCHICAL=1] synth synth-unit UNIT=<module> synth-report"
+	@echo "targets: lint elab test coverage formal mutants unit-<name> accuracy format format-check syn-unit UNIT=<module> FILES=<list> [HIERARCHICAL=1] synth synth-unit UNIT=<module> synth-report pnr pnr-unit UNIT=<module> pnr-report"
 
 # LINT
 # Each line of the units list is '<top> <file list> [PARAMETER=value ...]'.
@@ -262,3 +262,36 @@ synth-unit:
 
 synth-report:
 	@$(PYTHON) syn/report.py --synth $(SYNTH_HOME) $(SYNTH_UNITS)
+
+# PLACE AND ROUTE
+# Every line of syn/pnr.list is one layout through detailed route and the final report, from
+# the config and SDC of synthesis with SYN_STAGE=pnr. Layouts are run one at a time, and make
+# pnr goes on past a failed run so that the report lists every run.
+PNR_HOME = $(abspath $(BUILD))/pnr
+PNR_RUNS := syn/pnr.list
+PNR_CORES ?= 4
+
+pnr:
+	@for run in $$(awk '$$1 !~ /^#/ {print $$1}' $(PNR_RUNS)); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$run || true; \
+	done
+	@$(MAKE) --no-print-directory pnr-report
+
+pnr-unit:
+	@test -n "$$FLOW_HOME" -a -d "$$FLOW_HOME" || { echo "pnr-unit: FLOW_HOME is not set FAIL"; exit 1; }
+	@line=$$(awk -v run="$(UNIT)" '$$1 == run' $(PNR_RUNS)); \
+	test -n "$$line" || { echo "pnr-unit: '$(UNIT)' is not a line of $(PNR_RUNS) FAIL"; exit 1; }; \
+	read -r run module files params <<< "$$line"; \
+	test -f "$$files" || { echo "pnr-unit $$run: file list $$files missing FAIL"; exit 1; }; \
+	work=$(PNR_HOME)/$$run; rm -rf $$work; mkdir -p $$work; \
+	verilog=$$(grep -v -E '^\s*(#|$$|\+define|rtl/chk/|dv/bind/|rtl/sim_models/)' $$files | sed 's#^#$(CURDIR)/#' | tr '\n' ' '); \
+	echo "pnr-unit $$run: layout, log in $$work/flow.log"; \
+	$(MAKE) --no-print-directory -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$$work SYN_UNIT=$$module SYN_DIR=$(CURDIR)/syn SYN_VERILOG_FILES="$$verilog" \
+	  SYN_TOP_PARAMS="$$(tr '=' ' ' <<< "$$params")" SYN_STAGE=pnr NUM_CORES=$(PNR_CORES) \
+	  $$work/logs/asap7/$$module/base/6_report.log > $$work/flow.log 2>&1 \
+	  || { tail -30 $$work/flow.log; echo "pnr-unit $$run: flow FAIL"; exit 1; }; \
+	$(PYTHON) syn/pnr_report.py $(PNR_HOME) $(PNR_RUNS) $$run
+
+pnr-report:
+	@$(PYTHON) syn/pnr_report.py $(PNR_HOME) $(PNR_RUNS)

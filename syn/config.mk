@@ -4,6 +4,18 @@ export DESIGN_NICKNAME = $(SYN_UNIT)
 export VERILOG_FILES = $(SYN_VERILOG_FILES)
 export VERILOG_DEFINES = -DASD_SYN_FAKERAM
 export SDC_FILE = $(SYN_DIR)/constraints.sdc
+ifneq ($(SYN_TOP_PARAMS),)
+export VERILOG_TOP_PARAMS = $(SYN_TOP_PARAMS)
+endif
+
+# STAGE
+# SYN_STAGE is floorplan for the runs of make syn-unit and make synth, which stop after the
+# first floorplan step, and pnr for the layouts of make pnr. The SDC reads it to decide how
+# the reset is timed.
+export SYN_STAGE ?= floorplan
+ifeq ($(SYN_STAGE),pnr)
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_timing.tcl
+endif
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

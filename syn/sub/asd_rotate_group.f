@@ -1,0 +1,3 @@
+rtl/asd_pkg.sv
+rtl/asd_const_table.sv
+rtl/asd_rotate_group.sv
