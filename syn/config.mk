@@ -14,7 +14,7 @@ endif
 # the reset is timed.
 export SYN_STAGE ?= floorplan
 ifeq ($(SYN_STAGE),pnr)
-export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_timing.tcl
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_signoff.tcl
 endif
 
 export SYNTH_HDL_FRONTEND = slang

@@ -2,22 +2,40 @@
 # The flow's final report gives the worst slack over both corners together, so each corner's
 # setup and hold figures are written here, with its failing paths for the RTL owners. Setup
 # includes recovery and hold includes removal on the async reset pins.
-set timing_file [open $::env(REPORTS_DIR)/6_corners.rpt w]
-puts $timing_file "recovery_removal_checks [sta::recovery_removal_checks_enabled]"
+set signoff_file [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+puts $signoff_file "recovery_removal_checks [sta::recovery_removal_checks_enabled]"
 foreach corner $::env(CORNERS) {
   foreach {check min_max} {setup max hold min} {
     set worst [sta::worst_slack -corner $corner -$min_max]
     set total [sta::total_negative_slack -corner $corner -$min_max]
-    puts $timing_file [format "corner %s %s worst %.1f total %.1f" $corner $check $worst $total]
+    puts $signoff_file [format "corner %s %s worst %.1f total %.1f" $corner $check $worst $total]
     set path_ends [find_timing_paths -corner $corner -path_delay $min_max -slack_max 0 \
       -group_path_count 10 -endpoint_path_count 1 -sort_by_slack]
     foreach path_end $path_ends {
       set start [get_full_name [[[$path_end path] start_path] pin]]
       set end [get_full_name [$path_end pin]]
       set slack [sta::time_sta_ui [$path_end slack]]
-      puts $timing_file [format "path %s %s %.1f %s %s %s" $corner $check $slack \
+      puts $signoff_file [format "path %s %s %.1f %s %s %s" $corner $check $slack \
         [string map {" " _} [$path_end check_role]] $start $end]
     }
   }
 }
-close $timing_file
+
+# UNROUTED NETS
+# A signal net with two or more pins and no wire is unrouted.
+set signal_nets 0
+set unrouted_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted_nets
+  }
+}
+puts $signoff_file "nets $signal_nets unrouted $unrouted_nets"
+close $signoff_file
