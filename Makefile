@@ -29,7 +29,7 @@ endif
   synth-unit synth-report pnr pnr-unit pnr-report
 
 help:
-	@echo "targets: lint elab test coverage formal mutants unit-<name> accuracy format format-check syn-unit UNIT=<module> FILES=<list> [HIERARCHICAL=1] synth synth-unit UNIT=<module> synth-report pnr pnr-unit UNIT=<module> pnr-report"
+	@echo "targets: lint elab test coverage formal mutants unit-<name> accuracy format format-check syn-unit UNIT=<module> FILES=<list> [HIERARCHICAL=1] synth synth-unit UNIT=<module> synth-report pnr pnr-unit UNIT=<run> pnr-report"
 
 # LINT
 # Each line of the units list is '<top> <file list> [PARAMETER=value ...]'.

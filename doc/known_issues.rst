@@ -36,7 +36,7 @@ failures as known.
 - ``asd_llr`` synthesizes to 77,206 cells (``make syn-unit UNIT=asd_llr FILES=rtl/asd_llr.f``, +0.68 ns at 3.0 ns), above its budget of 60,000. Its 32 exact products per result are 16 x 24-bit Booth products with a saturation test, and most of the area is in them. A gain rounded to 12 significant bits, which changes the arithmetic, gave only 75,037 cells, so the arithmetic was kept.
 - ``make elab`` keeps the hierarchy at NUM_PE=24 and leaves ``asd_pe`` as a black box there. A combinational loop through module ports is found by the flat NUM_PE=1 run only, and at full size by the Verilator lint alone.
 - Most properties of the dispatcher and egress proofs hold only to a bound, 16 and 20 cycles from reset (``make formal``), with one PE, a four-entry ready-queue RAM, eight reorder-buffer entries and a four-word FIFO. abc pdr proves three properties of each harness without a bound (listed in the verification plan), and it did not close the others within the 300 seconds that ``make formal`` allows.
-- ``make synth`` has been run on every line of ``syn/units.list`` and through ``make synth-report``, which passes. Place and route has not been run, so the figures carry no wire delay or clock tree.
+- ``make synth`` has been run on every line of ``syn/units.list`` and through ``make synth-report``, which passes. Its figures carry no wire delay or clock tree, and only the units and cells listed under place and route in the README have been laid out.
 - ``make synth`` drops the parameters of a black-boxed instance without comparing them with the defaults its unit was built with. A top level at another ``NUM_PE`` would be timed against units built for 24.
 - Writing the slow-corner timing model of a unit took 14 minutes for ``asd_dispatch`` (31,000 cells and 48 RAM macros) and 4 minutes for ``asd_chan_fetch``, against 6 minutes for ``asd_qr`` (about one million cells) and 2 minutes or less for every other unit (``make synth``, on a shared machine). The time follows the RAM macros and the port count more than the cell count.
 - The timing models of ``make synth`` are written at the floorplan stage, with ideal clocks and no wire parasitics, so the paths between units are timed without the wires between them. Hold slack is not reported.
@@ -47,6 +47,6 @@ failures as known.
 - The reorder buffer tells REs apart by their 16-bit seq. A record written by a flushed RE stays current until its entry is written or read again, so if no RE writes or reads that entry for the next 65,536 sequence numbers and the RE with the same seq then reaches its read without its own write, the read hits on the old record instead of missing. Every RE that gets a slot is written before it, so this needs a missing write as well. No test reaches it.
 - A reorder-buffer read misses when the entry's last writer writes that entry again on the read cycle, because the RAM's output for that address is undefined. The behavioural RAM gives random data there, so the unit test would rarely notice if this rule were removed. The egress proof reaches the case, and it fails at step 6 when the rule is taken out.
 - The egress checker's ``a_word_not_lost`` and ``a_read_takes_port`` restate the RTL's bank enables, so they fail only if those enables change. A lost or misplaced word is caught end to end by ``a_word_data_kept`` and ``a_word_on_its_slot``, which compare the output with the checker's own record of every write.
-- The full design has 3,950,210 cells and 283 RAM macros (``make synth``), 2.66 million of them in the 24 PEs and 0.96 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` does not exist yet.
+- The full design has 3,950,210 cells and 283 RAM macros (``make synth``), 2.66 million of them in the 24 PEs and 0.96 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` lays out units and cells of up to about 40,000 cells instead.
 - ``.ci/run`` has been timed on a clean clone limited to two cores of this 8-core machine (``taskset -c 0,1``, so ``JOBS`` is 2), not on a real 2-core machine, and other jobs ran on the remaining six cores meanwhile. At commit 859a834 it took 41 minutes (2,441 s): lint 73 s, coverage 1,645 s, elab 69 s, formal 244 s and mutants 410 s. The same run at commit e955367, before the build changes, took 77 minutes (4,649 s): lint 81 s, coverage 3,258 s, elab 79 s, formal 258 s and mutants 973 s. Most of the time is the coverage run, in which the model's top-level case writer runs for about 740 s, the top-level simulations take about 590 s of CPU time and the accuracy test about 180 s, and the builds most of the rest. The dispatcher's bounded proof alone takes about 250 s of the formal run. The RE ingest unit test was moved to -O1 after that run and has not been timed in a full run. Eight top-level tests were added after it (about 7 minutes of CPU time), and the last clean run on all eight cores took 15 minutes (924 s).
 - A collection register that is taken can load again on the same cycle, so a PE's ``result_ready`` depends in that cycle on the round robins of the output and group registers, and the PE's load of a finished context follows it in the same cycle. ``make synth`` times this path through the PE's model. In an ``asd_pe_array`` run with the array's round robin written as a package function (logically the same, checked with a Yosys equivalence run), the worst path to a PE's ``result_ready`` started at the flush inputs (0.9 ns of input delay), reached the PE at 1.60 ns and had 0.91 ns of slack against the 0.50 ns setup time of the PE's model, and in the top-level run ``pe_llr_result_ready`` left ``asd_llr`` at 0.11 ns with 2.09 ns of slack into the array. The final ``make synth`` run reports only the worst path of each unit, which is not this one.

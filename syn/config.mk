@@ -14,7 +14,7 @@ endif
 # the reset is timed.
 export SYN_STAGE ?= floorplan
 ifeq ($(SYN_STAGE),pnr)
-export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_signoff.tcl
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_checks.tcl
 endif
 
 export SYNTH_HDL_FRONTEND = slang

@@ -2,20 +2,20 @@
 # The flow's final report gives the worst slack over both corners together, so each corner's
 # setup and hold figures are written here, with its failing paths for the RTL owners. Setup
 # includes recovery and hold includes removal on the async reset pins.
-set signoff_file [open $::env(REPORTS_DIR)/6_signoff.rpt w]
-puts $signoff_file "recovery_removal_checks [sta::recovery_removal_checks_enabled]"
+set checks_file [open $::env(REPORTS_DIR)/6_checks.rpt w]
+puts $checks_file "recovery_removal_checks [sta::recovery_removal_checks_enabled]"
 foreach corner $::env(CORNERS) {
   foreach {check min_max} {setup max hold min} {
     set worst [sta::worst_slack -corner $corner -$min_max]
     set total [sta::total_negative_slack -corner $corner -$min_max]
-    puts $signoff_file [format "corner %s %s worst %.1f total %.1f" $corner $check $worst $total]
+    puts $checks_file [format "corner %s %s worst %.1f total %.1f" $corner $check $worst $total]
     set path_ends [find_timing_paths -corner $corner -path_delay $min_max -slack_max 0 \
       -group_path_count 10 -endpoint_path_count 1 -sort_by_slack]
     foreach path_end $path_ends {
       set start [get_full_name [[[$path_end path] start_path] pin]]
       set end [get_full_name [$path_end pin]]
       set slack [sta::time_sta_ui [$path_end slack]]
-      puts $signoff_file [format "path %s %s %.1f %s %s %s" $corner $check $slack \
+      puts $checks_file [format "path %s %s %.1f %s %s %s" $corner $check $slack \
         [string map {" " _} [$path_end check_role]] $start $end]
     }
   }
@@ -37,5 +37,5 @@ foreach net [[ord::get_db_block] getNets] {
     incr unrouted_nets
   }
 }
-puts $signoff_file "nets $signal_nets unrouted $unrouted_nets"
-close $signoff_file
+puts $checks_file "nets $signal_nets unrouted $unrouted_nets"
+close $checks_file

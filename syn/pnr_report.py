@@ -1,0 +1,224 @@
+#!/usr/bin/env python3
+import json
+import re
+import sys
+from pathlib import Path
+
+NUMBER = r"-?[0-9.]+(?:[eE][+-]?[0-9]+)?"
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+# Physical-only cells of the final layout, left out of the cell count.
+PHYSICAL_CELLS = ("Fill cell", "Tap cell", "Antenna cell", "Tie cell")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_runs(list_path):
+    runs = []
+    for line in list_path.read_text().splitlines():
+        fields = line.split()
+        if not fields or fields[0].startswith("#"):
+            continue
+        if len(fields) < 3:
+            raise ReportError(f"line '{line}' of {list_path.name} has no module or file list")
+        runs.append((fields[0], fields[1]))
+    return runs
+
+
+# CORNER TIMING AND UNROUTED NETS
+def read_checks(path):
+    checks = {"slack": {}, "paths": [], "nets": None, "unrouted": None}
+    recovery_removal = None
+    for line in path.read_text().splitlines():
+        text = line.strip()
+        if not text:
+            continue
+        match = re.fullmatch(r"recovery_removal_checks ([01])", text)
+        if match:
+            recovery_removal = match.group(1) == "1"
+            continue
+        match = re.fullmatch(rf"corner (\S+) (setup|hold) worst ({NUMBER}) total ({NUMBER})", text)
+        if match:
+            key = (match.group(1), match.group(2))
+            if key in checks["slack"]:
+                raise ReportError(f"two lines for {key[0]} {key[1]} in {path.name}")
+            checks["slack"][key] = (float(match.group(3)), float(match.group(4)))
+            continue
+        match = re.fullmatch(rf"path (\S+) (setup|hold) ({NUMBER}) (\S+) (\S+) (\S+)", text)
+        if match:
+            checks["paths"].append({
+                "corner": match.group(1), "check": match.group(2), "slack": float(match.group(3)),
+                "role": match.group(4).replace("_", " "), "start": match.group(5),
+                "end": match.group(6)})
+            continue
+        match = re.fullmatch(r"nets ([0-9]+) unrouted ([0-9]+)", text)
+        if match:
+            checks["nets"] = int(match.group(1))
+            checks["unrouted"] = int(match.group(2))
+            continue
+        raise ReportError(f"unparsed line in {path.name}: '{text}'")
+
+    if recovery_removal is not True:
+        raise ReportError(f"recovery and removal checks are not enabled in {path.name}")
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in checks["slack"]:
+                raise ReportError(f"no {check} slack at {corner} in {path.name}")
+    if checks["nets"] is None:
+        raise ReportError(f"no net count in {path.name}")
+    return checks
+
+
+# CELL USAGE
+# The final report lists the cells by type, with a count and an area per line, up to Total.
+def read_cell_usage(path):
+    lines = path.read_text().splitlines()
+    starts = [index for index, line in enumerate(lines) if line.startswith("Cell type report:")]
+    if len(starts) != 1:
+        raise ReportError(f"{len(starts)} cell type reports in {path.name}, expected one")
+    usage = {}
+    for line in lines[starts[0] + 1:]:
+        text = line.strip()
+        match = re.fullmatch(rf"(\S+(?: \S+)*)\s+([0-9]+)\s+({NUMBER})", text)
+        if not match:
+            raise ReportError(f"unparsed line in the cell type report of {path.name}: '{text}'")
+        usage[match.group(1)] = (int(match.group(2)), float(match.group(3)))
+        if match.group(1) == "Total":
+            break
+    if "Total" not in usage:
+        raise ReportError(f"no total in the cell type report of {path.name}")
+    parts = sum(count for name, (count, _) in usage.items() if name != "Total")
+    if parts != usage["Total"][0]:
+        raise ReportError(f"cell types in {path.name} add up to {parts}, not {usage['Total'][0]}")
+    return usage
+
+
+# DETAILED ROUTE VIOLATIONS
+# Each violation opens with its type, followed by the shapes it involves.
+DRC_DETAIL = (r"srcs:.*", r"comment:.*", r"congestion information:.*",
+              rf"bbox = \( ?{NUMBER}, {NUMBER} ?\) - \( ?{NUMBER}, {NUMBER} ?\) on Layer \S+")
+
+
+def read_drc(path):
+    count = 0
+    for line in path.read_text().splitlines():
+        text = line.strip()
+        if not text:
+            continue
+        if text.startswith("violation type:"):
+            count += 1
+        elif not any(re.fullmatch(pattern, text) for pattern in DRC_DETAIL):
+            raise ReportError(f"unparsed line in {path.name}: '{text}'")
+    return count
+
+
+def run_figures(home, run, module):
+    work = home / run
+    logs = work / "logs" / "asap7" / module / "base"
+    reports = work / "reports" / "asap7" / module / "base"
+    paths = {
+        "metrics": logs / "6_report.json",
+        "final": logs / "6_report.log",
+        "checks": reports / "6_checks.rpt",
+        "drc": reports / "5_route_drc.rpt",
+    }
+    for path in paths.values():
+        if not path.exists():
+            raise ReportError(f"{path} missing")
+
+    metrics = json.loads(paths["metrics"].read_text())
+    names = {"utilization": "finish__design__instance__utilization",
+             "macros": "finish__design__instance__count__macros"}
+    for key, name in names.items():
+        if name not in metrics:
+            raise ReportError(f"no {name} in {paths['metrics'].name}")
+
+    usage = read_cell_usage(paths["final"])
+    physical = [usage.get(name, (0, 0.0)) for name in PHYSICAL_CELLS]
+    cells = usage["Total"][0] - sum(count for count, _ in physical)
+    area = usage["Total"][1] - sum(area for _, area in physical)
+    checks = read_checks(paths["checks"])
+    drc = read_drc(paths["drc"])
+
+    figures = {"cells": cells, "macros": int(metrics[names["macros"]]), "area": area,
+               "utilization": 100.0 * float(metrics[names["utilization"]]), "drc": drc,
+               "unrouted": checks["unrouted"], "nets": checks["nets"],
+               "slack": checks["slack"], "paths": checks["paths"]}
+    failures = []
+    if drc:
+        failures.append(f"{drc} DRC violations")
+    if checks["unrouted"]:
+        failures.append(f"{checks['unrouted']} unrouted nets")
+    for (corner, check), (worst, _) in checks["slack"].items():
+        if worst < 0:
+            failures.append(f"negative {check} slack at {corner}")
+    figures["failures"] = failures
+    return figures
+
+
+def ns(picoseconds):
+    return f"{picoseconds / 1000:+.3f}"
+
+
+def main():
+    if len(sys.argv) not in (3, 4):
+        print("usage: pnr_report.py <pnr folder> <run list> [run]")
+        return 1
+    home, list_path = Path(sys.argv[1]), Path(sys.argv[2])
+    try:
+        runs = read_runs(list_path)
+    except ReportError as error:
+        print(f"pnr-report: {error} FAIL")
+        return 1
+    if len(sys.argv) == 4:
+        runs = [(run, module) for run, module in runs if run == sys.argv[3]]
+        if not runs:
+            print(f"pnr-report: no run {sys.argv[3]} in {list_path} FAIL")
+            return 1
+
+    columns = ["Run", "Cells", "Macros", "Area (um2)", "Util (%)"]
+    for corner in CORNERS:
+        columns += [f"{corner} setup WS/TNS (ns)", f"{corner} hold WS/TNS (ns)"]
+    columns += ["DRC", "Unrouted", "Result"]
+    rows = []
+    failed = 0
+    details = []
+    for run, module in runs:
+        try:
+            figures = run_figures(home, run, module)
+        except ReportError as error:
+            rows.append([run] + ["-"] * (len(columns) - 2) + ["FAIL"])
+            details.append(f"{run}: {error}")
+            failed += 1
+            continue
+        row = [run, f"{figures['cells']:,}", str(figures["macros"]), f"{figures['area']:,.0f}",
+               f"{figures['utilization']:.1f}"]
+        for corner in CORNERS:
+            for check in CHECKS:
+                worst, total = figures["slack"][(corner, check)]
+                row.append(f"{ns(worst)}/{ns(total)}")
+        row += [str(figures["drc"]), str(figures["unrouted"])]
+        row.append("FAIL" if figures["failures"] else "PASS")
+        rows.append(row)
+        if figures["failures"]:
+            failed += 1
+            details.append(f"{run}: {', '.join(figures['failures'])}")
+        for path in figures["paths"]:
+            details.append(f"{run}: {path['corner']} {path['role']} {ns(path['slack'])} ns from "
+                           f"{path['start']} to {path['end']}")
+
+    widths = [max(len(column), *(len(row[index]) for row in rows))
+              for index, column in enumerate(columns)]
+    print("  ".join(column.ljust(width) for column, width in zip(columns, widths)))
+    for row in rows:
+        print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)))
+    for line in details:
+        print(line)
+    print(f"pnr-report: {len(rows)} runs, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

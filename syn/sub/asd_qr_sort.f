@@ -1,2 +1,0 @@
-rtl/asd_pkg.sv
-rtl/asd_qr_sort.sv

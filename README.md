@@ -107,7 +107,8 @@ Other targets: `make accuracy` (the requirements' accuracy figures),
 `make syn-unit UNIT=<module> FILES=<file list> [HIERARCHICAL=1]` (ASAP7
 synthesis of one unit to the floorplan stage at 3.0 ns, slow corner) and `make synth` (the full
 design at `NUM_PE` = 24, described below). The synthesis targets need the
-OpenROAD flow in `$FLOW_HOME` and run outside CI.
+OpenROAD flow in `$FLOW_HOME` and run outside CI, as does `make pnr`
+(place and route, described below).
 
 ## Measured results
 
@@ -156,9 +157,10 @@ The whole QR engine (`asd_qr`) is synthesized hierarchically with
 `make synth-unit UNIT=asd_qr` (see below). It comes to 958,421 cells with
 +1.05 ns of setup slack, within its budget of 1,000,000 cells. Before the
 gain constants of its rotation and diagonal cells were written in canonical
-signed digits, the same target gave 1,061,307 cells and +1.10 ns. Not run yet: place and
-route (`make pnr`) and gate-level simulation, whose targets do not exist
-yet. The full design is synthesized by `make synth` (see below).
+signed digits, the same target gave 1,061,307 cells and +1.10 ns. Not run yet:
+gate-level simulation, whose target does not exist yet. The full design is
+synthesized by `make synth`, and units and cells of it are laid out by `make pnr`
+(see below).
 
 ## Full-size synthesis
 
@@ -254,3 +256,41 @@ model (`make synth-unit` and `make synth-report` with
 `SYNTH_UNITS=syn/units_check.list` and a separate `SYNTH_HOME`). That run
 gives 39,468 cells in all and a worst setup slack of +0.883 ns, against
 36,978 cells and +0.692 ns for `asd_timing` synthesized flat.
+
+## Place and route
+
+We lay out the design unit by unit with the stock OpenROAD flow on ASAP7,
+because the memory and time of the build machine limit a layout to about
+40,000 cells. A unit below that size is
+laid out whole, and a larger one by its cells where those are modules of
+their own. Every line of `syn/pnr.list` is one run, through detailed route
+and the flow's final report:
+
+- The runs read the same `syn/config.mk` and `syn/constraints.sdc` as
+  synthesis, with `SYN_STAGE=pnr`. The clock and the port delays are those
+  of synthesis, and both corners (WC and BC) are timed.
+- The fakeram macros are placed by the flow with a 2 um halo.
+- The reset is timed from placement on. The false path on `rst_n` is kept
+  for the floorplan-stage runs of `make syn-unit` and `make synth` only, and
+  a layout checks recovery and removal on every async reset pin. The layout
+  SDC has no timing exception.
+- Hold and removal are repaired by the flow's own repair step after clock
+  tree synthesis.
+- `syn/pnr_checks.tcl` runs at the end of the flow's final report. It writes
+  the setup and hold slack of each corner, the failing paths and the count
+  of unrouted signal nets to `6_checks.rpt`, because the flow's own report
+  gives the worst slack over both corners together.
+- A cell of a larger unit has its own file list under `syn/sub`, and a line
+  can set parameters of its top module (the Q cell is `asd_qr_rot` at
+  `W` = 18 and `NUM_ITER` = 14).
+
+A run passes when every net is routed, the detailed router reports no DRC
+violation, and no setup or hold slack is negative at either corner.
+
+`make pnr` runs every line in order, one layout at a time on four cores
+(`PNR_CORES`), and then `make pnr-report`. `make pnr-unit UNIT=<run>` runs
+one line. `make pnr-report` reads the flow's reports of every run and prints
+cells, area, utilization, worst and total setup and hold slack per corner,
+DRC violations, unrouted nets and the result. It fails on a missing report
+or section, an unparsed line or a failing run. Cells are those of the final
+netlist without fill and tap cells, and the area is theirs.
