@@ -7,8 +7,8 @@ from pathlib import Path
 NUMBER = r"-?[0-9.]+(?:[eE][+-]?[0-9]+)?"
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
-# Physical-only cells of the final layout, left out of the cell count.
-PHYSICAL_CELLS = ("Fill cell", "Tap cell", "Antenna cell", "Tie cell")
+# Physical-only cells and the RAM macros are left out of the cell count and area.
+UNCOUNTED_CELLS = ("Fill cell", "Tap cell", "Antenna cell", "Macro")
 
 
 class ReportError(Exception):
@@ -101,7 +101,7 @@ DRC_DETAIL = (r"srcs:.*", r"comment:.*", r"congestion information:.*",
               rf"bbox = \( ?{NUMBER}, {NUMBER} ?\) - \( ?{NUMBER}, {NUMBER} ?\) on Layer \S+")
 
 
-def read_drc(path):
+def read_drc(path, log_path):
     count = 0
     for line in path.read_text().splitlines():
         text = line.strip()
@@ -111,11 +111,22 @@ def read_drc(path):
             count += 1
         elif not any(re.fullmatch(pattern, text) for pattern in DRC_DETAIL):
             raise ReportError(f"unparsed line in {path.name}: '{text}'")
+
+    # The report is empty when the router ends clean, so its count is compared with the log.
+    logged = re.findall(r"\[INFO DRT-0199\]\s+Number of violations = ([0-9]+)\.",
+                        log_path.read_text())
+    if not logged:
+        raise ReportError(f"no violation count in {log_path.name}")
+    if int(logged[-1]) != count:
+        raise ReportError(f"{path.name} lists {count} violations and {log_path.name} "
+                          f"{logged[-1]}")
     return count
 
 
 def run_figures(home, run, module):
     work = home / run
+    if not work.is_dir():
+        raise ReportError(f"not run, {work} missing")
     logs = work / "logs" / "asap7" / module / "base"
     reports = work / "reports" / "asap7" / module / "base"
     paths = {
@@ -123,6 +134,7 @@ def run_figures(home, run, module):
         "final": logs / "6_report.log",
         "checks": reports / "6_checks.rpt",
         "drc": reports / "5_route_drc.rpt",
+        "route": logs / "5_2_route.log",
     }
     for path in paths.values():
         if not path.exists():
@@ -136,13 +148,17 @@ def run_figures(home, run, module):
             raise ReportError(f"no {name} in {paths['metrics'].name}")
 
     usage = read_cell_usage(paths["final"])
-    physical = [usage.get(name, (0, 0.0)) for name in PHYSICAL_CELLS]
-    cells = usage["Total"][0] - sum(count for count, _ in physical)
-    area = usage["Total"][1] - sum(area for _, area in physical)
+    uncounted = [usage.get(name, (0, 0.0)) for name in UNCOUNTED_CELLS]
+    cells = usage["Total"][0] - sum(count for count, _ in uncounted)
+    area = usage["Total"][1] - sum(area for _, area in uncounted)
+    macros = int(metrics[names["macros"]])
+    if usage.get("Macro", (0, 0.0))[0] != macros:
+        raise ReportError(f"{paths['final'].name} and {paths['metrics'].name} differ in the "
+                          f"number of macros")
     checks = read_checks(paths["checks"])
-    drc = read_drc(paths["drc"])
+    drc = read_drc(paths["drc"], paths["route"])
 
-    figures = {"cells": cells, "macros": int(metrics[names["macros"]]), "area": area,
+    figures = {"cells": cells, "macros": macros, "area": area,
                "utilization": 100.0 * float(metrics[names["utilization"]]), "drc": drc,
                "unrouted": checks["unrouted"], "nets": checks["nets"],
                "slack": checks["slack"], "paths": checks["paths"]}
