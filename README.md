@@ -261,9 +261,8 @@ gives 39,468 cells in all and a worst setup slack of +0.883 ns, against
 
 We lay out the design unit by unit with the stock OpenROAD flow on ASAP7,
 because the memory and time of the build machine limit a layout to about
-40,000 cells. A unit below that size is
-laid out whole, and a larger one by its cells where those are modules of
-their own. Every line of `syn/pnr.list` is one run, through detailed route
+40,000 cells. A unit below that size is laid out whole, and a larger one by
+its cells where those are modules of their own. Every line of `syn/pnr.list` is one run, through detailed route
 and the flow's final report:
 
 - The runs read the same `syn/config.mk` and `syn/constraints.sdc` as
@@ -292,5 +291,43 @@ violation, and no setup or hold slack is negative at either corner.
 one line. `make pnr-report` reads the flow's reports of every run and prints
 cells, area, utilization, worst and total setup and hold slack per corner,
 DRC violations, unrouted nets and the result. It fails on a missing report
-or section, an unparsed line or a failing run. Cells are those of the final
-netlist without fill and tap cells, and the area is theirs.
+or section, an unparsed line or a failing run.
+
+A run writes to `build/pnr/<run>`, and a layout takes its time mostly in
+detailed route. `asd_regs` took 77 minutes in all, 62 of them in detailed
+route at a peak of 4.4 GB, on four cores of a shared machine
+(`make pnr-unit UNIT=asd_regs`).
+
+### Results
+
+The table holds the runs of `make pnr` that have finished, as printed by
+`make pnr-report`. Slack is the worst at each corner, and the total negative
+slack of every finished run is zero. Cells are counted after layout, with
+buffers and tie cells and without fill, tap cells and RAM macros.
+
+| Run | Cells | RAM macros | Cell area (um2) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted nets | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `asd_regs` | 9,312 | 0 | 1,165 | 45.6% | +1.220 ns | +0.068 ns | +1.686 ns | +0.019 ns | 0 | 0 | PASS |
+
+The other lines of `syn/pnr.list` are queued in this order and had not
+finished when the table was written:
+
+- whole units: `asd_egress`, `asd_re_ingest` and `asd_chan_store`
+- cells of the QR array at levels 1 to 3: the diagonal cell (`asd_qr_diag`),
+  the 24-bit R rotation cell (`asd_qr_rot`) and the 18-bit Q cell
+  (`asd_qr_rot_q`), and the noise table of the QR front end (`asd_qr_noise`)
+- cells of the rotation unit: `asd_rotate_group` and `asd_rotate_mac`
+- whole units: `asd_chan_fetch`, `asd_dispatch` and `asd_timing`
+- the collector of `asd_pe_array` at `NUM_PE` = 4 with port shells for
+  the PEs (`asd_pe_array_pe4`)
+
+These units are not laid out:
+
+| Unit | Reason |
+|---|---|
+| `asd_pe` | It is being reworked. |
+| `asd_pe_array` at `NUM_PE` = 24 | Past 40,000 cells with port shells for the PEs (see the unit synthesis table). It runs at `NUM_PE` = 4 instead. |
+| `asd_llr` | Past 40,000 cells, and it has no lane parameter or lane module to lay out at a reduced size. |
+| `asd_qr_sort` (column sort of the QR engine) | About 48,000 cells in the hierarchical run of `make synth-unit UNIT=asd_qr`, and it has no parameter to reduce it. |
+| Top level of `asd_qr` (input buffer, masking, start schedule, row feed and output stage) | Not a module of its own. It comes to about 69,000 cells in the same run. |
+| Level-0 cells of the QR array | The runs take the cells of levels 1 to 3. At level 0 the gain constant differs and the Q cells turn one constant. |
