@@ -51,7 +51,7 @@ failures as known.
 - ``.ci/run`` has been timed on a clean clone limited to two cores of this 8-core machine (``taskset -c 0,1``, so ``JOBS`` is 2), not on a real 2-core machine, and other jobs ran on the remaining six cores meanwhile. At commit 859a834 it took 41 minutes (2,441 s): lint 73 s, coverage 1,645 s, elab 69 s, formal 244 s and mutants 410 s. The same run at commit e955367, before the build changes, took 77 minutes (4,649 s): lint 81 s, coverage 3,258 s, elab 79 s, formal 258 s and mutants 973 s. Most of the time is the coverage run, in which the model's top-level case writer runs for about 740 s, the top-level simulations take about 590 s of CPU time and the accuracy test about 180 s, and the builds most of the rest. The dispatcher's bounded proof alone takes about 250 s of the formal run. The RE ingest unit test was moved to -O1 after that run and has not been timed in a full run. Eight top-level tests were added after it (about 7 minutes of CPU time), and the last clean run on all eight cores took 15 minutes (924 s).
 - A collection register that is taken can load again on the same cycle, so a PE's ``result_ready`` depends in that cycle on the round robins of the output and group registers, and the PE's load of a finished context follows it in the same cycle. ``make synth`` times this path through the PE's model. In an ``asd_pe_array`` run with the array's round robin written as a package function (logically the same, checked with a Yosys equivalence run), the worst path to a PE's ``result_ready`` started at the flush inputs (0.9 ns of input delay), reached the PE at 1.60 ns and had 0.91 ns of slack against the 0.50 ns setup time of the PE's model, and in the top-level run ``pe_llr_result_ready`` left ``asd_llr`` at 0.11 ns with 2.09 ns of slack into the array. The final ``make synth`` run reports only the worst path of each unit, which is not this one.
 - ``asd_pe`` is not laid out (``make pnr``), because it is being reworked.
-- ``asd_pe_array`` is laid out only at ``NUM_PE`` = 4 with port shells for the PEs (``make pnr-unit UNIT=asd_pe_array_pe4``), because at ``NUM_PE`` = 24 it is past the 40,000 cells of a layout here.
+- ``asd_pe_array`` is not laid out at ``NUM_PE`` = 24, because with port shells for the PEs it is past the 40,000 cells of a layout here. ``syn/pnr.list`` runs it at ``NUM_PE`` = 4 instead (``asd_pe_array_pe4``).
 - ``asd_llr`` is not laid out. It is past 40,000 cells and has no lane parameter or lane module to lay out at a reduced size.
 - The column sort of the QR engine (``asd_qr_sort``, about 48,000 cells) and the top level of ``asd_qr`` (input buffer, masking, start schedule, row feed and output stage, about 69,000 cells) are not laid out. The sort is past 40,000 cells with no parameter to reduce it, and the top level is not a module of its own.
 - Only the QR array cells of levels 1 to 3 are laid out. The level-0 cells, with their own gain constant and a Q cell that turns one constant, are not.
