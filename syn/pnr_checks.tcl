@@ -1,7 +1,7 @@
 # CORNER TIMING
 # The flow's final report gives the worst slack over both corners together, so each corner's
-# setup and hold figures are written here, with its failing paths. Setup
-# includes recovery and hold includes removal on the async reset pins.
+# setup and hold figures are written here, with its failing paths. Setup includes recovery
+# and hold includes removal on the async reset pins.
 set checks_file [open $::env(REPORTS_DIR)/6_checks.rpt w]
 puts $checks_file "recovery_removal_checks [sta::recovery_removal_checks_enabled]"
 foreach corner $::env(CORNERS) {
