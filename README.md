@@ -308,11 +308,26 @@ buffers and tie cells and without fill, tap cells and RAM macros.
 | Run | Cells | RAM macros | Cell area (um2) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted nets | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `asd_regs` | 9,312 | 0 | 1,165 | 45.6% | +1.220 ns | +0.068 ns | +1.686 ns | +0.019 ns | 0 | 0 | PASS |
+| `asd_egress` | | 33 | | | | | | | | | FAIL, stopped in clock tree synthesis |
+
+`asd_egress` stops in clock tree synthesis (`make pnr-unit UNIT=asd_egress`).
+The flow's hold repair found 4,459 endpoints with hold violations, reached its
+buffer limit after 5,056 hold buffers and left -0.394 ns of hold slack at the
+write data inputs of the RAM macros. We repeated the flow's clock tree
+command by hand on the placed database to read the paths. Before repair the
+worst hold path runs from the input port `llr_egr_word[225]` to
+`wdata_in[33]` of the macro in `g_bank[1].u_ram` row 1, column 3, with
+-0.439 ns at WC. The macro clock pin has a clock insertion delay of
+0.462 ns, and the port is launched at the ideal edge with its 0 ns minimum
+input delay. The removal checks from `rst_n` fail in the same way (-0.370 ns
+at `u_fifo.write_ptr_q[1]`, with 0.416 ns of insertion delay). These are
+paths from the unit's ports, so the cause is how the port delays meet a
+propagated clock, not the RTL.
 
 The other lines of `syn/pnr.list` are queued in this order and had not
 finished when the table was written:
 
-- whole units: `asd_egress`, `asd_re_ingest` and `asd_chan_store`
+- whole units: `asd_re_ingest` and `asd_chan_store`
 - cells of the QR array at levels 1 to 3: the diagonal cell (`asd_qr_diag`),
   the 24-bit R rotation cell (`asd_qr_rot`) and the 18-bit Q cell
   (`asd_qr_rot_q`), and the noise table of the QR front end (`asd_qr_noise`)
