@@ -300,10 +300,11 @@ route at a peak of 4.4 GB, on four cores of a shared machine
 
 ### Results
 
-The table holds the runs of `make pnr` that have finished, as printed by
-`make pnr-report`. Slack is the worst at each corner, and the total negative
-slack of every finished run is zero. Cells are counted after layout, with
-buffers and tie cells and without fill, tap cells and RAM macros.
+The table holds the runs of `make pnr` that have ended, with the figures
+that `make pnr-report` printed. Slack is the worst at each corner, and the
+total negative slack of `asd_regs` is zero at both. Cells are counted after
+layout, with buffers and tie cells and without fill, tap cells and RAM
+macros.
 
 | Run | Cells | RAM macros | Cell area (um2) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted nets | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
