@@ -55,5 +55,5 @@ failures as known.
 - ``asd_llr`` is not laid out. It is past 40,000 cells and has no lane parameter or lane module to lay out at a reduced size.
 - The column sort of the QR engine (``asd_qr_sort``, about 48,000 cells) and the top level of ``asd_qr`` (input buffer, masking, start schedule, row feed and output stage, about 69,000 cells) are not laid out. The sort is past 40,000 cells with no parameter to reduce it, and the top level is not a module of its own.
 - Only the QR array cells of levels 1 to 3 are laid out. The level-0 cells, with their own gain constant and a Q cell that turns one constant, are not.
-- Of the lines of ``syn/pnr.list``, only ``asd_regs`` had finished its layout when the README results were written, and ``asd_egress`` had failed. ``asd_re_ingest``, ``asd_chan_store``, ``asd_qr_diag``, ``asd_qr_rot``, ``asd_qr_rot_q``, ``asd_qr_noise``, ``asd_rotate_group``, ``asd_rotate_mac``, ``asd_chan_fetch``, ``asd_dispatch``, ``asd_timing`` and ``asd_pe_array_pe4`` have not been laid out yet.
+- Of the lines of ``syn/pnr.list``, only ``asd_regs`` had finished its layout when the README results were written, and ``asd_egress`` had failed. ``asd_re_ingest`` left -0.262 ns of hold slack at ``abort_q`` after the hold repair of its clock tree step and was still running. ``asd_re_ingest``, ``asd_chan_store``, ``asd_qr_diag``, ``asd_qr_rot``, ``asd_qr_rot_q``, ``asd_qr_noise``, ``asd_rotate_group``, ``asd_rotate_mac``, ``asd_chan_fetch``, ``asd_dispatch``, ``asd_timing`` and ``asd_pe_array_pe4`` have not been laid out yet.
 - ``asd_egress`` fails its layout in clock tree synthesis (``make pnr-unit UNIT=asd_egress``). The hold repair reaches its buffer limit after 5,056 buffers with -0.394 ns of hold slack left at the write data inputs of the RAM macros. The failing paths start at the input ports and at ``rst_n``, whose 0 ns minimum delay is launched at the ideal clock edge, while the clock reaches the macros and flops 0.42 to 0.46 ns later. Other units with many input bits and a deep clock tree can be expected to fail the same way until the port delays account for the clock insertion delay of the unit that drives them. The SDC has not been changed for this.

@@ -325,10 +325,12 @@ at `u_fifo.write_ptr_q[1]`, with 0.416 ns of insertion delay). These are
 paths from the unit's ports, so the cause is how the port delays meet a
 propagated clock, not the RTL.
 
-The other lines of `syn/pnr.list` are queued in this order and had not
-finished when the table was written:
+`asd_re_ingest` was in global route when the table was written. Its clock
+tree step found 3,660 endpoints with hold violations and left -0.262 ns of
+hold slack at `abort_q` after repair, so it is expected to fail in the same
+way. The other lines of `syn/pnr.list` are queued in this order:
 
-- whole units: `asd_re_ingest` and `asd_chan_store`
+- whole unit: `asd_chan_store`
 - cells of the QR array at levels 1 to 3: the diagonal cell (`asd_qr_diag`),
   the 24-bit R rotation cell (`asd_qr_rot`) and the 18-bit Q cell
   (`asd_qr_rot_q`), and the noise table of the QR front end (`asd_qr_noise`)
