@@ -35,8 +35,8 @@ other status is a failure.
 - ``unit-pe-array`` drives the array through stand-in PEs in its testbench that follow the PE's collection rule, not through ``asd_pe``.
 - The PE's hard-decision assertion is checked only for jobs whose ``widen`` covers the largest bias sum, so the model's raw jobs with a smaller ``widen`` are compared with the model but not checked against the invariant.
 - ``make elab`` keeps the hierarchy at NUM_PE=24 and leaves ``asd_pe`` as a black box there. A combinational loop through module ports is found by the flat NUM_PE=1 run only, and at full size by the Verilator lint alone.
-- Most properties of the dispatcher and egress proofs hold only to a bound, 16 and 20 cycles from reset (``make formal``), with one PE, a four-entry ready-queue RAM, eight reorder-buffer entries and a four-word FIFO. abc pdr proves three properties of the dispatcher harness and four of the egress harness without a bound (listed in the verification plan), and it did not close the others within the 300 seconds that ``make formal`` allows.
-- ``make synth`` has been run on every line of ``syn/units.list`` and through ``make synth-report``, which passes. Place and route has not been run, so the figures carry no wire delay or clock tree.
+- Most properties of the dispatcher and egress proofs hold only to a bound, 16 and 20 cycles from reset (``make formal``), with one PE, a four-entry ready-queue RAM, eight reorder-buffer entries and a four-word FIFO. abc pdr proves three properties of each harness without a bound (listed in the verification plan), and it did not close the others within the 300 seconds that ``make formal`` allows.
+- ``make synth`` has been run on every line of ``syn/units.list`` and through ``make synth-report``, which passes. Its figures carry no wire delay or clock tree, and only the units and cells listed under place and route in the README have been laid out.
 - ``make synth`` drops the parameters of a black-boxed instance without comparing them with the defaults its unit was built with. A top level at another ``NUM_PE`` would be timed against units built for 24.
 - Writing the slow-corner timing model of a unit took 14 minutes for ``asd_dispatch`` (31,000 cells and 48 RAM macros) and 4 minutes for ``asd_chan_fetch``, against 6 minutes for ``asd_qr`` (about one million cells) and 2 minutes or less for every other unit (``make synth``, on a shared machine). The time follows the RAM macros and the port count more than the cell count.
 - The timing models of ``make synth`` are written at the floorplan stage, with ideal clocks and no wire parasitics, so the paths between units are timed without the wires between them. Hold slack is not reported.
@@ -49,9 +49,16 @@ other status is a failure.
 - The RE buffer keeps its entry records in RAM, one copy beside the samples in each bank and one in a hold copy of 1,024 words of 7 bits, so ``asd_re_ingest`` takes 48 RAM macros (``make syn-unit UNIT=asd_re_ingest FILES=rtl/asd_re_ingest.f``). Sixteen of them hold only records, which use 7 of each macro's 64 bits.
 - The miss of a reorder-buffer read whose current record's source writes the entry again on the read cycle is made 48 times by the egress unit test (``read_cycle_rewrite``), but the behavioural RAM returns a random word for that read, which nearly always misses as well. The unit test would therefore not notice if the rule were taken out, and only the egress proof checks it.
 - The egress checker's ``a_word_not_lost`` and ``a_read_takes_port`` restate the RTL's bank enables, so they fail only if those enables change. A lost or misplaced word is caught end to end by ``a_word_data_kept`` and ``a_word_on_its_slot``, which compare the output with the checker's own record of every write.
-- The full design has 3,950,210 cells and 283 RAM macros (``make synth``), 2.66 million of them in the 24 PEs and 0.96 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` does not exist yet.
+- The full design has 3,950,210 cells and 283 RAM macros (``make synth``), 2.66 million of them in the 24 PEs and 0.96 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` lays out units and cells of up to about 40,000 cells instead.
 - ``.ci/run`` has been timed on a clean clone limited to two cores of this 8-core machine (``taskset -c 0,1``, so ``JOBS`` is 2), not on a real 2-core machine, and other jobs ran on the remaining six cores meanwhile. At commit 859a834 it took 41 minutes (2,441 s): lint 73 s, coverage 1,645 s, elab 69 s, formal 244 s and mutants 410 s. The same run at commit e955367, before the build changes, took 77 minutes (4,649 s): lint 81 s, coverage 3,258 s, elab 79 s, formal 258 s and mutants 973 s. Most of the time is the coverage run, in which the model's top-level case writer runs for about 740 s, the top-level simulations take about 590 s of CPU time and the accuracy test about 180 s, and the builds most of the rest. The dispatcher's bounded proof alone takes about 250 s of the formal run. The RE ingest unit test was moved to -O1 after that run and has not been timed in a full run. Eight top-level tests were added after it (about 7 minutes of CPU time), and the last clean run on all eight cores took 15 minutes (924 s).
 - The ``make synth`` figures of ``asd_pe_array`` and of the whole design were measured before the collector got its registered grants and two-entry buffers and before the flush and abort pulses were registered in the array. ``make synth`` has not been run since. Its PE constraints still give the flush inputs of ``asd_pe`` 0.9 ns of input delay, although they now come from flops of the array.
 - The array registers the flush and abort pulses once per group, but Yosys merges the four copies into one set of 16 flops, so in ``make syn-unit UNIT=asd_pe_array FILES=syn/shell/asd_pe_array.f`` a single copy drives all 24 PEs and the four group buffers. A ``keep`` attribute on the registers did not stop the merge. That run's worst setup path is no longer on the flush inputs but from ``pe_llr_result_ready`` into the output buffer, with 1.72 ns of slack (1.27 ns before the change, from the dispatch and flush inputs into the PEs).
 - ``a_ready_registered`` in the array's checker compares every ``result_ready`` at the clock edge with the round-robin pick over the previous cycle's candidates. It cannot see a combinational path that gives the same value, so that ``result_ready`` is driven straight from the grant flops is shown by reading the RTL only.
 - The stand-in array of the dispatcher vectors (``dv/model/schedule.py``) follows the abort rule of the registered cut (a start on the abort cycle a is taken and dropped, one result ready on a can be handed over on a + 1, and the contexts are free from a + 2), but no dispatcher vector case has a result ready on its abort cycle, so ``unit-dispatch`` never gives the dispatcher a result on a + 1. ``top_abort_strobe_same_cycle`` makes that case at the top level.
+- ``asd_pe`` is not laid out (``make pnr``). It is past 40,000 cells, and its sub-units get layout runs once its search has been reworked for the LLR accuracy target.
+- ``asd_pe_array`` is not laid out at ``NUM_PE`` = 24, because with port shells for the PEs it is past the 40,000 cells of a layout here. ``syn/pnr.list`` runs it at ``NUM_PE`` = 4 instead (``asd_pe_array_pe4``).
+- ``asd_llr`` is not laid out. It is past 40,000 cells and has no lane parameter or lane module to lay out at a reduced size.
+- The column sort of the QR engine (``asd_qr_sort``, about 48,000 cells) and the top level of ``asd_qr`` (input buffer, masking, start schedule, row feed and output stage, about 69,000 cells) are not laid out. The sort is past 40,000 cells with no parameter to reduce it, and the top level is not a module of its own.
+- Only the QR array cells of levels 1 to 3 are laid out. The level-0 cells, with their own gain constant and a Q cell that turns one constant, are not.
+- Of the lines of ``syn/pnr.list``, only ``asd_regs`` had finished its layout when the README results were written, and ``asd_egress`` had failed. ``asd_re_ingest`` left -0.262 ns of hold slack at ``abort_q`` after the hold repair of its clock tree step and was still running. ``asd_re_ingest``, ``asd_chan_store``, ``asd_qr_diag``, ``asd_qr_rot``, ``asd_qr_rot_q``, ``asd_qr_noise``, ``asd_rotate_group``, ``asd_rotate_mac``, ``asd_chan_fetch``, ``asd_dispatch``, ``asd_timing`` and ``asd_pe_array_pe4`` have not been laid out yet.
+- ``asd_egress`` fails its layout in clock tree synthesis (``make pnr-unit UNIT=asd_egress``). The hold repair reaches its buffer limit after 5,056 buffers with -0.394 ns of hold slack left at the write data inputs of the RAM macros. The failing paths start at the input ports and at ``rst_n``, whose 0 ns minimum delay is launched at the ideal clock edge, while the clock reaches the macros and flops 0.42 to 0.46 ns later. Other units with many input bits and a deep clock tree can be expected to fail the same way until the port delays account for the clock insertion delay of the unit that drives them. The SDC has not been changed for this.

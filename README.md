@@ -110,7 +110,8 @@ Other targets: `make accuracy` (the requirements' accuracy figures),
 `make syn-unit UNIT=<module> FILES=<file list> [HIERARCHICAL=1]` (ASAP7
 synthesis of one unit to the floorplan stage at 3.0 ns, slow corner) and `make synth` (the full
 design at `NUM_PE` = 24, described below). The synthesis targets need the
-OpenROAD flow in `$FLOW_HOME` and run outside CI.
+OpenROAD flow in `$FLOW_HOME` and run outside CI, as does `make pnr`
+(place and route, described below).
 
 ## Measured results
 
@@ -159,9 +160,10 @@ The whole QR engine (`asd_qr`) is synthesized hierarchically with
 `make synth-unit UNIT=asd_qr` (see below). It comes to 958,421 cells with
 +1.05 ns of setup slack, within its budget of 1,000,000 cells. Before the
 gain constants of its rotation and diagonal cells were written in canonical
-signed digits, the same target gave 1,061,307 cells and +1.10 ns. Not run yet: place and
-route (`make pnr`), whose target does not exist
-yet. The full design is synthesized by `make synth` (see below).
+signed digits, the same target gave 1,061,307 cells and +1.10 ns. The full
+design is synthesized by `make synth`, units and cells of it are laid out by
+`make pnr`, and the netlists of the units are simulated by `make gate` (see
+below).
 
 ## Full-size synthesis
 
@@ -261,6 +263,99 @@ model (`make synth-unit` and `make synth-report` with
 `SYNTH_UNITS=syn/units_check.list` and a separate `SYNTH_HOME`). That run
 gives 39,468 cells in all and a worst setup slack of +0.883 ns, against
 36,978 cells and +0.692 ns for `asd_timing` synthesized flat.
+
+## Place and route
+
+We lay out the design unit by unit with the stock OpenROAD flow on ASAP7,
+because the memory and time of the build machine limit a layout to about
+40,000 cells. A unit below that size is laid out whole, and a larger one by
+its cells where those are modules of their own. Every line of `syn/pnr.list` is one run, through detailed route
+and the flow's final report:
+
+- The runs read the same `syn/config.mk` and `syn/constraints.sdc` as
+  synthesis, with `SYN_STAGE=pnr`. The clock and the port delays are those
+  of synthesis, and both corners (WC and BC) are timed.
+- The fakeram macros are placed by the flow with a 2 um halo.
+- The reset is timed from placement on. The false path on `rst_n` is kept
+  for the floorplan-stage runs of `make syn-unit` and `make synth` only, and
+  a layout checks recovery and removal on every async reset pin. The layout
+  SDC has no timing exception.
+- Hold and removal are repaired by the flow's own repair step after clock
+  tree synthesis.
+- `syn/pnr_checks.tcl` runs at the end of the flow's final report. It writes
+  the setup and hold slack of each corner, the failing paths and the count
+  of unrouted signal nets to `6_checks.rpt`, because the flow's own report
+  gives the worst slack over both corners together.
+- A cell of a larger unit has its own file list under `syn/sub`, and a line
+  can set parameters of its top module (the Q cell is `asd_qr_rot` at
+  `W` = 18 and `NUM_ITER` = 14).
+
+A run passes when every net is routed, the detailed router reports no DRC
+violation, and no setup or hold slack is negative at either corner.
+
+`make pnr` runs every line in order, one layout at a time on four cores
+(`PNR_CORES`), and then `make pnr-report`. `make pnr-unit UNIT=<run>` runs
+one line. `make pnr-report` reads the flow's reports of every run and prints
+cells, area, utilization, worst and total setup and hold slack per corner,
+DRC violations, unrouted nets and the result. It fails on a missing report
+or section, an unparsed line or a failing run.
+
+A run writes to `build/pnr/<run>`, and a layout takes its time mostly in
+detailed route. `asd_regs` took 77 minutes in all, 62 of them in detailed
+route at a peak of 4.4 GB, on four cores of a shared machine
+(`make pnr-unit UNIT=asd_regs`).
+
+### Results
+
+The table holds the runs of `make pnr` that have ended, with the figures
+that `make pnr-report` printed. Slack is the worst at each corner, and the
+total negative slack of `asd_regs` is zero at both. Cells are counted after
+layout, with buffers and tie cells and without fill, tap cells and RAM
+macros.
+
+| Run | Cells | RAM macros | Cell area (um2) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted nets | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `asd_regs` | 9,312 | 0 | 1,165 | 45.6% | +1.220 ns | +0.068 ns | +1.686 ns | +0.019 ns | 0 | 0 | PASS |
+| `asd_egress` | | 33 | | | | | | | | | FAIL, stopped in clock tree synthesis |
+
+`asd_egress` stops in clock tree synthesis (`make pnr-unit UNIT=asd_egress`).
+The flow's hold repair found 4,459 endpoints with hold violations, reached its
+buffer limit after 5,056 hold buffers and left -0.394 ns of hold slack at the
+write data inputs of the RAM macros. We repeated the flow's clock tree
+command by hand on the placed database to read the paths. Before repair the
+worst hold path runs from the input port `llr_egr_word[225]` to
+`wdata_in[33]` of the macro in `g_bank[1].u_ram` row 1, column 3, with
+-0.439 ns at WC. The macro clock pin has a clock insertion delay of
+0.462 ns, and the port is launched at the ideal edge with its 0 ns minimum
+input delay. The removal checks from `rst_n` fail in the same way (-0.370 ns
+at `u_fifo.write_ptr_q[1]`, with 0.416 ns of insertion delay). These are
+paths from the unit's ports, so the cause is how the port delays meet a
+propagated clock, not the RTL.
+
+`asd_re_ingest` was in global route when the table was written. Its clock
+tree step found 3,660 endpoints with hold violations and left -0.262 ns of
+hold slack at `abort_q` after repair, so it is expected to fail in the same
+way. The other lines of `syn/pnr.list` are queued in this order:
+
+- whole unit: `asd_chan_store`
+- cells of the QR array at levels 1 to 3: the diagonal cell (`asd_qr_diag`),
+  the 24-bit R rotation cell (`asd_qr_rot`) and the 18-bit Q cell
+  (`asd_qr_rot_q`), and the noise table of the QR front end (`asd_qr_noise`)
+- cells of the rotation unit: `asd_rotate_group` and `asd_rotate_mac`
+- whole units: `asd_chan_fetch`, `asd_dispatch` and `asd_timing`
+- the collector of `asd_pe_array` at `NUM_PE` = 4 with port shells for
+  the PEs (`asd_pe_array_pe4`)
+
+These units are not laid out:
+
+| Unit | Reason |
+|---|---|
+| `asd_pe` | It is being reworked. |
+| `asd_pe_array` at `NUM_PE` = 24 | Past 40,000 cells with port shells for the PEs (see the unit synthesis table). It runs at `NUM_PE` = 4 instead. |
+| `asd_llr` | Past 40,000 cells, and it has no lane parameter or lane module to lay out at a reduced size. |
+| `asd_qr_sort` (column sort of the QR engine) | About 48,000 cells in the hierarchical run of `make synth-unit UNIT=asd_qr`, and it has no parameter to reduce it. |
+| Top level of `asd_qr` (input buffer, masking, start schedule, row feed and output stage) | Not a module of its own. It comes to about 69,000 cells in the same run. |
+| Level-0 cells of the QR array | The runs take the cells of levels 1 to 3. At level 0 the gain constant differs and the Q cells turn one constant. |
 
 ## Gate-level check
 
