@@ -1,13 +1,37 @@
 Known issues
 ============
 
-Failing tests, missed targets and features not yet built are listed here,
-one bullet each. The test runner reads the test entries and reports a
+Missed targets, features and runs not yet built or not run, and known
+weaknesses are listed here, one bullet each. The test runner reads the test entries and reports a
 failure of such a test as known only when the test exits with status 1,
 which the tests use for a missed figure or check. A crash, a time-out or any
 other status is a failure.
 
+Missed targets
+--------------
+
 - ``accuracy``: 0.807 of the default-budget LLR bits are within 2 LSB of clipped max-log, pooled over 15 to 35 dB, below the required 0.95 (the cause is given below)
+- The LLR accuracy figure from ``dv/model/accuracy.py`` is 0.807 of bits within 2 LSB of clipped max-log, pooled over 15 to 35 dB at 4 layers, 8 ports and 256-QAM with the default registers, below the requirement's 0.95. It is 0.417 at 15 dB, 0.644 at 20 dB, 0.976 at 25 dB, 0.999 at 30 dB and 1.0 at 35 dB. At 15 and 20 dB an exact single-tree search within the default clip needs thousands of node visits per RE (4,500 on average at 20 dB), against the 84 that the array sustains at P = 3.625, so most bits of the upper levels leave at the search clip while their max-log LLR lies below it. The default budget policy cannot move nodes between REs that are all this hard. K-best with K = 4 as the default gives 0.835 (and a 16-QAM hard-decision gap of 0.41 dB). The hard-decision gaps are 0.04 dB (4x4 16-QAM) and 0.0 dB (4-layer 256-QAM). A sliced depth-first search was measured in the reference model only (``make accuracy`` with the model's search changed, default counts). At level 1 each visit also gives the best leaf below it and, for every bit of level 0, the best leaf with that bit flipped, by decision-plane tests with the exact bias. After the first descent every upper-level bit gets a counter-hypothesis path completed greedily below its flip, paid from the RE's own budget, and the pruning test takes each path's own bias. It reaches 0.958 pooled (0.859 at 15 dB, 0.938 at 20 dB, 0.996 at 25 dB), with hard-decision gaps of -0.006 dB (16-QAM) and 0.0 dB (256-QAM), the same 84 visits per RE at 15 dB and no deadline miss. Its leaf-set datapath (two 18 x 25 multipliers, 30 comparators of 42 bits, 10 squares and two more side-pipeline stages, which lengthen the search's fixed latency by two cycles) is estimated from part sizes at 45,000 to 75,000 more cells per PE, so it is not in the design or the model, and without the leaf set the best scheme found reaches 0.921.
+- The channel fetch unit carries 0.5 beat per cycle only while each burst is outstanding for at most 256 cycles. With 256 cycles from the address handshake to the first beat, the largest latency of the testbench memory, eight 16-beat bursts carry 0.47 beat per cycle (printed by ``unit-chan-fetch``). That is below the QR's rate of one group per 8 cycles but above the 0.28 beat per cycle that a per-symbol reload of 819 groups needs.
+- ``asd_pe`` synthesizes to 118,908 cells and 4 RAM macros (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``), above the 80,000 cells that the architecture allows one PE. The same target gave 109,098 cells before the job store became a register file and the leaf pipeline moved to metric offsets. The largest part is the leaf pipeline with the soft-output state of the four contexts (32 counter-hypothesis metrics each and a 32-lane update), followed by the partial-sum products, the slicers and the loop registers. The last ``make synth`` run predates the register-file job store and the metric offsets. It gave the PE 109,094 cells, and the array at ``NUM_PE`` = 24 with its 24 PEs 2,657,697 cells (39,441 of them in the collector and its glue).
+- ``asd_egress`` fails its layout in clock tree synthesis (``make pnr-unit UNIT=asd_egress``). The hold repair reaches its buffer limit after 5,056 buffers with -0.394 ns of hold slack left at the write data inputs of the RAM macros. The failing paths start at the input ports and at ``rst_n``, whose 0 ns minimum delay is launched at the ideal clock edge, while the clock reaches the macros and flops 0.42 to 0.46 ns later. Other units with many input bits and a deep clock tree can be expected to fail the same way until the port delays account for the clock insertion delay of the unit that drives them. The SDC has not been changed for this.
+
+Not built or not run
+--------------------
+
+- The wrap of ``tim_now`` at 2^32 cycles is not simulated. The timing arithmetic is modulo 2^32 by construction, and no test runs long enough to cross it.
+- ``asd_qr`` has not been through ``make gate``, so neither its reset from unknown state nor the one-PE top test with its netlist has been run. Its hierarchical synthesis took 37 minutes in ``make synth``, and on the shared machine the ten other netlists took 77 minutes one after another, which left no time for it. ``make gate`` reports it as not run, and the top test ran with the RTL of the QR engine.
+- The ``make synth`` figures of ``asd_pe``, ``asd_pe_array``, ``asd_timing``, ``asd_re_ingest``, ``asd_egress`` and of the whole design were measured before the changes of this release to those units (PE metric offsets and job register file, registered collection grants and cut, timing split and W_MAX, refused-strobe beats, writer's tag in the reorder buffer). ``make synth`` has not been run since, and only ``make syn-unit`` figures of the changed units are current. Its PE constraints still give the flush inputs of ``asd_pe`` 0.9 ns of input delay, although they now come from flops of the array.
+- ``asd_pe`` is not laid out (``make pnr``). It is past 40,000 cells, and its sub-units get layout runs once its search has been reworked for the LLR accuracy target.
+- ``asd_pe_array`` is not laid out at ``NUM_PE`` = 24, because with port shells for the PEs it is past the 40,000 cells of a layout here. ``syn/pnr.list`` runs it at ``NUM_PE`` = 4 instead (``asd_pe_array_pe4``).
+- ``asd_llr`` is not laid out. It is past 40,000 cells and has no lane parameter or lane module to lay out at a reduced size.
+- The column sort of the QR engine (``asd_qr_sort``, about 48,000 cells) and the top level of ``asd_qr`` (input buffer, masking, start schedule, row feed and output stage, about 69,000 cells) are not laid out. The sort is past 40,000 cells with no parameter to reduce it, and the top level is not a module of its own.
+- The layout runs of the QR array cover the cells of levels 1 to 3 only. The level-0 cells, with their own gain constant and a Q cell that turns one constant, are not.
+- Of the lines of ``syn/pnr.list``, only ``asd_regs`` had finished its layout when the README results were written, and ``asd_egress`` had failed. ``asd_re_ingest`` left -0.262 ns of hold slack at ``abort_q`` after the hold repair of its clock tree step and was still running. ``asd_re_ingest``, ``asd_chan_store``, ``asd_qr_diag``, ``asd_qr_rot``, ``asd_qr_rot_q``, ``asd_qr_noise``, ``asd_rotate_group``, ``asd_rotate_mac``, ``asd_chan_fetch``, ``asd_dispatch``, ``asd_timing`` and ``asd_pe_array_pe4`` have not been laid out yet.
+
+Weaknesses
+----------
+
 - The port checker counts the 256-cycle quiet time before the first channel read from the first edge with ``rst_n`` high, so it accepts a read up to two cycles early, and it checks ``rready`` from one cycle after the other ports leave reset.
 - The port checker and the LLR sink judge nothing on the first clock edge of a run, because flops whose reset is low from time zero see no falling ``rst_n`` edge in simulation and keep random values until that edge. A port that is active on that edge alone is not caught.
 - The sink's cycle rule under backpressure assumes no word is dropped, so random backpressure runs are kept below the rate that fills the egress FIFO, and overflow is tested only with scheduled ``ready`` levels.
@@ -18,18 +42,14 @@ other status is a failure.
 - The ready queue keeps whole jobs (661 bits) in its RAM, 512 entries, instead of compact entries with a group cache, so it is large.
 - The reference model stops its case when a reorder-buffer read finds its entry last written by another RE, so it predicts no word for such a read. The search-window check keeps every accepted symbol inside the bound of the timing section, so no test reaches it.
 - Beats of a refused strobe are told apart only by their symbol index. Beats of a live symbol that carry the index of a later refused strobe are dropped with them, and beats of a refused symbol that arrive after the same index is strobed again and accepted are taken as samples of that symbol. The timing section makes the source responsible for the order.
-- The wrap of ``tim_now`` at 2^32 cycles is not simulated. The timing arithmetic is modulo 2^32 by construction, and no test runs long enough to cross it.
 - The timing and register unit tests compare the RTL against cycle models written from the specification by the same designer, with different algorithms (a direct scan over k for the overlap cut, a direct product for every slot cycle). The top-level reference model is the independent check.
 - The reference model follows the channel fetch exactly only for the first load of a test with a fixed-latency memory, and there it assumes windows for two delays the channel section leaves open (claim to first read, 0 or 1 cycle, and last beat of a group to its offer to the QR, 1 to 5 cycles). With the random-latency memory it bounds when each group reaches the store, and its case writer stops when a descriptor binding or a rotation read falls between the bounds.
-- The LLR accuracy figure from ``dv/model/accuracy.py`` is 0.807 of bits within 2 LSB of clipped max-log, pooled over 15 to 35 dB at 4 layers, 8 ports and 256-QAM with the default registers, below the requirement's 0.95. It is 0.417 at 15 dB, 0.644 at 20 dB, 0.976 at 25 dB, 0.999 at 30 dB and 1.0 at 35 dB. At 15 and 20 dB an exact single-tree search within the default clip needs thousands of node visits per RE (4,500 on average at 20 dB), against the 84 that the array sustains at P = 3.625, so most bits of the upper levels leave at the search clip while their max-log LLR lies below it. The default budget policy cannot move nodes between REs that are all this hard. K-best with K = 4 as the default gives 0.835 (and a 16-QAM hard-decision gap of 0.41 dB). The hard-decision gaps are 0.04 dB (4x4 16-QAM) and 0.0 dB (4-layer 256-QAM). A sliced depth-first search was measured in the reference model only (``make accuracy`` with the model's search changed, default counts). At level 1 each visit also gives the best leaf below it and, for every bit of level 0, the best leaf with that bit flipped, by decision-plane tests with the exact bias. After the first descent every upper-level bit gets a counter-hypothesis path completed greedily below its flip, paid from the RE's own budget, and the pruning test takes each path's own bias. It reaches 0.958 pooled (0.859 at 15 dB, 0.938 at 20 dB, 0.996 at 25 dB), with hard-decision gaps of -0.006 dB (16-QAM) and 0.0 dB (256-QAM), the same 84 visits per RE at 15 dB and no deadline miss. Its leaf-set datapath (two 18 x 25 multipliers, 30 comparators of 42 bits, 10 squares and two more side-pipeline stages, which lengthen the search's fixed latency by two cycles) is estimated from part sizes at 45,000 to 75,000 more cells per PE, so it is not in the design or the model, and without the leaf set the best scheme found reaches 0.921.
 - The stored sigma^2 (UQ4.12) is about one LSB at 35 dB, so the clip distance of the search is 6.2 instead of 8.0 natural-log units there (25 instead of 32 LSB at the default LLR scale). The accuracy reference clips where the search clips, so this error is not counted in the LLR figure.
-- The channel fetch unit carries 0.5 beat per cycle only while each burst is outstanding for at most 256 cycles. With 256 cycles from the address handshake to the first beat, the largest latency of the testbench memory, eight 16-beat bursts carry 0.47 beat per cycle (printed by ``unit-chan-fetch``). That is below the QR's rate of one group per 8 cycles but above the 0.28 beat per cycle that a per-symbol reload of 819 groups needs.
 - The channel fetch unit keeps a whole 16-beat noise burst in flops (4,096 bits) and a 128-beat buffer in a two-port RAM, so that noise bursts have full length and eight bursts can be in flight with ``rready`` held high.
 - The channel store keeps Q^H as four 819-word RAMs per bank, one per sorted level, so that a group is read in one cycle. That takes 16 tiles of the 256-word macro per bank where one 3,276-word RAM would take 13.
 - The channel fetch, channel store and rotation unit tests are driven by testbench models of the memory, the QR, the timing unit and the RE buffer written by the designer of the units. Only the rotation arithmetic is checked against the reference model (``gen_vectors.py rotate``), and the fetch and store rules are checked against cycle models in the testbenches, written from the channel specification.
 - The whole QR engine synthesizes to 958,421 cells and no RAM macro with 1.05 ns of setup slack (``make synth-unit UNIT=asd_qr``), 4% inside its budget of 1,000,000 cells. This is the count of the hierarchical netlist, because a flat run did not finish on this machine, and constants do not cross its kept module boundaries. The 24 Q cells of levels 1 to 3 take 413,000 of the cells (17,205 each), the six R cells 186,000, the eight Q cells of level 0 98,000, the four diagonal cells 74,000, the input buffer and the rest of the top 69,000, the column sort 48,000 and the deskew and metadata FIFOs 47,000. Each micro-rotation is mapped as an adder and a subtractor with a multiplexer, and a single adder with a conditional inversion came out larger with the flow's Kogge-Stone adders. The worst path runs from the input register through the masking into the partial sums of the column sort. The figure was measured before the signed-digit recoding of the gain constants moved from the two cells into the package. That move leaves the word-level netlist of both cells unchanged (compared after Yosys ``proc``, ``opt`` and ``wreduce``), but the engine has not been synthesized again since.
 - The QR column sort keys use the top 10 bits of each H component. For weak channels (entries near 2^-7 of full scale) several columns can share a key and then keep their index order instead of their norm order.
-- ``asd_pe`` synthesizes to 118,908 cells and 4 RAM macros (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``), above the 80,000 cells that the architecture allows one PE. The same target gave 109,098 cells before the job store became a register file and the leaf pipeline moved to metric offsets. The largest part is the leaf pipeline with the soft-output state of the four contexts (32 counter-hypothesis metrics each and a 32-lane update), followed by the partial-sum products, the slicers and the loop registers. The last ``make synth`` run predates the register-file job store and the metric offsets. It gave the PE 109,094 cells, and the array at ``NUM_PE`` = 24 with its 24 PEs 2,657,697 cells (39,441 of them in the collector and its glue).
 - ``asd_pe`` meets 3.0 ns at the slow corner with 0.543 ns of setup slack at the floorplan stage (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``). The leaf pipeline keeps every lambda_bar as its offset from lambda_ML, so the path from the flush inputs (0.9 ns of input delay) through the context kill and the round robin of the result register ends in a multiplexer and a saturation, without the 32 difference subtractors that left 0.034 ns before. The worst path of the PE is now the metric update in L2 of the leaf pipeline. The last ``make synth`` run predates this change and still reports the 0.034 ns.
 - The job store of a PE is a register file of four 589-bit entries, written by a start and read in S1 by the issue phase, so its flops toggle only on a write. Each of its 2,356 bits needs a hold multiplexer and each of its 589 outputs a 4:1 read multiplexer, which the ring it replaced did without. A RAM behind ``asd_ram_1r1w`` would not help, because the wrapper builds memories of fewer than 4,096 bits from flops.
 - ``unit-pe-array`` drives the array through stand-in PEs in its testbench that follow the PE's collection rule, not through ``asd_pe``.
@@ -42,7 +62,6 @@ other status is a failure.
 - The timing models of ``make synth`` are written at the floorplan stage, with ideal clocks and no wire parasitics, so the paths between units are timed without the wires between them. Hold slack is not reported.
 - Mutant M11 (``counts_ok_q <= 1'b1`` in the reset branch of ``asd_timing_channel``) is waived. The register is written at the counts step of every check, before the decision step that alone reads it, and a check cannot start while another runs, so its reset value never reaches an output. An ``eqy`` run on the whole unit did not finish in 10 minutes, so the equivalence is argued, not proved.
 - Mutant M30 (``want`` with the allowance cast to ``POOL_W - 1`` bits in ``asd_dispatch``) is waived. ``head_allowance_q`` is ``BUDGET_W`` bits wide, so the cast only zero-extends it and the sum is unchanged. ``eqy`` on the unit did not finish, and crashed with its partitions merged, so this equivalence is argued, not proved. No further row may be waived.
-- ``asd_qr`` has not been through ``make gate``, so neither its reset from unknown state nor the one-PE top test with its netlist has been run. Its hierarchical synthesis took 37 minutes in ``make synth``, and on the shared machine the ten other netlists took 77 minutes one after another, which left no time for it. ``make gate`` reports it as not run, and the top test ran with the RTL of the QR engine.
 - The gate-level runs are zero-delay and carry no timing. The top test on the netlists takes the cell functions from the platform's Liberty files, not from its Verilog cell models, and Verilator starts those flops from random values, so only the Icarus reset check starts from X.
 - The reset check of ``make gate`` holds every input of a unit at zero. A control output that becomes unknown only under other idle inputs or after traffic is not caught, and data outputs are not checked.
 - The checkers bound into a unit (``rtl/chk``, ``dv/bind``) are left out when its netlist replaces the RTL in the top test of ``make gate``, because they look at RTL internals.
@@ -51,14 +70,6 @@ other status is a failure.
 - The egress checker's ``a_word_not_lost`` and ``a_read_takes_port`` restate the RTL's bank enables, so they fail only if those enables change. A lost or misplaced word is caught end to end by ``a_word_data_kept`` and ``a_word_on_its_slot``, which compare the output with the checker's own record of every write.
 - The full design has 3,950,210 cells and 283 RAM macros (``make synth``), 2.66 million of them in the 24 PEs and 0.96 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` lays out units and cells of up to about 40,000 cells instead.
 - ``.ci/run`` has been timed on a clean clone limited to two cores of this 8-core machine (``taskset -c 0,1``, so ``JOBS`` is 2), not on a real 2-core machine, and other jobs ran on the remaining six cores meanwhile. At commit 859a834 it took 41 minutes (2,441 s): lint 73 s, coverage 1,645 s, elab 69 s, formal 244 s and mutants 410 s. The same run at commit e955367, before the build changes, took 77 minutes (4,649 s): lint 81 s, coverage 3,258 s, elab 79 s, formal 258 s and mutants 973 s. Most of the time is the coverage run, in which the model's top-level case writer runs for about 740 s, the top-level simulations take about 590 s of CPU time and the accuracy test about 180 s, and the builds most of the rest. The dispatcher's bounded proof alone takes about 250 s of the formal run. The RE ingest unit test was moved to -O1 after that run and has not been timed in a full run. Eight top-level tests were added after it (about 7 minutes of CPU time), and the last clean run on all eight cores took 15 minutes (924 s).
-- The ``make synth`` figures of ``asd_pe_array`` and of the whole design were measured before the collector got its registered grants and two-entry buffers and before the flush and abort pulses were registered in the array. ``make synth`` has not been run since. Its PE constraints still give the flush inputs of ``asd_pe`` 0.9 ns of input delay, although they now come from flops of the array.
 - The array registers the flush and abort pulses once per group, but Yosys merges the four copies into one set of 16 flops, so in ``make syn-unit UNIT=asd_pe_array FILES=syn/shell/asd_pe_array.f`` a single copy drives all 24 PEs and the four group buffers. A ``keep`` attribute on the registers did not stop the merge. That run's worst setup path is no longer on the flush inputs but from ``pe_llr_result_ready`` into the output buffer, with 1.72 ns of slack (1.27 ns before the change, from the dispatch and flush inputs into the PEs).
 - ``a_ready_registered`` in the array's checker compares every ``result_ready`` at the clock edge with the round-robin pick over the previous cycle's candidates. It cannot see a combinational path that gives the same value, so that ``result_ready`` is driven straight from the grant flops is shown by reading the RTL only.
 - The stand-in array of the dispatcher vectors (``dv/model/schedule.py``) follows the abort rule of the registered cut (a start on the abort cycle a is taken and dropped, one result ready on a can be handed over on a + 1, and the contexts are free from a + 2), but no dispatcher vector case has a result ready on its abort cycle, so ``unit-dispatch`` never gives the dispatcher a result on a + 1. ``top_abort_strobe_same_cycle`` makes that case at the top level.
-- ``asd_pe`` is not laid out (``make pnr``). It is past 40,000 cells, and its sub-units get layout runs once its search has been reworked for the LLR accuracy target.
-- ``asd_pe_array`` is not laid out at ``NUM_PE`` = 24, because with port shells for the PEs it is past the 40,000 cells of a layout here. ``syn/pnr.list`` runs it at ``NUM_PE`` = 4 instead (``asd_pe_array_pe4``).
-- ``asd_llr`` is not laid out. It is past 40,000 cells and has no lane parameter or lane module to lay out at a reduced size.
-- The column sort of the QR engine (``asd_qr_sort``, about 48,000 cells) and the top level of ``asd_qr`` (input buffer, masking, start schedule, row feed and output stage, about 69,000 cells) are not laid out. The sort is past 40,000 cells with no parameter to reduce it, and the top level is not a module of its own.
-- Only the QR array cells of levels 1 to 3 are laid out. The level-0 cells, with their own gain constant and a Q cell that turns one constant, are not.
-- Of the lines of ``syn/pnr.list``, only ``asd_regs`` had finished its layout when the README results were written, and ``asd_egress`` had failed. ``asd_re_ingest`` left -0.262 ns of hold slack at ``abort_q`` after the hold repair of its clock tree step and was still running. ``asd_re_ingest``, ``asd_chan_store``, ``asd_qr_diag``, ``asd_qr_rot``, ``asd_qr_rot_q``, ``asd_qr_noise``, ``asd_rotate_group``, ``asd_rotate_mac``, ``asd_chan_fetch``, ``asd_dispatch``, ``asd_timing`` and ``asd_pe_array_pe4`` have not been laid out yet.
-- ``asd_egress`` fails its layout in clock tree synthesis (``make pnr-unit UNIT=asd_egress``). The hold repair reaches its buffer limit after 5,056 buffers with -0.394 ns of hold slack left at the write data inputs of the RAM macros. The failing paths start at the input ports and at ``rst_n``, whose 0 ns minimum delay is launched at the ideal clock edge, while the clock reaches the macros and flops 0.42 to 0.46 ns later. Other units with many input bits and a deep clock tree can be expected to fail the same way until the port delays account for the clock insertion delay of the unit that drives them. The SDC has not been changed for this.

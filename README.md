@@ -128,8 +128,8 @@ OpenROAD flow in `$FLOW_HOME` and run outside CI, as does `make pnr`
 | Dispatcher and egress proofs | every property | all pass, to 16 (dispatcher) and 20 (egress) cycles from reset, three properties of the dispatcher and four of the egress without a bound | `make formal` |
 | Whole QR engine at 3.0 ns, ASAP7 slow corner, floorplan stage | at most 1,000,000 cells, positive setup slack | 958,421 cells, no RAM macro, +1.05 ns | `make synth-unit UNIT=asd_qr` |
 | One-line RTL faults killed by their tests | every one, at most two waived | 28 of 30 killed, 2 waived | `make mutants` |
-| Full design at `NUM_PE` = 24, worst setup slack at 3.0 ns, slow corner, floorplan stage | no negative slack | +0.034 ns (in `asd_pe`, from its flush inputs), +0.224 ns on the worst path between units | `make synth` |
-| Full design at `NUM_PE` = 24, size | | 3,950,210 cells and 283 RAM macros | `make synth` |
+| Full design at `NUM_PE` = 24, worst setup slack at 3.0 ns, slow corner, floorplan stage | no negative slack | +0.034 ns (in `asd_pe`, from its flush inputs), +0.224 ns on the worst path between units, on the RTL before this release's PE, collection, timing and egress changes | `make synth` |
+| Full design at `NUM_PE` = 24, size | | 3,950,210 cells and 283 RAM macros, on the same earlier RTL | `make synth` |
 
 The accuracy figures are computed on the bit-exact reference model with the
 default registers (LLR scale 4.0, search clip 8.0). The model matches the
@@ -245,17 +245,23 @@ The whole-design row adds up every unit times its instance count.
 | `asd_top` (units as black boxes) | 1 | 6 | 1 | 0 | +0.224 ns | 0.2 | 0.1 | 0.0 | 0.30 GB |
 | Whole design | | 3,950,210 | 516,421 | 283 | +0.034 ns | 76.1 | 19.8 | 24.6 | 4.37 GB |
 
-The worst path of the design is inside `asd_pe`. It runs from the flush
-inputs, which the constraints give 0.9 ns of input delay, through the
-context kill and the round robin of the result register to the result
-multiplexer and the difference subtractors. The `asd_pe_array` row is the
-same path through the PE's model. The worst path between units, in the
-`asd_top` run, goes from `asd_timing` into the PE array with +0.224 ns.
-`asd_qr` is synthesized with its large modules kept and equal copies merged.
-The `asd_egress` row and the whole-design sum were measured before the
-reorder buffer's entry state took the writer's tag. With it, `make syn-unit`
-gives 32,057 cells for the unit instead of 19,100, with the same 33 RAM
-macros and +1.18 ns, and `make synth` has not been run again since.
+This table was measured on the RTL of commit e479424, and `make synth` has
+not been run since. After it, `asd_pe` moved its lambda_bar metrics to
+offsets from lambda_ML and its job store to a register file, `asd_pe_array`
+got registered collection grants and a registered cut, `asd_timing` was
+split and refuses windows past W_MAX, `asd_re_ingest` drops the beats of
+refused strobes, and the reorder buffer of `asd_egress` keeps the writer's
+tag. Their `make syn-unit` figures are in the unit table above (the PE's
+worst path now lies in its leaf update, +0.54 ns), so the whole-design sum
+and the worst paths below are those of the earlier RTL.
+
+On that RTL the worst path of the design was inside `asd_pe`. It ran from
+the flush inputs, which the constraints give 0.9 ns of input delay, through
+the context kill and the round robin of the result register to the result
+multiplexer and the difference subtractors. The worst path between units,
+in the `asd_top` run, went from `asd_timing` into the PE array with
++0.224 ns. `asd_qr` is synthesized with its large modules kept and equal
+copies merged.
 
 The black-box path was checked with `syn/units_check.list`, in which
 `asd_timing` reads its twelve `asd_timing_slot` instances through their
