@@ -293,7 +293,7 @@ gate-netlist:
 	verilog=$$(grep -v -E '^\s*(#|$$|\+define|rtl/chk/|dv/bind/|rtl/sim_models/)' $$files | sed 's#^#$(CURDIR)/#' | tr '\n' ' '); \
 	$(MAKE) --no-print-directory -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$$work SYN_UNIT=$$unit SYN_DIR=$(CURDIR)/syn SYN_VERILOG_FILES="$$verilog" \
-	  SYN_HIERARCHICAL=$$hierarchical SYN_TOP_PARAMS="$$params" NUM_CORES=$(BUILD_JOBS) \
+	  SYN_HIERARCHICAL=$$hierarchical VERILOG_TOP_PARAMS="$$params" NUM_CORES=$(BUILD_JOBS) \
 	  $$work/results/asap7/$$unit/base/1_2_yosys.v > $$work/flow.log 2>&1 \
 	  || { tail -30 $$work/flow.log; echo "gate-netlist $$unit: flow FAIL"; exit 1; }; \
 	echo "gate-netlist $$unit: $$work/results/asap7/$$unit/base/1_2_yosys.v"
