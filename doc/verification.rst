@@ -843,15 +843,15 @@ written to ``build/coverage/missed.txt``.
      - Measured
    * - lines of ``rtl/``
      - 90 percent
-     - 95.5 percent of 1,900
+     - 95.5 percent of 1,920
    * - branches of ``rtl/``
      - 90 percent
-     - 98.0 percent of 894
+     - 98.1 percent of 932
    * - cover points of the port checker
      - every one hit
      - 8 of 8
 
-Every test of the suite passed in that run (75 passed, ``accuracy``
+Every test of the suite passed in that run (87 passed, ``accuracy``
 reported as known), and ``top_reset_fetch`` hits the cover point of a reset
 with channel bursts outstanding. The RAM wrappers have the lowest line figures (24 and 30 percent),
 because they choose their macro with constant functions that run at
