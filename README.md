@@ -288,7 +288,11 @@ and the flow's final report:
   a layout checks recovery and removal on every async reset pin. The layout
   SDC has no timing exception.
 - Hold and removal are repaired by the flow's own repair step after clock
-  tree synthesis.
+  tree synthesis. The minimum input delay of a layout is 0.40 ns instead of
+  the 0 ns of synthesis, because the flops of the neighbouring units that
+  drive the ports sit on the same clock tree and launch no earlier than its
+  insertion delay (0.42 to 0.46 ns in the units laid out here). The SDC
+  gives this reason beside the value.
 - `syn/pnr_checks.tcl` runs at the end of the flow's final report. It writes
   the setup and hold slack of each corner, the failing paths and the count
   of unrouted signal nets to `6_checks.rpt`, because the flow's own report
@@ -337,12 +341,18 @@ worst hold path runs from the input port `llr_egr_word[225]` to
 input delay. The removal checks from `rst_n` fail in the same way (-0.370 ns
 at `u_fifo.write_ptr_q[1]`, with 0.416 ns of insertion delay). These are
 paths from the unit's ports, so the cause is how the port delays meet a
-propagated clock, not the RTL.
+propagated clock, not the RTL. The run was made with a 0 ns minimum input
+delay. With the 0.40 ns of the layout SDC now, the `asd_egress` of this
+release (with the writer's tag) passed clock tree synthesis, where the hold
+repair fixed 855 endpoints with 2,128 buffers, and it was in detailed route
+when this was written. `asd_regs` was also laid out with the 0 ns minimum
+input delay, which only makes its hold figures more pessimistic.
 
-`asd_re_ingest` was in global route when the table was written. Its clock
-tree step found 3,660 endpoints with hold violations and left -0.262 ns of
-hold slack at `abort_q` after repair, so it is expected to fail in the same
-way. The other lines of `syn/pnr.list` are queued in this order:
+`asd_re_ingest`, run with the 0 ns minimum input delay, found 3,660
+endpoints with hold violations in its clock tree step and left -0.262 ns of
+hold slack at `abort_q` after repair. It was stopped and has not been run
+with the layout SDC of this release. The other lines of `syn/pnr.list` have
+not been run yet:
 
 - whole unit: `asd_chan_store`
 - cells of the QR array at levels 1 to 3: the diagonal cell (`asd_qr_diag`),
@@ -357,7 +367,7 @@ These units are not laid out:
 
 | Unit | Reason |
 |---|---|
-| `asd_pe` | It is being reworked. |
+| `asd_pe` | Its search is to be reworked for the LLR accuracy target first. |
 | `asd_pe_array` at `NUM_PE` = 24 | Past 40,000 cells with port shells for the PEs (see the unit synthesis table). It runs at `NUM_PE` = 4 instead. |
 | `asd_llr` | Past 40,000 cells, and it has no lane parameter or lane module to lay out at a reduced size. |
 | `asd_qr_sort` (column sort of the QR engine) | About 48,000 cells in the hierarchical run of `make synth-unit UNIT=asd_qr`, and it has no parameter to reduce it. |
@@ -404,36 +414,44 @@ line per unit and check and exits non-zero on any failure or unit not run.
 It runs outside `.ci/run` and needs `$FLOW_HOME`, Yosys, Icarus Verilog and
 Verilator. `make gate-netlist UNIT=<module>` builds one netlist.
 
-We ran `make gate` on the RTL of commit e479424 with `BUILD_JOBS=2` and
-`GATE_ONLY` set to every unit but `asd_qr`, on a machine shared with other
-builds. The synthesis times and peak memories are those of the first
-`make gate-netlist` of each unit, run one after another. A rerun skips the
-flow and the flattening of a netlist that is up to date.
+We ran `make gate` twice, with `BUILD_JOBS=2` on a machine shared with
+other builds. The first run was on the RTL of commit e479424 with every unit
+but `asd_qr`. The second was on the RTL of this release with every unit.
+It synthesized again the five units whose RTL had changed (`asd_timing`,
+`asd_re_ingest`, `asd_egress`, `asd_pe_array` with its PE) and `asd_qr`, and
+took the netlists of the other units, whose RTL is the same, from the first
+run. The synthesis times and peak memories are those of the first synthesis
+of each netlist on this RTL.
 
 | Unit | Built at | Synthesis | Peak memory | Reset from X | Control outputs checked |
 |---|---|---|---|---|---|
 | `asd_regs` | defaults | 0.6 min | 0.18 GB | pass | 6 |
-| `asd_timing` | `NUM_PE` = 1 | 5.0 min | 0.30 GB | pass | 14 |
-| `asd_re_ingest` | defaults | 10.9 min | 0.29 GB | pass | 5 |
+| `asd_timing` | `NUM_PE` = 1 | 3.4 min | 0.31 GB | pass | 14 |
+| `asd_re_ingest` | defaults | 2.9 min | 0.30 GB | pass | 5 |
 | `asd_chan_fetch` | defaults | 2.6 min | 0.23 GB | pass | 8 |
 | `asd_chan_store` | defaults | 2.7 min | 0.25 GB | pass | 3 |
 | `asd_rotate` | defaults | 20.1 min | 0.39 GB | pass | 6 |
 | `asd_dispatch` | `NUM_PE` = 1 | 3.1 min | 0.23 GB | pass | 3 |
 | `asd_llr` | defaults | 19.4 min | 0.33 GB | pass | 3 |
-| `asd_egress` | defaults | 1.7 min | 0.20 GB | pass | 6 |
-| `asd_pe_array` | `NUM_PE` = 1, with its PE | 10.6 min | 0.63 GB | pass | 2 |
-| `asd_qr` | hierarchical | not run | | not run | |
+| `asd_egress` | defaults | 2.5 min | 0.24 GB | pass | 6 |
+| `asd_pe_array` | `NUM_PE` = 1, with its PE | 19.1 min | 0.71 GB | pass | 2 |
+| `asd_qr` | hierarchical | 28.4 min | 1.34 GB | pass | 2 |
 
-The Icarus build and run of a reset check took at most 31 s and 35 s
-(`asd_pe_array`, 1.24 GB at most). Flattening a netlist for Verilator took
-at most 2.4 minutes (`asd_rotate`) and 1.47 GB (`asd_pe_array`).
+The Icarus build and run of a reset check took at most 2.2 and 2.9 minutes
+(`asd_qr`, 8.91 GB to build). For the other units they took under a minute
+and 1.44 GB at most.
 
-`top_one_pe` passes with the ten netlists in place of their RTL at once
-(`make gate`), every LLR word, cycle and `tuser` as the model gives. The
-model's case, the Verilator build and the run took 31.7 minutes together,
-of which the simulation took 67 s against 5 s for the RTL. The whole
-`make gate` run took 37 minutes with the netlists already built, and its
-peak was 7.1 GB in one process during the Verilator build.
+On the RTL of commit e479424, `top_one_pe` passed with the ten netlists
+other than `asd_qr` in place of their RTL at once (`make gate`), every LLR
+word, cycle and `tuser` as the model gives. The model's case, the Verilator
+build and the run took 31.7 minutes together, of which the simulation took
+67 s against 5 s for the RTL, and the peak was 7.1 GB during the Verilator
+build. On the RTL of this release the same top test with the ten netlists
+was started, but its first build was stopped when the machine ran out of
+memory and its second had not finished when this was written, so it has not
+been run on this RTL.
 
-`asd_qr` was not run, so `make gate` ends with a failure for it. The
-known issues list the reason and what the check leaves out.
+The top test with all eleven netlists has not been run. The Verilator build
+with the flattened `asd_qr` netlist grew past 5.6 GB within a minute while a
+layout ran beside it, and it was stopped. The known issues list this and
+what the check leaves out.
