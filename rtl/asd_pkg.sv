@@ -29,7 +29,7 @@ package asd_pkg;
   localparam int E_TAIL = 144;  // search end to output slot
   localparam int MEM_LATENCY_MAX = 256;  // quiet time before the first read after reset
   localparam int EGRESS_LEAD = 8;  // reorder-buffer read ahead of the output slot
-  localparam int SEARCH_FIXED_LAT = 9;  // dispatch to finished search, plus four cycles a node
+  localparam int SEARCH_FIXED_LAT = 12;  // dispatch to finished search, plus four cycles a node
   localparam int L_DEFAULT = 1024;
   localparam int F_DEFAULT = 128;
   localparam logic [31:0] P_DEFAULT = 32'h0003_A000;  // 3.625
@@ -69,6 +69,7 @@ package asd_pkg;
   localparam logic [PED_W-1:0] PED_MAX = '1;
   // Bias term sigma^2 * c^2 per level, LSB 2^-16
   localparam int BIAS_W = 20;
+  localparam int C0_W = 36;  // leaf-set quadratic coefficient of level 0
   // Counter-hypothesis differences, unsigned, LSB 2^-16, saturating
   localparam int DIFF_W = 24;
   localparam int LLR_W = 8;
@@ -226,7 +227,7 @@ package asd_pkg;
     rs_tri_t r;  // columns scaled by constellation factors
     logic [PED_W-1:0] clip;  // sigma^2 times search clip
     logic [MAX_LAYERS-1:0][BIAS_W-1:0] bias;  // sigma^2 times c^2 per level
-    logic [PED_W-1:0] widen;  // pruning widening for the bias
+    logic signed [C0_W-1:0] c0;  // R_00^2 - 256 * bias[0], LSB 2^-24
     logic [INV_NOISE_W-1:0] inv_noise;
     perm_t perm;
   } job_t;

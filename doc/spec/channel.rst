@@ -342,15 +342,15 @@ still in its products. That RE reads the set for the last time on its own
 R + 5, which is at the latest the new RE's R_k + 3, and the load takes
 effect at the end of that cycle, so it never disturbs it.
 
-The per-group values (scaled R, clip, bias, widen, level modulations,
+The per-group values (scaled R, clip, bias, c0, level modulations,
 1/sigma^2 and the permutation) are formed once for each loaded set and
 held for the REs of the group:
 
 - R_k + 4 and R_k + 5: the rounded products for one half of the scaled R
   entries and bias levels each, from the set and the loading RE's symbol
   entry, which are both stable on these two cycles;
-- R_k + 5 and R_k + 6: the widen products of levels 0 and 1, then 2 and 3,
-  from the rounded bias;
+- R_k + 5 and R_k + 6: the square of the scaled R_00 and c0, from the
+  rounded diagonal and bias;
 - R_k + 6: saturation and the layer limits, and every held value is
   replaced at the end of the cycle.
 
@@ -451,16 +451,18 @@ diagonal ``diag[j]`` or each component of ``upper`` entry (i, j)):
 
 Entries in a row or column at or above L are zero.
 
-Clip, bias and widen, with sigma^2 = ``noise`` (UQ4.12) of the group:
+Clip, bias and c0, with sigma^2 = ``noise`` (UQ4.12) of the group:
 
 .. code-block:: text
 
    clip    = noise * cfg.search_clip                    LSB 2^-16, exact
    bias[l] = (noise * c2_l + 2^11) >> 12                l < L, else 0
-   widen   = sat26(sum over l < L of bias[l] * maxN_l)
+   c0      = rs_00^2 - 256 * bias[0]                    LSB 2^-24, exact
 
-bias and widen have the LSB 2^-16. When the bank's load has
-``regularize`` clear, bias and widen are zero.
+bias has the LSB 2^-16 per unit of N(s). When the bank's load has
+``regularize`` clear, bias is zero. rs_00 is the scaled diagonal entry of
+level 0 (``r.diag[0]`` of the job), so c0 is formed from the same rounded
+value that the search multiplies with b, and it is a signed 36-bit value.
 
 Job fields
 ^^^^^^^^^^
@@ -476,7 +478,7 @@ Job fields
      - R_k + ``cfg.latency`` - ``input_lead`` - E_TAIL, modulo 2^32
    * - ``layers``
      - ``cfg.layers``
-   * - ``level_mods``, ``y``, ``r``, ``clip``, ``bias``, ``widen``
+   * - ``level_mods``, ``y``, ``r``, ``clip``, ``bias``, ``c0``
      - as above
    * - ``inv_noise``, ``perm``
      - from the group
@@ -491,7 +493,7 @@ field is the packed value of its package type without a prefix:
 
 .. code-block:: text
 
-   rot layers ports mods search_clip regularize group sample y r clip bias widen level_mods
+   rot layers ports mods search_clip regularize group sample y r clip bias c0 level_mods
 
 .. list-table:: Rotation vector fields
    :header-rows: 1
@@ -510,8 +512,10 @@ field is the packed value of its package type without a prefix:
      - hex, ``iq_t [MAX_PORTS-1:0]``, ports at or above ``ports`` nonzero
    * - ``y``, ``r``
      - hex, ``yt_t [MAX_LAYERS-1:0]`` and ``rs_tri_t``
-   * - ``clip``, ``widen``
+   * - ``clip``
      - hex, ``PED_W`` bits
+   * - ``c0``
+     - hex, ``C0_W`` bits, two's complement
    * - ``bias``
      - hex, ``logic [MAX_LAYERS-1:0][BIAS_W-1:0]``
    * - ``level_mods``

@@ -35,12 +35,13 @@ cycle or waits for the next one.
 The configuration values A (``allowance``), FLOOR (``floor_nodes``), CAP
 (``cap_nodes``), N (``window``), s (``share_shift``), carry-over
 (``carry_over``), the search mode and K (``kbest_k``) are taken from
-``tim_sym_table[J.tag].cfg``. The number of node steps that reach a leaf is
+``tim_sym_table[J.tag].cfg``. The number of node visits that reach a leaf
+set is
 
 .. code-block:: text
 
-   need = J.layers                      depth-first mode
-   need = kbest_k * J.layers            K-best mode
+   need = max(1, J.layers - 1)                depth-first mode
+   need = kbest_k * max(1, J.layers - 1)      K-best mode
 
 Dispatch rule
 ^^^^^^^^^^^^^
@@ -61,8 +62,8 @@ On a turn t of job J:
       TL(t) = 0                      if slack < 0
               min(511, slack >> 2)   otherwise
 
-   SEARCH_FIXED_LAT is 9. A search dispatched on cycle t with budget B is
-   finished in its context by cycle t + 9 + 4 * B (the context timing of
+   SEARCH_FIXED_LAT is 12. A search dispatched on cycle t with budget B is
+   finished in its context by cycle t + 12 + 4 * B (the context timing of
    the search section), so TL(t) is the largest budget whose search is
    finished by D.
 

@@ -124,8 +124,8 @@ table is ignored (invalid configuration).
    * - K-best size
      - search_mode is DF, or 1 <= kbest_k <= 8
    * - floor
-     - floor_nodes >= need, with need = layers in DF and kbest_k * layers
-       in K-best
+     - floor_nodes >= need, with need = max(1, layers - 1) in DF and
+       kbest_k * max(1, layers - 1) in K-best
    * - cap
      - cap_nodes <= 256 and cap_nodes >= floor_nodes
    * - LLR clip
