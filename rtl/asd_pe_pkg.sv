@@ -76,6 +76,22 @@ package asd_pe_pkg;
     logic [PED_W-1:0] clip;
   } leaf_t;
 
+  // Level-1 visit handed to the leaf-set side pipeline (the root visit with
+  // one layer, with PED and bias sum zero)
+  typedef struct packed {
+    logic [CTX_LOCAL_W-1:0] ctx;
+    b_cplx_t b0;  // level-0 sample along the path
+    logic signed [RS_W-1:0] r00;
+    logic signed [C0_W-1:0] c0;
+    logic [PED_W-1:0] ped;
+    logic [BIAS_SUM_W-1:0] bias_sum;
+    logic signed [MET_W-1:0] radius;  // radius that the visit used
+    logic [MAX_LAYERS-1:0][1:0][3:0] labels;  // path labels, level 0 unused
+    mod_e [MAX_LAYERS-1:0] level_mods;
+    logic [MAX_BITS-1:0] used;
+    logic [PED_W-1:0] clip;
+  } leafset_in_t;
+
   // Path node: a depth-first path entry or a K-best survivor or candidate,
   // with the partial sums of its lower levels
   typedef struct packed {
