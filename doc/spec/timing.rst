@@ -157,7 +157,7 @@ F_MIN covers the 48-cycle check, the bind and the rotation unit's read of
 group 0 ahead of R_0. W_MIN keeps the output slot of every RE behind its
 rotation slot by more than E_TAIL, so an erasure written at R_k always
 reaches the reorder buffer before O_k - EGRESS_LEAD. At W = W_MIN a job's
-time limit on its first turn (R_k + 11) is 7 nodes.
+time limit on its first turn (R_k + 11) is 6 nodes.
 
 Overlap check and flush
 ~~~~~~~~~~~~~~~~~~~~~~~
