@@ -110,7 +110,7 @@ def random_group(rng):
 
 def generate_rotate(rng, count, out):
     out.write("# written by dv/model/gen_vectors.py rotate: rot layers ports mods search_clip regularize"
-              " group sample y r clip bias widen level_mods\n")
+              " group sample y r clip bias c0 level_mods\n")
     for index in range(count):
         layers, ports = random_counts(rng)
         mods = random_mods(rng)
@@ -134,7 +134,7 @@ def generate_rotate(rng, count, out):
                   hex_of("rs_tri_t", job["r"]),
                   asd_pack.to_hex(asd_pack.Scalar(26), job["clip"]),
                   asd_pack.to_hex(asd_pack.Array(asd_pack.Scalar(20), 4), job["bias"]),
-                  asd_pack.to_hex(asd_pack.Scalar(26), job["widen"]),
+                  asd_pack.to_hex(asd_pack.Scalar(asd_pack.param("C0_W"), True), job["c0"]),
                   mods_hex_of(job["level_mods"])]
         out.write(" ".join(fields) + "\n")
 
@@ -178,7 +178,7 @@ def raw_job(rng):
         job["r"]["upper"][index] = {"i": int(rng.integers(-scale, scale)), "q": int(rng.integers(-scale, scale))}
     job["clip"] = int(rng.integers(0, 1 << 26))
     job["bias"] = [int(rng.integers(0, 1 << 12)) for _ in range(4)]
-    job["widen"] = int(rng.integers(0, 1 << 20))
+    job["c0"] = job["r"]["diag"][0] ** 2 - 256 * job["bias"][0]
     job["perm"] = [int(p) for p in rng.permutation(4)]
     return job
 
@@ -187,7 +187,7 @@ def search_start(rng, job, mode=None):
     mode = mode if mode is not None else int(rng.random() < 0.25)
     kbest = int(rng.integers(1, 9))
     layers = job["layers"]
-    need = kbest * layers if mode else layers
+    need = kbest * max(1, layers - 1) if mode else max(1, layers - 1)
     budget = int(rng.choice([1, need, min(256, need + 3), 16, 84, 160, 256]))
     budget = max(1, min(256, budget))
     return {"job": job, "budget": budget, "search_mode": mode, "kbest_k": kbest}

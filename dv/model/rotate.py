@@ -1,9 +1,8 @@
 E_TAIL = 144
 
-# Constellation factor c, c^2 (both UQ0.16) and largest N(s) per modulation
+# Constellation factor c and c^2 per modulation, both UQ0.16
 FACTOR = (46341, 20724, 10112, 5026)
 FACTOR_SQUARED = (32768, 6554, 1560, 386)
-LARGEST_NORM = (2, 18, 98, 450)
 
 
 def saturate(value, width):
@@ -54,27 +53,31 @@ def scale_r(r, level_mods, layers):
     return {"upper": upper, "diag": diag}
 
 
-def clip_bias_widen(noise, search_clip, level_mods, layers, regularize):
+def clip_bias(noise, search_clip, level_mods, layers, regularize):
     clip = noise * search_clip
     if not regularize:
-        return clip, [0] * 4, 0
+        return clip, [0] * 4
     bias = [(noise * FACTOR_SQUARED[level_mods[level]] + (1 << 11)) >> 12 if level < layers else 0
             for level in range(4)]
-    widen = sum(bias[level] * LARGEST_NORM[level_mods[level]] for level in range(layers))
-    return clip, bias, min(widen, (1 << 26) - 1)
+    return clip, bias
+
+
+def leaf_coefficient(r, bias):
+    """c0 = rs_00^2 - 256 * bias[0], LSB 2^-24, from the rounded diagonal."""
+    return r["diag"][0] ** 2 - 256 * bias[0]
 
 
 def form_job(group, sample, cfg, regularize, seq, tag, k, deadline):
     """job_t fields for one RE from its store word, samples and symbol configuration."""
     layers, ports = cfg["layers"], cfg["ports"]
     level_mods = level_modulations(cfg["mods"], group["perm"], layers)
-    clip, bias, widen = clip_bias_widen(group["noise"], cfg["search_clip"], level_mods, layers, regularize)
+    clip, bias = clip_bias(group["noise"], cfg["search_clip"], level_mods, layers, regularize)
+    r = scale_r(group["r"], level_mods, layers)
     return {
         "seq": seq, "tag": tag, "k": k, "deadline": deadline & 0xFFFFFFFF,
         "layers": layers, "level_mods": level_mods,
         "y": rotate_sample(group, sample, layers, ports),
-        "r": scale_r(group["r"], level_mods, layers),
-        "clip": clip, "bias": bias, "widen": widen,
+        "r": r, "clip": clip, "bias": bias, "c0": leaf_coefficient(r, bias),
         "inv_noise": group["inv_noise"], "perm": list(group["perm"]),
     }
 

@@ -2,7 +2,7 @@ from collections import deque
 
 import numpy as np
 
-SEARCH_FIXED_LAT = 9
+SEARCH_FIXED_LAT = 12
 BUDGET_TABLE = 512
 
 
@@ -17,7 +17,8 @@ def time_limit(deadline, cycle):
 
 
 def need_of(cfg, layers):
-    return cfg["kbest_k"] * layers if cfg["search_mode"] else layers
+    path = max(1, layers - 1)
+    return cfg["kbest_k"] * path if cfg["search_mode"] else path
 
 
 # DISPATCHER

@@ -2,7 +2,7 @@ PED_MAX = (1 << 26) - 1
 INF = (1 << 31) - 1
 DIFF_MAX = (1 << 24) - 1
 E_LIMIT = 1 << 17
-SEARCH_FIXED_LAT = 9
+SEARCH_FIXED_LAT = 12
 SEARCH_DF, SEARCH_KBEST = 0, 1
 
 

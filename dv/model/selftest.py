@@ -103,7 +103,7 @@ PROBES = {
                      ("qh[2][6].i", 1000), ("noise", 0xBEEF), ("perm[2]", 3)],
     "job_t": [("seq", 0xCAFE), ("k", 3275), ("level_mods[3]", 2), ("y[1].q", -5),
               ("r.diag[2]", 1234), ("r.upper[0].i", 17), ("bias[3]", 0x80001), ("perm[0]", 2)],
-    "pe_start_t": [("job.deadline", 0x80000003), ("job.widen", 0x1555555), ("budget", 256),
+    "pe_start_t": [("job.deadline", 0x80000003), ("job.c0", -0x555555555), ("budget", 256),
                    ("kbest_k", 8)],
     "result_t": [("erasure", 1), ("level_mods[0]", 1), ("x_ml[3][1]", 9), ("x_ml[0][0]", 6),
                  ("diff[31]", 0x800001), ("diff[8]", 0xF00), ("nodes", 100)],

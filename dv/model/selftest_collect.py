@@ -3,7 +3,7 @@ import numpy as np
 import collect
 
 CONTEXTS = collect.CONTEXTS_PER_PE
-SEARCH_FIXED_LAT = 9
+SEARCH_FIXED_LAT = 12
 
 
 class Driver:

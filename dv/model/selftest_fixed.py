@@ -176,7 +176,7 @@ def test_search(args, Checks):
         job, info = gen_vectors.realistic_job(rng, layers, ports, mods, snr=float(rng.uniform(28, 35)))
         ml, _, _ = float_ref.sphere_decode(info["h"], info["y"], info["mods"])
         result, cycles, run = search.run_search({"job": job, "budget": 256, "search_mode": 0, "kbest_k": 1})
-        checks.check(cycles == 4 * result["nodes"] + 9, f"case {case} cycle count")
+        checks.check(cycles == 4 * result["nodes"] + 12, f"case {case} cycle count")
         checks.check(not result["erasure"], f"case {case} erased")
         level_mods = job["level_mods"][:layers]
         sides = [search.points_per_axis(m) for m in level_mods]
@@ -218,7 +218,8 @@ def test_search(args, Checks):
         checks.check(sum(len(node.visits) for node in run.entered) == result["nodes"], f"walk {case} visits")
         for node in run.entered:
             checks.check(enumeration_ordered(node), f"walk {case} children out of distance order")
-        need = start["kbest_k"] * job["layers"] if start["search_mode"] else job["layers"]
+        path = max(1, job["layers"] - 1)
+        need = start["kbest_k"] * path if start["search_mode"] else path
         if start["budget"] >= need:
             checks.check(not result["erasure"], f"walk {case} no leaf with budget {start['budget']}")
     checks.finish()

@@ -94,7 +94,8 @@ def check_config(cfg, input_lead, num_pe=24):
     kbest = cfg["search_mode"] == 1
     if kbest and not 1 <= cfg["kbest_k"] <= 8:
         failures.append("K-best size")
-    need = cfg["kbest_k"] * layers if kbest else layers
+    path = max(1, layers - 1)
+    need = cfg["kbest_k"] * path if kbest else path
     if cfg["floor_nodes"] < need:
         failures.append("floor")
     if not (cfg["cap_nodes"] <= 256 and cfg["cap_nodes"] >= cfg["floor_nodes"]):

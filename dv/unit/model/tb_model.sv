@@ -46,7 +46,7 @@ module tb_model;
 
     pe_start = '0;
     pe_start.job.deadline = 32'h8000_0003;
-    pe_start.job.widen = 26'h155_5555;
+    pe_start.job.c0 = -36'sh5_5555_5555;
     pe_start.budget = 9'd256;
     pe_start.kbest_k = 4'd8;
     $display("pe_start_t %h", pe_start);
