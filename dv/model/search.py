@@ -119,6 +119,73 @@ class Level:
         return False
 
 
+# LEAF SET
+
+def leaf_cost(b, u, c, v):
+    return b * b - 2 * u * v + c * v * v
+
+
+def leaf_axis(b, r, c, points, bits):
+    """Best point of one level-0 axis and the flip point of each label bit, with their costs."""
+    u = r * b
+
+    def larger_wins(low, high):
+        return u >= c * ((value(low, points) + value(high, points)) // 2)
+
+    if c > 0:
+        best = sum(1 for t in range(2 - points, points - 1, 2) if u >= c * t)
+    else:
+        best = points - 1 if u >= 0 else 0
+
+    flips = []
+    for j in range(bits):
+        others = [n for n in range(points) if label_bit(n, bits, j) != label_bit(best, bits, j)]
+        if c > 0:
+            below = [n for n in others if n < best]
+            above = [n for n in others if n > best]
+            low = max(below) if below else None
+            high = min(above) if above else None
+        else:
+            low, high = min(others), max(others)
+        if low is None or low == high:
+            flip = high
+        elif high is None:
+            flip = low
+        else:
+            flip = high if larger_wins(low, high) else low
+        flips.append((flip, leaf_cost(b, u, c, value(flip, points))))
+    return best, leaf_cost(b, u, c, value(best, points)), flips
+
+
+def leaf_metric(ped, bias, cost):
+    return min(PED_MAX, ped - bias + (cost + 128) // 256)
+
+
+class LeafSet:
+    """Best leaf below a level-1 node (or the root with one layer) and one flip leaf per level-0 bit."""
+
+    def __init__(self, b, r, c, points, bits, ped, bias):
+        axes = [leaf_axis(b[axis], r, c, points, bits) for axis in (0, 1)]
+        self.best = (axes[0][0], axes[1][0])
+        self.metric = leaf_metric(ped, bias, axes[0][1] + axes[1][1])
+        self.flips = {}
+        for axis in (0, 1):
+            other = axes[1 - axis][1]
+            for j, (flip, cost) in enumerate(axes[axis][2]):
+                self.flips[4 * axis + j] = leaf_metric(ped, bias, cost + other)
+
+
+class Visit:
+    def __init__(self, level, child, ped, radius, sigma, omega, seen):
+        self.level = level
+        self.child = child
+        self.ped = ped
+        self.radius = radius
+        self.sigma = sigma
+        self.omega = omega
+        self.seen = seen
+
+
 # SEARCH CONTEXT
 
 class Search:
@@ -138,14 +205,20 @@ class Search:
                      for axis in (0, 1)
                      for j in range(self.bits[level])]
         self.level_bits = [[b for b in self.used if b // 8 == level] for level in range(self.layers)]
+
+        # Largest bias of each level and of the levels below it
+        self.largest = [job["bias"][level] * 2 * (self.points[level] - 1) ** 2 for level in range(self.layers)]
+        self.below = [sum(self.largest[:level]) for level in range(self.layers)]
+
         self.lambda_ml = INF
         self.x_ml = [(0, 0)] * 4
         self.counter = [INF] * 32
         self.level_max = [INF] * self.layers
         self.pending = None
         self.nodes = 0
-        self.trace = []
+        self.visits = []
         self.entered = []
+        self.completion = []
 
     # Channel access
 
@@ -163,14 +236,22 @@ class Search:
 
     def enter(self, level, path):
         b = self.interference_cancelled(level, path)
-        node = Level(b, self.job["r"]["diag"][level], self.points[level])
-        self.entered.append(node)
-        return node
+        return Level(b, self.job["r"]["diag"][level], self.points[level])
+
+    def norm(self, level, symbol):
+        points = self.points[level]
+        return value(symbol[0], points) ** 2 + value(symbol[1], points) ** 2
+
+    def bias_sum(self, path, lowest=0):
+        return sum(self.job["bias"][level] * self.norm(level, path[level])
+                   for level in range(lowest, self.layers))
+
+    def leaf_set(self, path, ped):
+        b = self.interference_cancelled(0, path)
+        return LeafSet(b, self.job["r"]["diag"][0], self.job["c0"], self.points[0], self.bits[0],
+                       ped, self.bias_sum(path, 1))
 
     # Soft-output state
-
-    def layer_max(self, level):
-        return self.level_max[level]
 
     def radius(self, level, path):
         level_max = self.level_max
@@ -180,14 +261,6 @@ class Search:
             if path[other] != x_ml[other] and level_max[other] > limit:
                 limit = level_max[other]
         return limit
-
-    def bias_sum(self, path):
-        total = 0
-        for level in range(self.layers):
-            n_re, n_im = path[level]
-            norm = value(n_re, self.points[level]) ** 2 + value(n_im, self.points[level]) ** 2
-            total += self.job["bias"][level] * norm
-        return total
 
     def label(self, level, symbol, b):
         axis = (b % 8) // 4
@@ -207,68 +280,110 @@ class Search:
                         differs.append(8 * level + 4 * axis + j)
         return differs
 
-    def apply_pending(self):
+    def is_open(self, b, seen):
+        lambda_ml, counter = seen
+        return lambda_ml == INF or counter[b] >= lambda_ml + self.job["clip"]
+
+    def merge_pending(self):
         if self.pending is None:
             return
-        metric, leaf = self.pending
+        leaves, path, radius = self.pending
         self.pending = None
-        differs = self.differing_bits(leaf)
-        if metric < self.lambda_ml:
-            for b in differs:
-                self.counter[b] = self.lambda_ml
-            self.lambda_ml = metric
-            self.x_ml = list(leaf)
-        else:
-            for b in differs:
-                self.counter[b] = min(self.counter[b], metric)
-        ceiling = self.lambda_ml + self.job["clip"]
+        metric = leaves.metric
+        if metric > radius:
+            return
+        leaf = list(path)
+        leaf[0] = leaves.best
         counter = self.counter
+
+        for b in self.differing_bits(leaf):
+            counter[b] = self.lambda_ml if metric < self.lambda_ml else min(counter[b], metric)
+        if metric < self.lambda_ml:
+            self.lambda_ml = metric
+            self.x_ml = leaf
+
+        # Flip leaves after the branch, with x_ML as it is now
+        same = set(self.level_bits[0]) - set(self.differing_bits(leaf))
+        for b in self.level_bits[0]:
+            flip = leaves.flips[b]
+            if b in same and flip <= radius:
+                counter[b] = min(counter[b], flip)
+
+        ceiling = self.lambda_ml + self.job["clip"]
         for b in self.used:
             if counter[b] > ceiling:
                 counter[b] = ceiling
         self.level_max = [max(counter[b] for b in self.level_bits[level]) for level in range(self.layers)]
 
-    def leaf_visit(self, path, radius, ped):
-        metric = ped - self.bias_sum(path)
-        if metric <= radius:
-            self.pending = (metric, list(path))
+    # Node visit
+
+    def visit(self, level, child, step, path, parent_ped):
+        """One visit of a child at level 1 or above; path holds the symbols above it."""
+        radius = self.radius(level, path)
+        ped = min(PED_MAX, parent_ped + step)
+        reduced = ped - self.bias_sum(path, level + 1) - self.below[level]
+        sigma = reduced - self.largest[level]
+        omega = reduced - self.job["bias"][level] * self.norm(level, child)
+        self.nodes += 1
+        seen = (self.lambda_ml, list(self.counter))
+        self.merge_pending()
+        if level == 1 and omega <= radius:
+            leaf_path = list(path)
+            leaf_path[1] = child
+            self.pending = (self.leaf_set(leaf_path, ped), leaf_path, radius)
+        record = Visit(level, child, ped, radius, sigma, omega, seen)
+        self.visits.append(record)
+        return record
+
+    def visit_root(self):
+        path = [(0, 0)] * 4
+        radius = self.radius(0, path)
+        self.nodes += 1
+        self.merge_pending()
+        self.pending = (self.leaf_set(path, 0), path, radius)
+        self.visits.append(Visit(0, None, 0, radius, None, None, (self.lambda_ml, list(self.counter))))
 
     # Walks
 
     def run(self):
-        if self.mode == SEARCH_KBEST:
+        if self.layers == 1:
+            self.visit_root()
+        elif self.mode == SEARCH_KBEST:
             self.run_kbest()
         else:
             self.run_depth_first()
-        self.apply_pending()
+        self.merge_pending()
         return self
 
+    def walk_level(self, level, path):
+        node = self.enter(level, path)
+        self.entered.append(node)
+        return node
+
     def run_depth_first(self):
-        widen = self.job["widen"]
         path = [(0, 0)] * 4
         path_ped = [0] * 5
         level = self.top
-        levels = {level: self.enter(level, path)}
+        levels = {level: self.walk_level(level, path)}
+        completed = False
         while True:
             node = levels[level]
             child, step = node.visit()
             path[level] = child
-            radius = self.radius(level, path)
-            ped = min(PED_MAX, path_ped[level + 1] + step)
-            inside = ped <= radius + widen
-            self.nodes += 1
-            self.trace.append((level, child, ped, inside))
-            self.apply_pending()
-            if inside and level == 0:
-                self.leaf_visit(path, radius, ped)
+            record = self.visit(level, child, step, path, path_ped[level + 1])
             if self.nodes == self.budget:
                 return
-            if inside and level > 0:
-                path_ped[level] = ped
+            if level > 1 and record.omega <= record.radius:
+                path_ped[level] = record.ped
                 level -= 1
-                levels[level] = self.enter(level, path)
+                levels[level] = self.walk_level(level, path)
                 continue
-            if inside:
+            if level == 1 and not completed:
+                completed = True
+                base = {j: (path_ped[j], list(path)) for j in range(2, self.top + 1)}
+                if not self.complete(base, record.seen):
+                    return
+            if record.sigma <= record.radius:
                 ok = node.advance()
             elif node.col == 0:
                 ok = False
@@ -280,43 +395,82 @@ class Search:
                     return
                 ok = levels[level].advance()
 
+    def flip_child(self, node, axis, j):
+        start, direction = node.starts[axis]
+        bits = self.bits_of(node)
+        sequence = Axis(start, direction, node.points)
+        while label_bit(sequence.current, bits, j) == label_bit(start, bits, j):
+            sequence.next()
+        child = [node.starts[0][0], node.starts[1][0]]
+        child[axis] = sequence.current
+        return tuple(child)
+
+    @staticmethod
+    def bits_of(node):
+        return node.points.bit_length() - 1
+
+    def complete(self, base, seen):
+        """Counter-hypothesis paths; False when the budget ran out."""
+        # A K-best search can spend its whole budget on level 1, so no completion visit is left
+        if self.nodes == self.budget:
+            return False
+        for b in self.used:
+            level = b // 8
+            if level == 0 or not self.is_open(b, seen):
+                continue
+            axis, j = (b % 8) // 4, b % 4
+            parent_ped, path = base[level + 1] if level < self.top else (0, [(0, 0)] * 4)
+            path = list(path)
+            node = self.enter(level, path)
+            child = self.flip_child(node, axis, j)
+            while True:
+                step = node.increment(child)
+                record = self.visit(level, child, step, path, parent_ped)
+                self.completion.append((b, record))
+                seen = record.seen
+                if self.nodes == self.budget:
+                    return False
+                if record.omega > record.radius or level == 1:
+                    break
+                path[level] = child
+                parent_ped = record.ped
+                level -= 1
+                node = self.enter(level, path)
+                child = node.child()
+        return True
+
     def run_kbest(self):
-        widen = self.job["widen"]
         k = self.kbest
         survivors = [(0, [(0, 0)] * 4)]
-        for level in range(self.top, -1, -1):
+        base = {}
+        seen = None
+        for level in range(self.top, 0, -1):
             candidates = []
             for position, (parent_ped, parent_path) in enumerate(survivors):
                 path = list(parent_path)
-                node = self.enter(level, path)
+                node = self.walk_level(level, path)
                 first = True
                 while True:
                     if self.nodes == self.budget:
                         return
-                    reserve = (len(survivors) - position - 1) + k * level
+                    reserve = (len(survivors) - position - 1) + k * (level - 1)
                     if not first and self.budget - self.nodes - 1 < reserve:
                         break
-                    self.nodes += 1
                     first = False
                     child, step = node.visit()
                     path[level] = child
-                    ped = min(PED_MAX, parent_ped + step)
-                    if level > 0:
-                        inside = len(candidates) < k or ped < candidates[k - 1][0]
-                        self.trace.append((level, child, ped, inside))
+                    record = self.visit(level, child, step, path, parent_ped)
+                    seen = record.seen
+                    if level > 1:
+                        inside = len(candidates) < k or record.ped < candidates[k - 1][0]
                         if inside:
                             slot = len(candidates)
-                            while slot > 0 and candidates[slot - 1][0] > ped:
+                            while slot > 0 and candidates[slot - 1][0] > record.ped:
                                 slot -= 1
-                            candidates.insert(slot, (ped, list(path)))
+                            candidates.insert(slot, (record.ped, list(path)))
                             del candidates[k:]
                     else:
-                        radius = self.radius(0, path)
-                        inside = ped <= radius + widen
-                        self.trace.append((level, child, ped, inside))
-                        self.apply_pending()
-                        if inside:
-                            self.leaf_visit(path, radius, ped)
+                        inside = record.sigma <= record.radius
                     if inside:
                         ok = node.advance()
                     elif node.col == 0:
@@ -325,7 +479,10 @@ class Search:
                         ok = node.next_row()
                     if not ok:
                         break
-            survivors = candidates
+            if level > 1:
+                survivors = candidates
+                base[level] = candidates[0]
+        self.complete(base, seen)
 
     # Result
 

@@ -132,17 +132,39 @@ def exhaustive_integer(job):
     points = [search.points_per_axis(job["level_mods"][level]) for level in range(layers)]
     axes = [list(itertools.product(range(m), range(m))) for m in points]
     probe = search.Search({"job": job, "budget": 1, "search_mode": 0, "kbest_k": 1})
+    r, beta = job["r"]["diag"][0], job["bias"][0]
     leaves = []
     for combo in itertools.product(*reversed(axes)):
         path = [(0, 0)] * 4
         for offset, symbol in enumerate(combo):
             path[layers - 1 - offset] = symbol
         ped = 0
-        for level in range(layers - 1, -1, -1):
+        for level in range(layers - 1, 0, -1):
             node = probe.enter(level, path)
             ped = min(search.PED_MAX, ped + node.increment(path[level]))
-        leaves.append((ped - probe.bias_sum(path), path[:layers]))
+
+        # Level-0 cost written as the residual less the bias of the point
+        b = probe.interference_cancelled(0, path)
+        cost = 0
+        for axis in (0, 1):
+            v = search.value(path[0][axis], points[0])
+            cost += (b[axis] - r * v) ** 2 - 256 * beta * v * v
+        metric = min(search.PED_MAX, ped - probe.bias_sum(path, 1) + (cost + 128) // 256)
+        leaves.append((metric, path[:layers]))
     return leaves, probe
+
+
+def leaf_axis_reference(b, r, c, points, bits):
+    """Least cost of the axis and of each flipped label bit by enumeration, ties to the larger index."""
+    cost = [b * b - 2 * r * b * search.value(n, points) + c * search.value(n, points) ** 2 for n in range(points)]
+
+    def least(candidates):
+        return max(candidates, key=lambda n: (-cost[n], n))
+
+    best = least(range(points))
+    flips = [least([n for n in range(points)
+                    if search.label_bit(n, bits, j) != search.label_bit(best, bits, j)]) for j in range(bits)]
+    return best, cost[best], [(flip, cost[flip]) for flip in flips]
 
 
 def enumeration_ordered(node):
@@ -167,6 +189,19 @@ def enumeration_ordered(node):
 def test_search(args, Checks):
     checks = Checks("model-search")
     rng = np.random.default_rng(args.seed)
+
+    # Leaf set of one axis against enumeration
+    axis_rng = np.random.default_rng(args.seed + 1)
+    for case in range(4000):
+        mod = case % 4
+        points, bits = search.points_per_axis(mod), mod + 1
+        scale = int(axis_rng.choice([4, 1 << 10, 1 << 17]))
+        r = int(axis_rng.choice([0, int(axis_rng.integers(-scale, scale)), int(axis_rng.integers(1, 64))]))
+        b = int(axis_rng.choice([0, int(axis_rng.integers(-scale, scale)), r * int(axis_rng.integers(-points, points + 1))]))
+        c = int(axis_rng.choice([r * r, r * r - 256 * int(axis_rng.integers(0, 1 << 12)), 0, -int(axis_rng.integers(1, 1 << 20))]))
+        got = search.leaf_axis(b, r, c, points, bits)
+        expected = leaf_axis_reference(b, r, c, points, bits)
+        checks.check(got == expected, f"leaf axis b {b} r {r} c {c} m {points}: {got}, expected {expected}")
 
     # Hard decision against exhaustive ML at high SNR
     for case in range(40):
@@ -215,9 +250,19 @@ def test_search(args, Checks):
         start = gen_vectors.search_start(rng, job)
         result, cycles, run = search.run_search(start)
         checks.check(1 <= result["nodes"] <= start["budget"], f"walk {case} node count")
-        checks.check(sum(len(node.visits) for node in run.entered) == result["nodes"], f"walk {case} visits")
+        checks.check(cycles == 4 * result["nodes"] + 12, f"walk {case} cycle count")
+        walked = sum(len(node.visits) for node in run.entered) + len(run.completion) + (job["layers"] == 1)
+        checks.check(walked == result["nodes"], f"walk {case} visits")
         for node in run.entered:
             checks.check(enumeration_ordered(node), f"walk {case} children out of distance order")
+        if job["layers"] == 1:
+            checks.check(result["nodes"] == 1, f"walk {case} one layer takes {result['nodes']} visits")
+
+        # Completion: bits of levels 1 and up in increasing order, at most one visit a level
+        bits = [b for b, _ in run.completion]
+        checks.check(bits == sorted(bits), f"walk {case} completion out of bit order")
+        for b in set(bits):
+            checks.check(0 < bits.count(b) <= b // 8, f"walk {case} completion of bit {b}: {bits.count(b)} visits")
         path = max(1, job["layers"] - 1)
         need = start["kbest_k"] * path if start["search_mode"] else path
         if start["budget"] >= need:
