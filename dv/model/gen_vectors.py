@@ -170,7 +170,7 @@ def raw_job(rng):
     job.update(seq=int(rng.integers(0, 65536)), tag=int(rng.integers(0, 4)), k=int(rng.integers(0, 4096)),
                deadline=int(rng.integers(0, 1 << 32)), layers=layers, inv_noise=int(rng.integers(0, 65536)))
     job["level_mods"] = random_mods(rng)
-    scale = int(rng.choice([1 << 10, 1 << 14, 1 << 17]))
+    scale = int(rng.choice([1 << 4, 1 << 10, 1 << 14, 1 << 17]))
     for level in range(4):
         job["y"][level] = {"i": int(rng.integers(-scale, scale)), "q": int(rng.integers(-scale, scale))}
         job["r"]["diag"][level] = int(rng.choice([0, -int(rng.integers(1, scale)), int(rng.integers(-scale, scale))]))
@@ -183,24 +183,90 @@ def raw_job(rng):
     return job
 
 
-def search_start(rng, job, mode=None):
-    mode = mode if mode is not None else int(rng.random() < 0.25)
+def search_start(rng, job, mode=None, budget=None):
+    mode = mode if mode is not None else int(rng.random() < 0.4)
     kbest = int(rng.integers(1, 9))
-    layers = job["layers"]
-    need = kbest * max(1, layers - 1) if mode else max(1, layers - 1)
-    budget = int(rng.choice([1, need, min(256, need + 3), 16, 84, 160, 256]))
+    need = max(1, job["layers"] - 1) * (kbest if mode else 1)
+    if budget is None:
+        budget = int(rng.choice([1, need, need, need + 1, need + 3, 16, 84, 160, 256]))
     budget = max(1, min(256, budget))
     return {"job": job, "budget": budget, "search_mode": mode, "kbest_k": kbest}
+
+
+def set_level0(job, diag=None, zero_row=False):
+    """New R_00 or a zero row of level 0, with c0 formed again as the rotation unit does."""
+    if zero_row:
+        job["y"][0] = {"i": 0, "q": 0}
+        for column in range(1, 4):
+            job["r"]["upper"][column * (column - 1) // 2] = {"i": 0, "q": 0}
+        diag = 0
+    if diag is not None:
+        job["r"]["diag"][0] = diag
+    job["c0"] = rotate.leaf_coefficient(job["r"], job["bias"])
+    return job
+
+
+def cut_in_completion(run):
+    """The budget ended a run on a completion visit whose path would have gone on."""
+    if not run.completion or run.nodes != run.budget:
+        return False
+    _, last = run.completion[-1]
+    return last is run.visits[-1] and last.level > 1 and last.omega <= last.radius
+
+
+def completion_start(rng, job):
+    start = search_start(rng, job)
+    need = max(1, job["layers"] - 1) * (start["kbest_k"] if start["search_mode"] else 1)
+
+    # Cuts at the visits of the full run that a completion path goes on from. A depth-first
+    # walk keeps its order under a smaller budget, and a K-best walk mostly does.
+    run = search.Search(dict(start, budget=256)).run()
+    number = {id(visit): position + 1 for position, visit in enumerate(run.visits)}
+    cuts = [number[id(visit)] for _, visit in run.completion
+            if visit.level > 1 and visit.omega <= visit.radius and number[id(visit)] >= need]
+    for budget in list(rng.permutation(cuts)) + list(rng.permutation(np.arange(need, 257))[:20]):
+        trial = dict(start, budget=int(budget))
+        if cut_in_completion(search.Search(trial).run()):
+            return trial
+    return start
+
+
+def search_case(rng, index):
+    kind = index % 8
+    if kind == 0:
+        job, _ = realistic_job(rng)
+    elif kind == 1:
+        # Low SNR and a weak level 0 leave c0 at or below zero
+        job, _ = realistic_job(rng, snr=float(rng.choice([5.0, 10.0, 15.0])))
+        root = int(np.sqrt(256 * job["bias"][0]))
+        set_level0(job, diag=int(rng.integers(-root, root + 1)))
+    elif kind == 2:
+        job, _ = realistic_job(rng)
+        if rng.random() < 0.5:
+            job["bias"] = [0] * 4
+        set_level0(job, zero_row=True)
+    elif kind == 3:
+        job, _ = realistic_job(rng)
+        set_level0(job, diag=-job["r"]["diag"][0])
+    elif kind == 4:
+        job, _ = realistic_job(rng, 1, int(rng.integers(2, 9)))
+    elif kind == 5:
+        job = raw_job(rng)
+    elif kind == 6:
+        # A wide clip and a low SNR keep the completion paths going below their first visit
+        job, _ = realistic_job(rng, int(rng.integers(3, 5)), 8, snr=float(rng.choice([5.0, 10.0, 15.0])),
+                               search_clip=0xff)
+        return completion_start(rng, job)
+    else:
+        job, _ = realistic_job(rng)
+        return search_start(rng, job, budget=int(rng.choice([84, 84, 100, 160, 256])))
+    return search_start(rng, job)
 
 
 def generate_search(rng, count, out):
     out.write("# written by dv/model/gen_vectors.py search: pe_start_t result_t cycles\n")
     for index in range(count):
-        if index % 4 == 3:
-            job = raw_job(rng)
-        else:
-            job, _ = realistic_job(rng)
-        start = search_start(rng, job)
+        start = search_case(rng, index)
         result, cycles, _ = search.run_search(start)
         out.write(f"{hex_of('pe_start_t', start)} {hex_of('result_t', result)} {cycles}\n")
 
@@ -241,7 +307,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=100)
     parser.add_argument("--case", default="random",
-                        choices=["random", "easy_hard", "tight", "flush", "abort", "nocarry"])
+                        choices=["random", "easy_hard", "tight", "flush", "abort", "nocarry", "need"])
     parser.add_argument("--out")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)

@@ -159,6 +159,8 @@ def dispatch_case(rng, case):
         window = 160
     elif case == "abort":
         spacing, count = 3, 100
+    elif case == "need":
+        spacing, count = 16, 96
     elif case == "nocarry":
         cfgs[0]["carry_over"] = 0
         cfgs[1]["carry_over"] = 0
@@ -172,10 +174,16 @@ def dispatch_case(rng, case):
         deadline = cycle - 9 + window - 128
         if case == "tight":
             deadline = cycle + int(rng.integers(0, 60))
+        if case == "need":
+            # Every other job is left one node short of its need on its first turn
+            need = need_of(cfgs[tag], layers)
+            short = index % 2
+            deadline = cycle + 2 + SEARCH_FIXED_LAT + 4 * (need - short) + int(rng.integers(0, 4))
+            n = int(rng.integers(1, need + 1))
         jobs.append({"cycle": cycle, "seq": (bases[tag] + k[tag]) & 0xFFFF, "tag": tag, "k": k[tag],
                      "deadline": deadline & 0xFFFFFFFF, "layers": layers, "n": n})
         k[tag] += 1
-        cycle += spacing if case in ("easy_hard", "abort") else int(rng.integers(2, 2 * spacing))
+        cycle += spacing if case in ("easy_hard", "abort", "need") else int(rng.integers(2, 2 * spacing))
     if case == "flush":
         middle = jobs[len(jobs) // 2]["cycle"]
         before = sum(1 for job in jobs if job["tag"] == 0 and job["cycle"] <= middle)
@@ -203,6 +211,17 @@ def dispatch_case(rng, case):
                 renumbered[job["tag"]] += 1
     end = cycle + window + 200
     return cfgs, entries, jobs, aborts, end
+
+
+def check_need(log, jobs, cfgs):
+    """Each job of the need case is taken on its first turn, at a time limit of need or need - 1."""
+    outcome = {event[2]["seq"]: event for event in log if event[1] in ("dispatch", "erase")}
+    for index, job in enumerate(jobs):
+        need = need_of(cfgs[job["tag"]], job["layers"])
+        event = outcome.get(job["seq"])
+        expected = ("erase",) if index % 2 else ("dispatch", need)
+        if event is None or event[0] != job["cycle"] + 2 or (event[1],) + tuple(event[4:]) != expected:
+            raise RuntimeError(f"need case: job {job['seq']} got {event and event[:2]}, expected {expected}")
 
 
 def generate_dispatch(rng, case, out, num_pe=2):
@@ -258,5 +277,7 @@ def generate_dispatch(rng, case, out, num_pe=2):
         free_mask_before = free_now
         previous_table = {tag: dict(value) for tag, value in table.items()}
     lines.append(f"end {end}")
+    if case == "need":
+        check_need(dispatcher.log, jobs, cfgs)
     out.write(f"# written by dv/model/gen_vectors.py dispatch --case {case}\n")
     out.write("\n".join(lines) + "\n")
