@@ -60,7 +60,9 @@ def symbol_run(layers, ports, mods, snr, seed):
                 decided[result["perm"][level]] = result["x_ml"][level][0] * side + result["x_ml"][level][1]
         res.append({"k": k, "group": group, "h": h, "y": y, "sent": [int(i) for i in beat["indices"]],
                     "decided": decided, "word": words.get(k), "inv_noise": load.inv_noise[group]})
-    return res
+    load_figures = {"visits": [result["nodes"] for result in model.results.values()],
+                    "deadline_misses": model.counters["DEADLINE_MISS"]}
+    return res, load_figures
 
 
 def quantized(value):
@@ -77,7 +79,7 @@ def hard_task(task):
         layers, ports, mods = 4, 4, [1, 1, 1, 1]
     else:
         layers, ports, mods = 4, 8, [3, 3, 3, 3]
-    res = symbol_run(layers, ports, mods, snr, seed)
+    res, load_figures = symbol_run(layers, ports, mods, snr, seed)
     model_errors = sum(int(re["decided"] != re["sent"]) for re in res)
     reference_errors = 0
     if kind == "16qam":
@@ -91,14 +93,14 @@ def hard_task(task):
         for re in res:
             decided, _, _ = float_ref.sphere_decode(re["h"], re["y"], mods)
             reference_errors += int([int(v) for v in decided] != re["sent"])
-    return kind, snr, len(res), model_errors, reference_errors
+    return kind, snr, len(res), model_errors, reference_errors, load_figures
 
 
 def llr_task(task):
     """LLR bytes within 2 LSB of clipped floating-point max-log, on every LLR_STRIDE-th RE."""
     snr, seed = task
     layers, ports, mods = 4, 8, [3, 3, 3, 3]
-    res = symbol_run(layers, ports, mods, snr, seed)
+    res, load_figures = symbol_run(layers, ports, mods, snr, seed)
     scale = DEFAULT["llr_scale"] / 16.0
     within = total = 0
     for re in res[::LLR_STRIDE]:
@@ -113,7 +115,7 @@ def llr_task(task):
         fixed = np.where(fixed >= 128, fixed - 256, fixed)
         within += int(np.sum(np.abs(fixed - reference) <= 2.0))
         total += len(reference)
-    return snr, within, total
+    return snr, within, total, load_figures
 
 
 def clip_distance(inv_noise):
@@ -154,18 +156,23 @@ def run(args):
 
     curves = {kind: {} for kind in hard}
     llr_counts = {}
+    loads = {}
     for kind, outcome in outcomes:
         if kind == "hard":
-            name, snr, vectors, model_errors, reference_errors = outcome
+            name, snr, vectors, model_errors, reference_errors, load_figures = outcome
+            load = loads.setdefault(f"{name} {snr:g} dB", [[], 0])
             entry = curves[name].setdefault(snr, [0, 0, 0])
             entry[0] += vectors
             entry[1] += model_errors
             entry[2] += reference_errors
         else:
-            snr, within, total = outcome
+            snr, within, total, load_figures = outcome
+            load = loads.setdefault(f"llr {snr:g} dB", [[], 0])
             entry = llr_counts.setdefault(snr, [0, 0])
             entry[0] += within
             entry[1] += total
+        load[0] += load_figures["visits"]
+        load[1] += load_figures["deadline_misses"]
 
     results = {"curves": {}, "llr_by_snr": {}}
     for name, key in (("16qam", "hard_16qam_gap_db"), ("256qam", "hard_256qam_gap_db")):
@@ -184,6 +191,9 @@ def run(args):
     total = sum(entry[1] for entry in llr_counts.values())
     results["llr_within_2lsb"] = within / total if total else NOT_MEASURED
     results["llr_by_snr"] = {str(snr): entry[0] / entry[1] for snr, entry in sorted(llr_counts.items())}
+    results["load"] = {name: {"visits_mean": float(np.mean(visits)), "visits_p99": float(np.percentile(visits, 99)),
+                              "deadline_misses": misses}
+                       for name, (visits, misses) in loads.items()}
     return results
 
 
@@ -209,6 +219,9 @@ def report(results):
         print(f"{key:<22} {('<= ' if at_most else '>= ') + str(limit):>8} {shown:>18}  {'PASS' if passed else 'FAIL'}")
     print("llr_within_2lsb per SNR: " + ", ".join(f"{snr} dB {value:.3f}"
                                                  for snr, value in results["llr_by_snr"].items()))
+    for name, load in results["load"].items():
+        print(f"{name}: visits per RE mean {load['visits_mean']:.1f} p99 {load['visits_p99']:.0f}, "
+              f"deadline misses {load['deadline_misses']}")
     for name, curve in results["curves"].items():
         print(f"{name}: " + ", ".join(f"{snr} dB model {m:.4f} reference {r:.4f}"
                                       for snr, m, r in zip(curve["snr_db"], curve["model_ver"],

@@ -72,6 +72,9 @@ def main():
     print_table(rows)
     by_snr = results.get("llr_by_snr", {})
     print("LLRs within 2 LSB per SNR: " + ", ".join(f"{snr} dB {value:.3f}" for snr, value in by_snr.items()))
+    for name, load in results.get("load", {}).items():
+        print(f"{name}: visits per RE mean {load['visits_mean']:.1f} p99 {load['visits_p99']:.0f}, "
+              f"deadline misses {load['deadline_misses']}")
     if status != 0 and not failed:
         print(f"accuracy: model accuracy script exit {status} with every figure met FAIL")
         return NOT_MEASURED
