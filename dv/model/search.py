@@ -176,9 +176,10 @@ class LeafSet:
 
 
 class Visit:
-    def __init__(self, level, child, ped, radius, sigma, omega, seen):
+    def __init__(self, level, path, ped, radius, sigma, omega, seen):
         self.level = level
-        self.child = child
+        self.path = path  # symbols of the visited node and of the levels above it
+        self.child = path[level]
         self.ped = ped
         self.radius = radius
         self.sigma = sigma
@@ -327,11 +328,11 @@ class Search:
         self.nodes += 1
         seen = (self.lambda_ml, list(self.counter))
         self.merge_pending()
+        node_path = list(path)
+        node_path[level] = child
         if level == 1 and omega <= radius:
-            leaf_path = list(path)
-            leaf_path[1] = child
-            self.pending = (self.leaf_set(leaf_path, ped), leaf_path, radius)
-        record = Visit(level, child, ped, radius, sigma, omega, seen)
+            self.pending = (self.leaf_set(node_path, ped), node_path, radius)
+        record = Visit(level, node_path, ped, radius, sigma, omega, seen)
         self.visits.append(record)
         return record
 
@@ -341,7 +342,7 @@ class Search:
         self.nodes += 1
         self.merge_pending()
         self.pending = (self.leaf_set(path, 0), path, radius)
-        self.visits.append(Visit(0, None, 0, radius, None, None, (self.lambda_ml, list(self.counter))))
+        self.visits.append(Visit(0, path, 0, radius, None, None, (self.lambda_ml, list(self.counter))))
 
     # Walks
 

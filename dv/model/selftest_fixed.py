@@ -258,6 +258,19 @@ def test_search(args, Checks):
         if job["layers"] == 1:
             checks.check(result["nodes"] == 1, f"walk {case} one layer takes {result['nodes']} visits")
 
+        # lambda_ML is the least best-leaf metric of every leaf set visited, merged or not, and
+        # x_ML the best leaf of the first visit that reached it
+        leaf_visits = [visit for visit in run.visits if visit.level <= 1]
+        if leaf_visits and not result["erasure"]:
+            sets = [(run.leaf_set(visit.path, visit.ped), visit.path) for visit in leaf_visits]
+            least = min(leaves.metric for leaves, _ in sets)
+            leaves, path = next((leaves, path) for leaves, path in sets if leaves.metric == least)
+            first = [leaves.best] + [tuple(symbol) for symbol in path[1:job["layers"]]]
+            checks.check(run.lambda_ml == least, f"walk {case} lambda_ML {run.lambda_ml}, least leaf set {least}")
+            checks.check([tuple(x) for x in result["x_ml"][:job["layers"]]] == first,
+                         f"walk {case} x_ML {result['x_ml']} is not the first least leaf {first}")
+        checks.check(result["erasure"] == (not leaf_visits), f"walk {case} erasure with {len(leaf_visits)} leaf sets")
+
         # Completion: bits of levels 1 and up in increasing order, at most one visit a level
         bits = [b for b, _ in run.completion]
         checks.check(bits == sorted(bits), f"walk {case} completion out of bit order")
