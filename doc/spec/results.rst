@@ -820,10 +820,12 @@ Every start and erasure of the design must match a ``dispatch`` or
 ``erase`` line exactly, and there must be no others. The cases are
 ``random`` (mixed node counts, carry-over on), ``easy_hard`` (a run of
 REs with n of 20 followed by a run with n of 400, at one job every two
-cycles), ``tight`` (deadlines that leave time limits below the layer count
-for some jobs), ``flush`` (a live limit lowered while jobs of the tag are
+cycles), ``tight`` (deadlines that leave time limits below the need for
+some jobs), ``flush`` (a live limit lowered while jobs of the tag are
 queued, and a tag reused with a new seq_base), ``abort`` (an abort with
-jobs queued and searches in flight) and ``nocarry`` (carry-over disabled).
+jobs queued and searches in flight), ``nocarry`` (carry-over disabled) and
+``need`` (every job has a time limit of exactly its need on its first turn
+and is dispatched with that budget, or one less and is erased).
 
 Proofs
 ~~~~~~
