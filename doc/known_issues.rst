@@ -53,7 +53,6 @@ Weaknesses
 - ``asd_pe`` meets 3.0 ns at the slow corner with 0.543 ns of setup slack at the floorplan stage (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``). The leaf pipeline keeps every lambda_bar as its offset from lambda_ML, so the path from the flush inputs (0.9 ns of input delay) through the context kill and the round robin of the result register ends in a multiplexer and a saturation, without the 32 difference subtractors that left 0.034 ns before. The worst path of the PE is now the metric update in L2 of the leaf pipeline. The last ``make synth`` run predates this change and still reports the 0.034 ns.
 - The job store of a PE is a register file of four 589-bit entries, written by a start and read in S1 by the issue phase, so its flops toggle only on a write. Each of its 2,356 bits needs a hold multiplexer and each of its 589 outputs a 4:1 read multiplexer, which the ring it replaced did without. A RAM behind ``asd_ram_1r1w`` would not help, because the wrapper builds memories of fewer than 4,096 bits from flops.
 - ``unit-pe-array`` drives the array through stand-in PEs in its testbench that follow the PE's collection rule, not through ``asd_pe``.
-- The PE's hard-decision assertion is checked only for jobs whose ``widen`` covers the largest bias sum, so the model's raw jobs with a smaller ``widen`` are compared with the model but not checked against the invariant.
 - ``make elab`` keeps the hierarchy at NUM_PE=24 and leaves ``asd_pe`` as a black box there. A combinational loop through module ports is found by the flat NUM_PE=1 run only, and at full size by the Verilator lint alone.
 - Most properties of the dispatcher and egress proofs hold only to a bound, 16 and 20 cycles from reset (``make formal``), with one PE, a four-entry ready-queue RAM, eight reorder-buffer entries and a four-word FIFO. abc pdr proves three properties of each harness without a bound (listed in the verification plan), and it did not close the others within the 300 seconds that ``make formal`` allows.
 - ``make synth`` has been run on every line of ``syn/units.list`` and through ``make synth-report``, which passes. Its figures carry no wire delay or clock tree, and only the units and cells listed under place and route in the README have been laid out.
