@@ -1,11 +1,10 @@
-// Constellation factor, its square and the largest point energy per modulation.
+// Constellation factor and its square per modulation.
 module asd_const_table
   import asd_pkg::*;
 (
     input  mod_e        mod,
-    output logic [15:0] factor,         // c, UQ0.16
-    output logic [15:0] factor_square,  // c^2, UQ0.16
-    output logic [ 8:0] max_energy      // largest |s|^2 in integer points
+    output logic [15:0] factor,        // c, UQ0.16
+    output logic [15:0] factor_square  // c^2, UQ0.16
 );
 
   always_comb begin
@@ -13,22 +12,18 @@ module asd_const_table
       MOD_QPSK: begin
         factor = 16'd46341;
         factor_square = 16'd32768;
-        max_energy = 9'd2;
       end
       MOD_QAM16: begin
         factor = 16'd20724;
         factor_square = 16'd6554;
-        max_energy = 9'd18;
       end
       MOD_QAM64: begin
         factor = 16'd10112;
         factor_square = 16'd1560;
-        max_energy = 9'd98;
       end
       default: begin
         factor = 16'd5026;
         factor_square = 16'd386;
-        max_energy = 9'd450;
       end
     endcase
   end

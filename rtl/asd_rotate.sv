@@ -320,7 +320,7 @@ module asd_rotate
   logic form_start;
   rs_tri_t group_r;
   logic [MAX_LAYERS-1:0][BIAS_W-1:0] group_bias;
-  logic [PED_W-1:0] group_widen;
+  logic signed [C0_W-1:0] group_c0;
   logic [PED_W-1:0] group_clip;
   mod_e [MAX_LAYERS-1:0] group_level_mods;
   logic [INV_NOISE_W-1:0] group_inv_noise;
@@ -348,7 +348,7 @@ module asd_rotate
       .form_search_clip(search_clip_s4),
       .group_r         (group_r),
       .group_bias      (group_bias),
-      .group_widen     (group_widen),
+      .group_c0        (group_c0),
       .group_clip      (group_clip),
       .group_level_mods(group_level_mods),
       .group_inv_noise (group_inv_noise),
@@ -422,7 +422,7 @@ module asd_rotate
     rot_disp_job.r <= group_r;
     rot_disp_job.clip <= group_clip;
     rot_disp_job.bias <= group_bias;
-    rot_disp_job.widen <= group_widen;
+    rot_disp_job.c0 <= group_c0;
     rot_disp_job.inv_noise <= group_inv_noise;
     rot_disp_job.perm <= group_perm;
   end

@@ -17,13 +17,13 @@ module asd_rotate_group
     input logic     [            7:0] form_search_clip,
 
     // Held values, valid from the third cycle after form_start until the next group's
-    output rs_tri_t                               group_r,
-    output logic    [ MAX_LAYERS-1:0][BIAS_W-1:0] group_bias,
-    output logic    [      PED_W-1:0]             group_widen,
-    output logic    [      PED_W-1:0]             group_clip,
-    output mod_e    [ MAX_LAYERS-1:0]             group_level_mods,
-    output logic    [INV_NOISE_W-1:0]             group_inv_noise,
-    output perm_t                                 group_perm
+    output rs_tri_t                                   group_r,
+    output logic        [ MAX_LAYERS-1:0][BIAS_W-1:0] group_bias,
+    output logic signed [       C0_W-1:0]             group_c0,
+    output logic        [      PED_W-1:0]             group_clip,
+    output mod_e        [ MAX_LAYERS-1:0]             group_level_mods,
+    output logic        [INV_NOISE_W-1:0]             group_inv_noise,
+    output perm_t                                     group_perm
 );
 
   localparam int HALF_ENTRIES = 8;  // scaled entries formed per cycle
@@ -33,8 +33,7 @@ module asd_rotate_group
   localparam int R_KEEP_W = R_PROD_W - R_SHIFT;  // rounded product before saturation
   localparam int BIAS_PROD_W = NOISE_W + 16;
   localparam int BIAS_SHIFT = 12;
-  localparam int WIDEN_TERM_W = BIAS_W + 9;
-  localparam int WIDEN_SUM_W = WIDEN_TERM_W + 2;
+  localparam int C0_BIAS_SHIFT = 8;  // bias LSB 2^-16 to the square's 2^-24
   localparam int CLIP_PROD_W = NOISE_W + 8;
 
   typedef struct packed {
@@ -134,7 +133,6 @@ module asd_rotate_group
   mod_e [MAX_LAYERS-1:0] level_mods;
   logic [MAX_LAYERS-1:0][15:0] level_factor;
   logic [MAX_LAYERS-1:0][15:0] level_factor_square;
-  logic [MAX_LAYERS-1:0][8:0] level_max_energy;
 
   for (genvar level = 0; level < MAX_LAYERS; level++) begin : g_level_const
     assign level_mods[level] = (level < int'(form_layers)) ? form_mods[set_perm[level]] : MOD_QPSK;
@@ -142,8 +140,7 @@ module asd_rotate_group
     asd_const_table u_const_table (
         .mod          (level_mods[level]),
         .factor       (level_factor[level]),
-        .factor_square(level_factor_square[level]),
-        .max_energy   (level_max_energy[level])
+        .factor_square(level_factor_square[level])
     );
   end
 
@@ -155,7 +152,6 @@ module asd_rotate_group
   logic [HALF_ENTRIES-1:0][R_KEEP_W-1:0] scale_d;
   logic [MAX_LAYERS/2-1:0][BIAS_W-1:0] bias_round_q;
   logic [MAX_LAYERS/2-1:0][BIAS_W-1:0] bias_round_d;
-  logic [MAX_LAYERS-1:0][8:0] max_energy_q;
   logic [CLIP_PROD_W-1:0] clip_q;
   mod_e [MAX_LAYERS-1:0] level_mods_q;
   logic [INV_NOISE_W-1:0] inv_noise_q;
@@ -196,7 +192,6 @@ module asd_rotate_group
   always_ff @(posedge clk) begin
     if (form_start) begin
       clip_q <= set_noise * form_search_clip;
-      max_energy_q <= level_max_energy;
       level_mods_q <= level_mods;
       inv_noise_q <= set_inv_noise;
       perm_q <= set_perm;
@@ -210,7 +205,7 @@ module asd_rotate_group
   // has read them.
   rs_tri_t r_q;
   logic [MAX_LAYERS-1:0][BIAS_W-1:0] bias_q;
-  logic [PED_W-1:0] widen_q;
+  logic signed [C0_W-1:0] c0_q;
   logic [PED_W-1:0] group_clip_q;
   mod_e [MAX_LAYERS-1:0] group_level_mods_q;
   logic [INV_NOISE_W-1:0] group_inv_noise_q;
@@ -244,37 +239,30 @@ module asd_rotate_group
     end
   end
 
-  // WIDEN
-  // Two levels per cycle on the same two products. The first bias register holds levels 0 and 1
-  // on the second product cycle and levels 2 and 3 on the rounding cycle.
-  logic [WIDEN_SUM_W-1:0] widen_pair;
-  logic [WIDEN_SUM_W-1:0] widen_pair_q;
-  logic [WIDEN_SUM_W-1:0] widen_sum;
+  // LEAF-SET COEFFICIENT
+  // The level-0 diagonal is saturated and squared a cycle ahead of the held set, from the first
+  // product register, so c0 and the job's r.diag[0] come from the same value.
+  logic signed [RS_W-1:0] diag_first;
+  logic signed [C0_W-1:0] diag_square;
+  logic signed [C0_W-1:0] diag_square_q;
+  logic [BIAS_W-1:0] bias_first;
 
-  always_comb begin
-    widen_pair = '0;
-    for (int offset = 0; offset < MAX_LAYERS / 2; offset++) begin
-      int level;
-      level = form_round ? MAX_LAYERS / 2 + offset : offset;
-      if (regularize_q && (level < int'(layers_q))) begin
-        widen_pair += WIDEN_SUM_W'(WIDEN_TERM_W'(bias_round_q[offset]) *
-                                   WIDEN_TERM_W'(max_energy_q[level]));
-      end
-    end
-  end
-
-  assign widen_sum = widen_pair_q + widen_pair;
+  assign diag_first  = (int'(layers_q) > 0) ? saturate_scaled(scale_q[0]) : '0;
+  assign diag_square = diag_first * diag_first;
+  assign bias_first  = (regularize_q && (int'(layers_q) > 0)) ? bias_round_d[0] : '0;
 
   always_ff @(posedge clk) begin
-    widen_pair_q <= widen_pair;
+    if (form_second) begin
+      diag_square_q <= diag_square;
+    end
     if (form_round) begin
-      widen_q <= (widen_sum > WIDEN_SUM_W'(PED_MAX)) ? PED_MAX : PED_W'(widen_sum);
+      c0_q <= diag_square_q - (C0_W'(bias_first) << C0_BIAS_SHIFT);
     end
   end
 
   assign group_r          = r_q;
   assign group_bias       = bias_q;
-  assign group_widen      = widen_q;
+  assign group_c0         = c0_q;
   assign group_clip       = group_clip_q;
   assign group_level_mods = group_level_mods_q;
   assign group_inv_noise  = group_inv_noise_q;

@@ -23,7 +23,7 @@ module tb_rotate;
     rs_tri_t r;
     logic [PED_W-1:0] clip;
     bias_vec_t bias;
-    logic [PED_W-1:0] widen;
+    logic signed [C0_W-1:0] c0;
     mod_e [MAX_LAYERS-1:0] level_mods;
   } vector_t;
 
@@ -142,7 +142,7 @@ module tb_rotate;
           entry.r,
           entry.clip,
           entry.bias,
-          entry.widen,
+          entry.c0,
           entry.level_mods
       );
       if (fields != 14 || keyword != "rot") $fatal(1, "unparsed vector line: %s", line);
@@ -330,7 +330,7 @@ module tb_rotate;
         expected.r = vector.r;
         expected.clip = vector.clip;
         expected.bias = vector.bias;
-        expected.widen = vector.widen;
+        expected.c0 = vector.c0;
         expected.inv_noise = vector.group.inv_noise;
         expected.perm = vector.group.perm;
         check(rot_disp_job_valid && !rot_egr_erase_valid, "job on R_k + 9");
@@ -347,7 +347,8 @@ module tb_rotate;
         check(rot_disp_job.r == expected.r, $sformatf("scaled R of vector %0d", re.vector));
         check(rot_disp_job.clip == expected.clip, "clip");
         check(rot_disp_job.bias == expected.bias, $sformatf("bias of vector %0d", re.vector));
-        check(rot_disp_job.widen == expected.widen, "widen");
+        check(rot_disp_job.c0 == expected.c0, $sformatf(
+              "c0 of vector %0d: %h, expected %h", re.vector, rot_disp_job.c0, expected.c0));
         check(rot_disp_job.inv_noise == expected.inv_noise && rot_disp_job.perm == expected.perm,
               "noise and permutation");
         check(!rot_regs_late_channel, "no late-channel pulse with a job");
