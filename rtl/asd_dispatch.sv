@@ -94,6 +94,7 @@ module asd_dispatch
   cycle_t next_slack;
   logic [BUDGET_W-1:0] next_limit;
   logic [BUDGET_W-1:0] next_time_limit;
+  logic [2:0] next_path;  // node visits down to the leaf set
   logic [6:0] next_need;
 
   assign head_free = !head_valid_q || head_leave;
@@ -111,10 +112,11 @@ module asd_dispatch
       next_time_limit = BUDGET_W'(next_slack[TIME_W-1:2]);
     end
 
+    next_path = (next_job.layers > 3'd2) ? next_job.layers - 3'd1 : 3'd1;
     if (next_cfg.search_mode == SEARCH_KBEST) begin
-      next_need = 7'(next_cfg.kbest_k * next_job.layers);
+      next_need = 7'(next_cfg.kbest_k * next_path);
     end else begin
-      next_need = 7'(next_job.layers);
+      next_need = 7'(next_path);
     end
 
     next_limit = (next_cfg.cap_nodes < next_time_limit) ? next_cfg.cap_nodes : next_time_limit;

@@ -43,6 +43,7 @@ module asd_dispatch_formal
 
   // CONFIGURATION, FIXED FOR THE RUN
   sym_cfg_t cfg_q;
+  logic [2:0] path;  // node visits down to the leaf set
   logic [6:0] need;
 
   always_ff @(posedge clk) begin
@@ -61,8 +62,8 @@ module asd_dispatch_formal
     end
   end
 
-  assign need = (cfg_q.search_mode == SEARCH_KBEST) ? 7'(cfg_q.kbest_k * cfg_q.layers) :
-      7'(cfg_q.layers);
+  assign path = (cfg_q.layers > 3'd2) ? cfg_q.layers - 3'd1 : 3'd1;
+  assign need = (cfg_q.search_mode == SEARCH_KBEST) ? 7'(cfg_q.kbest_k * path) : 7'(path);
 
   sym_entry_t [NUM_SYM_TAGS-1:0] table_entries;
 

@@ -43,11 +43,13 @@ module asd_dispatch_chk
   typedef logic signed [POOL_W+2:0] wide_t;
 
   wide_t plain_sum;
+  logic [2:0] head_path;
   logic [6:0] head_need;
   logic signed [TIME_W-1:0] head_slack;
 
   // Need and slack of the head for the turn on the next cycle
-  assign head_need  = head_kbest_mode ? 7'(head_kbest_q * head_layers) : 7'(head_layers);
+  assign head_path  = (head_layers > 3'd2) ? head_layers - 3'd1 : 3'd1;
+  assign head_need  = head_kbest_mode ? 7'(head_kbest_q * head_path) : 7'(head_path);
   assign head_slack = head_deadline - tim_now - cycle_t'(SEARCH_FIXED_LAT + 1);
 
   logic [NUM_CTX-1:0] free_before_q;

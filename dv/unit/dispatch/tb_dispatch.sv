@@ -332,7 +332,7 @@ module tb_dispatch;
   // consecutive cycles, so the prefetch must keep up with one dequeue per cycle. The expected
   // cycles follow from the dispatch rule alone.
   task automatic directed_burst();
-    localparam longint ERASE_CYCLE = 984;  // first t with (1000 - t - 9) >> 2 below 2 layers
+    localparam longint ERASE_CYCLE = 985;  // first t with (1000 - t - 12) >> 2 below one visit
     localparam longint BACKLOG = 300;
     logic [NUM_CTX-1:0] mask;
     longint cycle;
