@@ -163,6 +163,7 @@ module asd_timing_strobe
 
   // CONFIGURATION CHECKS
   logic fields_ok;
+  logic [2:0] path;  // node visits down to the leaf set
   logic [NEED_W-1:0] need;
   logic [COUNT_W-1:0] last_index;
 
@@ -179,8 +180,9 @@ module asd_timing_strobe
         && (pend_cfg_q.cap_nodes >= pend_cfg_q.floor_nodes)
         && (pend_cfg_q.llr_clip != '0)
         && (pend_lead_q >= LAT_W'(F_MIN));
+    path = (pend_cfg_q.layers > 3'd2) ? pend_cfg_q.layers - 3'd1 : 3'd1;
     need = (pend_cfg_q.search_mode == SEARCH_KBEST)
-        ? NEED_W'(pend_cfg_q.kbest_k * pend_cfg_q.layers) : NEED_W'(pend_cfg_q.layers);
+        ? NEED_W'(pend_cfg_q.kbest_k * path) : NEED_W'(path);
     last_index = pend_cfg_q.re_count - 1'b1;
   end
 

@@ -229,12 +229,18 @@ module tb_timing;
 
   // Each check reads only some fields of the record it is given.
   /* verilator lint_off UNUSEDSIGNAL */
+  function automatic longint floor_need(sym_cfg_t c);
+    longint path;
+    path = (c.layers > 3'd2) ? longint'(c.layers) - 1 : 1;
+    return (c.search_mode == SEARCH_KBEST) ? longint'(c.kbest_k) * path : path;
+  endfunction
+
   function automatic bit config_ok(sym_cfg_t c, longint lead);
     longint window;
     longint need;
     bit ok;
     window = longint'(c.latency) - lead;
-    need = (c.search_mode == SEARCH_KBEST) ? longint'(c.kbest_k) * c.layers : longint'(c.layers);
+    need = floor_need(c);
     ok = (c.layers >= 1 && c.layers <= 4) && (c.ports >= 2 && c.ports <= 8)
         && (4'(c.layers) <= c.ports) && (c.group_size != 2'd3)
         && (c.re_count >= 1 && c.re_count <= 3276) && (c.pacing >= 32'h0002_0000)
@@ -727,7 +733,8 @@ module tb_timing;
     c.ports = 4'(c.layers) + 4'($urandom % (9 - 32'(c.layers)));
     if (c.ports < 4'd2) c.ports = 4'd2;
     c.kbest_k = 4'(1 + $urandom % 8);
-    c.floor_nodes = 9'(32'(c.kbest_k) * 32'(c.layers) + $urandom % 8);
+    c.floor_nodes = 9'(floor_need(c) + longint'(below(8)));
+    if ($urandom % 20 == 0) c.floor_nodes = 9'(floor_need(c) - 1);
     if ($urandom % 20 == 0) c.llr_clip = 7'd0;
     return c;
   endfunction
@@ -789,6 +796,7 @@ module tb_timing;
   int refusals_before;
   int ignored_before;
   longint sweep_leads[4] = '{128, 64, 100, 300};
+  int floor_layers[3] = '{1, 2, 4};
   longint nr_spacing[14] = '{
       12054,
       11880,
@@ -1078,6 +1086,39 @@ module tb_timing;
     check(!symbols[first_symbol].ignored && symbols[first_symbol].egr_k == 20,
           "window of 58,554 accepted");
     check(symbols[first_symbol+1].ignored, "window of 58,555 ignored");
+
+    // Floor at the need of one, two and four layers in both modes, then one node below it
+    foreach (floor_layers[layer_index]) begin
+      for (int mode = 0; mode < 2; mode++) begin
+        for (int below_need = 0; below_need < 2; below_need++) begin
+          sym_cfg_t floor_cfg;
+          longint   need;
+          floor_cfg = default_cfg();
+          floor_cfg.layers = 3'(floor_layers[layer_index]);
+          floor_cfg.search_mode = (mode == 0) ? SEARCH_DF : SEARCH_KBEST;
+          floor_cfg.kbest_k = 4'd3;
+          floor_cfg.re_count = 13'd40;
+          need = (mode == 0) ? 1 : 3;
+          if (floor_layers[layer_index] > 2) need *= longint'(floor_layers[layer_index]) - 1;
+          floor_cfg.floor_nodes = 9'(need - longint'(below_need));
+          cfg <= floor_cfg;
+          bind_layers = floor_layers[layer_index];
+          @(posedge clk);
+          first_symbol = num_symbols;
+          strobe_at(cyc + 3, SLOT_W'(14), SYMIDX_W'(4 * layer_index + 2 * mode + below_need));
+          settle_bind();
+          wait_idle();
+          check(symbols[first_symbol].ignored == (below_need == 1), $sformatf(
+                "floor %0d with %0d layers in mode %0d",
+                floor_cfg.floor_nodes,
+                floor_layers[layer_index],
+                mode
+                ));
+        end
+      end
+    end
+    cfg <= default_cfg();
+    bind_layers = 4;
 
     // Random strobes, configurations, bind answers and aborts on a fixed seed
     if (!$value$plusargs("random=%d", random_strobes)) random_strobes = 40;
