@@ -889,8 +889,8 @@ bound checker, so it runs in the unit test and in every top-level test.
        and four cycles per node of its budget)
      - ``a_start_before_deadline``
    * - ``p_budget_covers_need``, ``p_budget_within_cap``
-     - a budget covers the layer count (times K in K-best) and stays
-       within CAP and TL
+     - a budget covers the job's need of the dispatch rule and stays within
+       CAP and TL
      - ``a_budget_covers_need``
    * - ``p_erase_only_late``
      - a job is erased only when TL is below its need

@@ -551,7 +551,7 @@ specification that write comes well before r:
      - R_k + 9 = r - (W - 17), at most r - 175
      - rotation timeline, W >= W_MIN = 192
    * - dispatcher erasure
-     - before D_k - SEARCH_FIXED_LAT, at most r - 146
+     - before D_k - SEARCH_FIXED_LAT, at most r - 149
      - queue bound of the dispatcher, D_k = O_k - E_TAIL
    * - LLR word
      - D_k + COLLECT_MAX + 4 = r - 4
@@ -776,7 +776,7 @@ writes a port-level run of the dispatcher with ``NUM_PE`` = 2 (eight
 contexts), so contexts are scarce. The search array is replaced by a
 stand-in. A job carries its own node count n (the visits its search would
 take without a limit). A start on cycle t with budget B visits
-min(n, B) nodes, and its result is ready on cycle t + 4 min(n, B) + 9. The
+min(n, B) nodes, and its result is ready on cycle t + 4 min(n, B) + 12. The
 stand-in hands over at most one result per cycle, the earliest ready first
 and the lowest context index among equals, and a context shows free again
 from the cycle after its result is handed over. Cycle numbers equal
