@@ -150,8 +150,8 @@ architecture, in cells besides the RAM macros.
 | `asd_chan_store` | +0.38 ns | 27,610 and 54 RAM macros | |
 | `asd_qr_diag` (diagonal cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.70 ns | 21,236 | |
 | `asd_qr_rot` (24-bit R rotation cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.64 ns | 28,364 | |
-| `asd_rotate` | +0.80 ns | 79,424 | 100,000 |
-| `asd_dispatch` | +0.29 ns | 30,968 and 48 RAM macros | |
+| `asd_rotate` | +0.83 ns | 79,665 | 100,000 |
+| `asd_dispatch` | +0.34 ns | 31,489 and 48 RAM macros | |
 | `asd_pe` (one PE, with K-best) | +0.54 ns | 118,908 and 4 RAM macros (missed) | 80,000 |
 | `asd_pe_array` at `NUM_PE` = 24 with port shells for the PEs (`syn/shell/asd_pe_array.f`) | +1.72 ns | 121,423, of which about 22,500 outside the 24 shells | |
 | `asd_llr` | +0.68 ns | 77,206 | 80,000 |
