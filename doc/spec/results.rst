@@ -776,8 +776,7 @@ writes a port-level run of the dispatcher with ``NUM_PE`` = 2 (eight
 contexts), so contexts are scarce. The search array is replaced by a
 stand-in. A job carries its own node count n (the visits its search would
 take without a limit). A start on cycle t with budget B visits
-min(n, B) nodes, and its result is ready on cycle t + 4 min(n, B) +
-SEARCH_FIXED_LAT. The
+min(n, B) nodes, and its result is ready on cycle t + 4 min(n, B) + 12. The
 stand-in hands over at most one result per cycle, the earliest ready first
 and the lowest context index among equals, and a context shows free again
 from the cycle after its result is handed over. Cycle numbers equal
