@@ -1,0 +1,5 @@
+rtl/asd_pkg.sv
+rtl/asd_pe_pkg.sv
+rtl/asd_pe_leafset.sv
+rtl/asd_pe_leaf.sv
+dv/unit/pe_leaf/tb_pe_leaf.sv

@@ -1,0 +1,436 @@
+// Leaf set of a level-1 visit, resolved against the lambda_ML of its context.
+module asd_pe_leafset
+  import asd_pkg::*;
+  import asd_pe_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [CTX_PER_PE-1:0] kill_ctx,
+
+    // VISIT FROM S4
+    input logic        leafset_valid,
+    input leafset_in_t leafset,
+
+    // LAMBDA_ML READ IN L3
+    output logic        [CTX_LOCAL_W-1:0] state_ctx,
+    input  logic signed [      MET_W-1:0] state_lambda_ml,
+
+    // RESOLVED SET TO THE MERGE
+    output logic           resolved_valid,
+    output leafset_merge_t resolved
+);
+
+  localparam int U_W = RS_W + B_W;  // R_00 times b, LSB 2^-24
+  localparam int MAX_H = 14;
+  localparam int NUM_H = 2 * MAX_H + 1;  // tests u >= c*h for h = -14 .. 14
+  localparam int MULTIPLE_W = C0_W + 4;
+  localparam int TEST_W = U_W + 1;
+  localparam int SQUARE_W = 2 * B_W - 1;
+  localparam int OFFSET_W = BIAS_SUM_W + 2;  // PED less bias sum
+  localparam int COST_W = U_W + 7;  // c v^2 - 2 u v
+  localparam int TOTAL_W = 54;  // sums of costs, LSB 2^-24
+  localparam int REL_W = TOTAL_W - 8;  // the same at the metric LSB
+  localparam int NUM_POINTS = 5;  // best point, then the flip point of each label bit
+  localparam logic signed [RADIUS_W-1:0] PED_LIMIT = RADIUS_W'({1'b0, PED_MAX});
+
+  // Fields carried past L1
+  typedef struct packed {
+    logic [CTX_LOCAL_W-1:0] ctx;
+    logic signed [C0_W-1:0] c0;
+    logic signed [MET_W-1:0] radius;
+    logic [MAX_LAYERS-1:0][1:0][3:0] labels;
+    mod_e [MAX_LAYERS-1:0] level_mods;
+    logic [MAX_BITS-1:0] used;
+    logic [PED_W-1:0] clip;
+  } carried_t;
+
+  // LABEL BIT AND CHOICES
+  function automatic logic label_bit(logic [3:0] n, int bits, int j);
+    logic [3:0] gray;
+    gray = n ^ (n >> 1);
+    return gray[bits-1-j];
+  endfunction
+
+  // Position h + MAX_H of the test vector holds u >= c*h
+  function automatic logic [3:0] best_point(logic [NUM_H-1:0] above, logic positive, int bits);
+    int points;
+    logic [4:0] count;
+    points = 1 << bits;
+    count  = '0;
+    for (int t = -MAX_H; t <= MAX_H; t += 2) begin
+      if (t >= 2 - points && t <= points - 2) begin
+        count = count + 5'(above[t+MAX_H]);
+      end
+    end
+    if (!positive) begin
+      return above[MAX_H] ? 4'(points - 1) : 4'd0;
+    end
+    return count[3:0];
+  endfunction
+
+  function automatic logic [3:0] flip_point(logic [NUM_H-1:0] above, logic positive, int bits,
+                                            logic [3:0] best, int j);
+    int points;
+    int low;
+    int high;
+    logic best_bit;
+    points = 1 << bits;
+    low = -1;
+    high = -1;
+    best_bit = label_bit(best, bits, j);
+    for (int n = 0; n < 16; n++) begin
+      if (n < points && label_bit(4'(n), bits, j) != best_bit) begin
+        if (positive) begin
+          if (n < int'(best)) low = n;
+          if (n > int'(best) && high < 0) high = n;
+        end else begin
+          if (low < 0) low = n;
+          high = n;
+        end
+      end
+    end
+    if (low < 0) return 4'(high);
+    if (high < 0 || high == low) return 4'(low);
+    return above[low+high-(points-1)+MAX_H] ? 4'(high) : 4'(low);
+  endfunction
+
+  function automatic logic signed [RADIUS_W-1:0] minimum3(logic signed [REL_W-1:0] first,
+                                                         logic signed [REL_W-1:0] second,
+                                                         logic signed [REL_W-1:0] third);
+    logic first_second;
+    logic first_third;
+    logic second_third;
+    first_second = first <= second;
+    first_third  = first <= third;
+    second_third = second <= third;
+    if (first_second && first_third) return RADIUS_W'(first);
+    if (second_third) return RADIUS_W'(second);
+    return RADIUS_W'(third);
+  endfunction
+
+  // L1 INPUT REGISTER
+  logic l1_valid_q;
+  leafset_in_t l1_set_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l1_valid_q <= 1'b0;
+    end else begin
+      l1_valid_q <= leafset_valid && !kill_ctx[leafset.ctx];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (leafset_valid) begin
+      l1_set_q <= leafset;
+    end
+  end
+
+  // L1 PRODUCTS
+  logic signed [U_W-1:0] l1_u[2];
+  logic [SQUARE_W-1:0] l1_square[2];
+  logic signed [MULTIPLE_W-1:0] l1_multiple[MAX_H];  // c*(k+1)
+  logic signed [OFFSET_W-1:0] l1_offset;
+
+  assign l1_u[0] = U_W'(l1_set_q.r00 * l1_set_q.b0.i);
+  assign l1_u[1] = U_W'(l1_set_q.r00 * l1_set_q.b0.q);
+  assign l1_square[0] = SQUARE_W'(l1_set_q.b0.i * l1_set_q.b0.i);
+  assign l1_square[1] = SQUARE_W'(l1_set_q.b0.q * l1_set_q.b0.q);
+  assign l1_offset = $signed(OFFSET_W'(l1_set_q.ped)) - $signed(OFFSET_W'(l1_set_q.bias_sum));
+
+  always_comb begin
+    for (int k = 0; k < MAX_H; k++) begin
+      l1_multiple[k] = MULTIPLE_W'(l1_set_q.c0) * $signed(MULTIPLE_W'(k + 1));
+    end
+  end
+
+  logic l2_valid_q;
+  carried_t l2_set_q;
+  logic signed [U_W-1:0] l2_u_q[2];
+  logic [SQUARE_W-1:0] l2_square_q[2];
+  logic signed [MULTIPLE_W-1:0] l2_multiple_q[MAX_H];
+  logic signed [OFFSET_W-1:0] l2_offset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l2_valid_q <= 1'b0;
+    end else begin
+      l2_valid_q <= l1_valid_q && !kill_ctx[l1_set_q.ctx];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (l1_valid_q) begin
+      l2_set_q.ctx <= l1_set_q.ctx;
+      l2_set_q.c0 <= l1_set_q.c0;
+      l2_set_q.radius <= l1_set_q.radius;
+      l2_set_q.labels <= l1_set_q.labels;
+      l2_set_q.level_mods <= l1_set_q.level_mods;
+      l2_set_q.used <= l1_set_q.used;
+      l2_set_q.clip <= l1_set_q.clip;
+      l2_u_q <= l1_u;
+      l2_square_q <= l1_square;
+      l2_multiple_q <= l1_multiple;
+      l2_offset_q <= l1_offset;
+    end
+  end
+
+  // L2 BOUNDARY TESTS
+  // Negative h is tested as u + c*|h| >= 0, so only the positive multiples are held.
+  logic [1:0][NUM_H-1:0] l2_above;
+  logic l2_positive;
+  int l2_bits;
+
+  assign l2_positive = l2_set_q.c0 > 0;
+  assign l2_bits = int'(bits_per_axis(l2_set_q.level_mods[0]));
+
+  always_comb begin
+    for (int a = 0; a < 2; a++) begin
+      for (int h = -MAX_H; h <= MAX_H; h++) begin
+        if (h > 0) begin
+          l2_above[a][h+MAX_H] = TEST_W'(l2_u_q[a]) >= TEST_W'(l2_multiple_q[h-1]);
+        end else if (h < 0) begin
+          l2_above[a][h+MAX_H] = TEST_W'(l2_u_q[a]) + TEST_W'(l2_multiple_q[-h-1]) >= 0;
+        end else begin
+          l2_above[a][h+MAX_H] = l2_u_q[a] >= 0;
+        end
+      end
+    end
+  end
+
+  // L2 BEST AND FLIP POINTS
+  logic [1:0][NUM_POINTS-1:0][3:0] l2_point;
+
+  always_comb begin
+    for (int a = 0; a < 2; a++) begin
+      l2_point[a][0] = best_point(l2_above[a], l2_positive, l2_bits);
+      for (int j = 0; j < 4; j++) begin
+        if (j < l2_bits) begin
+          l2_point[a][j+1] = flip_point(l2_above[a], l2_positive, l2_bits, l2_point[a][0], j);
+        end else begin
+          l2_point[a][j+1] = l2_point[a][0];
+        end
+      end
+    end
+  end
+
+  // L2 COMMON TERM
+  // b_re^2 + b_im^2 + 256 (PED - bias sum) + 128, the part of every sum that no point changes
+  logic signed [TOTAL_W-1:0] l2_common;
+
+  assign l2_common = TOTAL_W'(l2_square_q[0]) + TOTAL_W'(l2_square_q[1]) +
+      (TOTAL_W'(l2_offset_q) <<< 8) + TOTAL_W'(128);
+
+  logic l3_valid_q;
+  carried_t l3_set_q;
+  logic signed [U_W-1:0] l3_u_q[2];
+  logic [1:0][NUM_POINTS-1:0][3:0] l3_point_q;
+  logic signed [TOTAL_W-1:0] l3_common_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l3_valid_q <= 1'b0;
+    end else begin
+      l3_valid_q <= l2_valid_q && !kill_ctx[l2_set_q.ctx];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (l2_valid_q) begin
+      l3_set_q <= l2_set_q;
+      l3_u_q <= l2_u_q;
+      l3_point_q <= l2_point;
+      l3_common_q <= l2_common;
+    end
+  end
+
+  // L3 POINT COSTS
+  // G(n) = c v^2 - 2 u v, the cost F(n) less b^2
+  logic signed [COST_W-1:0] l3_cost[2][NUM_POINTS];
+  int l3_points;
+
+  assign l3_points = 1 << bits_per_axis(l3_set_q.level_mods[0]);
+
+  always_comb begin
+    for (int a = 0; a < 2; a++) begin
+      for (int p = 0; p < NUM_POINTS; p++) begin
+        logic signed [5:0] value;
+        logic [7:0] value_square;
+        value = 6'(2 * int'(l3_point_q[a][p]) - (l3_points - 1));
+        value_square = 8'(value * value);
+        l3_cost[a][p] = COST_W'(l3_set_q.c0) * $signed(COST_W'({1'b0, value_square})) -
+            ((COST_W'(l3_u_q[a]) * COST_W'(value)) <<< 1);
+      end
+    end
+  end
+
+  // L3 TERMS AGAINST LAMBDA_ML AND THE RADIUS
+  // The sums of L4 carry lambda_ML and the radius at the LSB 2^-24 so that each
+  // comparison is the sign of one sum, with the same floor as the metric.
+  logic signed [MET_W-1:0] l3_lambda_ml;
+  logic signed [TOTAL_W-1:0] l3_ml_scaled;
+  logic signed [TOTAL_W-1:0] l3_relative;
+  logic signed [TOTAL_W-1:0] l3_relative_clip;
+  logic signed [TOTAL_W-1:0] l3_negated;
+  logic signed [TOTAL_W-1:0] l3_radius_term;
+  logic signed [RADIUS_W-1:0] l3_max_less_ml;
+  logic [MAX_LAYERS-1:0][1:0][3:0] l3_labels;
+
+  assign state_ctx = l3_set_q.ctx;
+  assign l3_lambda_ml = state_lambda_ml;
+  assign l3_ml_scaled = TOTAL_W'(l3_lambda_ml) <<< 8;
+  assign l3_relative = l3_common_q - l3_ml_scaled;
+  assign l3_relative_clip = l3_relative + (TOTAL_W'({1'b0, l3_set_q.clip}) <<< 8);
+  assign l3_negated = l3_ml_scaled + TOTAL_W'(255) - l3_common_q;
+  assign l3_radius_term = l3_common_q - ((TOTAL_W'(l3_set_q.radius) + TOTAL_W'(1)) <<< 8);
+  assign l3_max_less_ml = PED_LIMIT - RADIUS_W'(l3_lambda_ml);
+
+  always_comb begin
+    l3_labels = l3_set_q.labels;
+    l3_labels[0][0] = to_gray(l3_point_q[0][0]);
+    l3_labels[0][1] = to_gray(l3_point_q[1][0]);
+  end
+
+  logic l4_valid_q;
+  logic [CTX_LOCAL_W-1:0] l4_ctx_q;
+  mod_e [MAX_LAYERS-1:0] l4_level_mods_q;
+  logic [MAX_BITS-1:0] l4_used_q;
+  logic [PED_W-1:0] l4_clip_q;
+  logic [MAX_LAYERS-1:0][1:0][3:0] l4_labels_q;
+  logic signed [COST_W-1:0] l4_cost_q[2][NUM_POINTS];
+  logic signed [TOTAL_W-1:0] l4_common_q;
+  logic signed [TOTAL_W-1:0] l4_relative_q;
+  logic signed [TOTAL_W-1:0] l4_relative_clip_q;
+  logic signed [TOTAL_W-1:0] l4_negated_q;
+  logic signed [TOTAL_W-1:0] l4_radius_term_q;
+  logic signed [MET_W-1:0] l4_lambda_ml_q;
+  logic signed [RADIUS_W-1:0] l4_max_less_ml_q;
+  logic l4_radius_covers_q;  // radius at or above PED_MAX
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l4_valid_q <= 1'b0;
+    end else begin
+      l4_valid_q <= l3_valid_q && !kill_ctx[l3_set_q.ctx];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (l3_valid_q) begin
+      l4_ctx_q <= l3_set_q.ctx;
+      l4_level_mods_q <= l3_set_q.level_mods;
+      l4_used_q <= l3_set_q.used;
+      l4_clip_q <= l3_set_q.clip;
+      l4_labels_q <= l3_labels;
+      l4_cost_q <= l3_cost;
+      l4_common_q <= l3_common_q;
+      l4_relative_q <= l3_relative;
+      l4_relative_clip_q <= l3_relative_clip;
+      l4_negated_q <= l3_negated;
+      l4_radius_term_q <= l3_radius_term;
+      l4_lambda_ml_q <= l3_lambda_ml;
+      l4_max_less_ml_q <= l3_max_less_ml;
+      l4_radius_covers_q <= RADIUS_W'(l3_set_q.radius) >= PED_LIMIT;
+    end
+  end
+
+  // L4 METRIC SUMS
+  // Best leaf from both best points, flip k = 4a + j from the flip point of axis a and the
+  // best point of the other axis. Each sum is floored to the metric LSB.
+  logic signed [TOTAL_W-1:0] l4_best_absolute;
+  logic signed [TOTAL_W-1:0] l4_best_relative;
+  logic signed [TOTAL_W-1:0] l4_best_relative_clip;
+  logic signed [TOTAL_W-1:0] l4_best_negated;
+  logic signed [TOTAL_W-1:0] l4_best_radius;
+  logic signed [TOTAL_W-1:0] l4_flip_relative[8];
+  logic signed [TOTAL_W-1:0] l4_flip_radius[8];
+
+  assign l4_best_absolute = l4_common_q + TOTAL_W'(l4_cost_q[0][0]) + TOTAL_W'(l4_cost_q[1][0]);
+  assign l4_best_relative = l4_relative_q + TOTAL_W'(l4_cost_q[0][0]) +
+      TOTAL_W'(l4_cost_q[1][0]);
+  assign l4_best_relative_clip = l4_relative_clip_q + TOTAL_W'(l4_cost_q[0][0]) +
+      TOTAL_W'(l4_cost_q[1][0]);
+  assign l4_best_negated = l4_negated_q - TOTAL_W'(l4_cost_q[0][0]) - TOTAL_W'(l4_cost_q[1][0]);
+  assign l4_best_radius = l4_radius_term_q + TOTAL_W'(l4_cost_q[0][0]) +
+      TOTAL_W'(l4_cost_q[1][0]);
+
+  always_comb begin
+    for (int a = 0; a < 2; a++) begin
+      for (int j = 0; j < 4; j++) begin
+        l4_flip_relative[4*a+j] = l4_relative_q + TOTAL_W'(l4_cost_q[a][j+1]) +
+            TOTAL_W'(l4_cost_q[1-a][0]);
+        l4_flip_radius[4*a+j] = l4_radius_term_q + TOTAL_W'(l4_cost_q[a][j+1]) +
+            TOTAL_W'(l4_cost_q[1-a][0]);
+      end
+    end
+  end
+
+  // L4 MERGE TERMS
+  // With x the best sum and M the old lambda_ML, lambda* = min(PED_MAX, x) and every
+  // relative value is a minimum of the floored sums, which keeps PED_MAX in each of them.
+  logic signed [REL_W-1:0] l4_best;
+  logic signed [REL_W-1:0] l4_best_less_ml;
+  logic signed [REL_W-1:0] l4_best_less_ml_clip;
+  logic signed [REL_W-1:0] l4_ml_less_best;
+  logic signed [REL_W-1:0] l4_max_less_ml;
+  logic signed [REL_W-1:0] l4_max_less_ml_clip;
+  logic signed [REL_W-1:0] l4_ml_less_max;
+  logic signed [REL_W-1:0] l4_clip;
+  logic signed [MET_W-1:0] l4_lambda;
+  logic l4_accept;
+  leafset_merge_t l4_resolved;
+
+  assign l4_best = REL_W'(l4_best_absolute >>> 8);
+  assign l4_best_less_ml = REL_W'(l4_best_relative >>> 8);
+  assign l4_best_less_ml_clip = REL_W'(l4_best_relative_clip >>> 8);
+  assign l4_ml_less_best = REL_W'(l4_best_negated >>> 8);
+  assign l4_max_less_ml = REL_W'(l4_max_less_ml_q);
+  assign l4_max_less_ml_clip = l4_max_less_ml + REL_W'({1'b0, l4_clip_q});
+  assign l4_ml_less_max = -l4_max_less_ml;
+  assign l4_clip = REL_W'({1'b0, l4_clip_q});
+  assign l4_lambda = (l4_best > $signed(REL_W'({1'b0, PED_MAX}))) ? MET_W'({1'b0, PED_MAX}) :
+      MET_W'(l4_best);
+  assign l4_accept = (l4_best_radius < 0) || l4_radius_covers_q;
+
+  always_comb begin
+    l4_resolved.ctx = l4_ctx_q;
+    l4_resolved.labels = l4_labels_q;
+    l4_resolved.level_mods = l4_level_mods_q;
+    l4_resolved.used = l4_used_q;
+    l4_resolved.clip = l4_clip_q;
+    l4_resolved.new_ml = (l4_max_less_ml < 0) || (l4_best_less_ml < 0);
+    l4_resolved.lambda_ml = l4_resolved.new_ml ? l4_lambda : l4_lambda_ml_q;
+    l4_resolved.shift = (l4_ml_less_best > l4_ml_less_max) ? RADIUS_W'(l4_ml_less_best) :
+        RADIUS_W'(l4_ml_less_max);
+    l4_resolved.replace_threshold = (l4_best_less_ml_clip < l4_max_less_ml_clip) ?
+        RADIUS_W'(l4_best_less_ml_clip) : RADIUS_W'(l4_max_less_ml_clip);
+    l4_resolved.keep_cap = PED_W'(minimum3(l4_max_less_ml, l4_best_less_ml, l4_clip));
+    for (int k = 0; k < 8; k++) begin
+      logic signed [REL_W-1:0] flip_less_ml;
+      flip_less_ml = REL_W'(l4_flip_relative[k] >>> 8);
+      l4_resolved.replace_threshold_flip[k] = minimum3(
+          l4_max_less_ml, flip_less_ml, l4_best_less_ml_clip
+      );
+      l4_resolved.keep_cap_flip[k] = PED_W'(minimum3(l4_max_less_ml, flip_less_ml, l4_clip));
+      l4_resolved.flip_over[k] = (l4_flip_radius[k] >= 0) && !l4_radius_covers_q;
+    end
+  end
+
+  // L4 OUTPUT REGISTER
+  // A set whose best leaf is above the radius is dropped here.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resolved_valid <= 1'b0;
+    end else begin
+      resolved_valid <= l4_valid_q && l4_accept && !kill_ctx[l4_ctx_q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (l4_valid_q) begin
+      resolved <= l4_resolved;
+    end
+  end
+
+endmodule

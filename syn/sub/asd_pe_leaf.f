@@ -1,0 +1,4 @@
+rtl/asd_pkg.sv
+rtl/asd_pe_pkg.sv
+rtl/asd_pe_leafset.sv
+rtl/asd_pe_leaf.sv
