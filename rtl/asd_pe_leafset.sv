@@ -71,9 +71,9 @@ module asd_pe_leafset
 
   function automatic logic [3:0] flip_point(logic [NUM_H-1:0] above, logic positive, int bits,
                                             logic [3:0] best, int j);
-    int points;
-    int low;
-    int high;
+    int   points;
+    int   low;
+    int   high;
     logic best_bit;
     points = 1 << bits;
     low = -1;
@@ -96,8 +96,8 @@ module asd_pe_leafset
   endfunction
 
   function automatic logic signed [RADIUS_W-1:0] minimum3(logic signed [REL_W-1:0] first,
-                                                         logic signed [REL_W-1:0] second,
-                                                         logic signed [REL_W-1:0] third);
+                                                          logic signed [REL_W-1:0] second,
+                                                          logic signed [REL_W-1:0] third);
     logic first_second;
     logic first_third;
     logic second_third;
@@ -347,13 +347,11 @@ module asd_pe_leafset
   logic signed [TOTAL_W-1:0] l4_flip_radius[8];
 
   assign l4_best_absolute = l4_common_q + TOTAL_W'(l4_cost_q[0][0]) + TOTAL_W'(l4_cost_q[1][0]);
-  assign l4_best_relative = l4_relative_q + TOTAL_W'(l4_cost_q[0][0]) +
-      TOTAL_W'(l4_cost_q[1][0]);
+  assign l4_best_relative = l4_relative_q + TOTAL_W'(l4_cost_q[0][0]) + TOTAL_W'(l4_cost_q[1][0]);
   assign l4_best_relative_clip = l4_relative_clip_q + TOTAL_W'(l4_cost_q[0][0]) +
       TOTAL_W'(l4_cost_q[1][0]);
   assign l4_best_negated = l4_negated_q - TOTAL_W'(l4_cost_q[0][0]) - TOTAL_W'(l4_cost_q[1][0]);
-  assign l4_best_radius = l4_radius_term_q + TOTAL_W'(l4_cost_q[0][0]) +
-      TOTAL_W'(l4_cost_q[1][0]);
+  assign l4_best_radius = l4_radius_term_q + TOTAL_W'(l4_cost_q[0][0]) + TOTAL_W'(l4_cost_q[1][0]);
 
   always_comb begin
     for (int a = 0; a < 2; a++) begin
@@ -389,8 +387,9 @@ module asd_pe_leafset
   assign l4_max_less_ml_clip = l4_max_less_ml + REL_W'({1'b0, l4_clip_q});
   assign l4_ml_less_max = -l4_max_less_ml;
   assign l4_clip = REL_W'({1'b0, l4_clip_q});
-  assign l4_lambda = (l4_best > $signed(REL_W'({1'b0, PED_MAX}))) ? MET_W'({1'b0, PED_MAX}) :
-      MET_W'(l4_best);
+  assign l4_lambda = (l4_best > $signed(
+      REL_W'({1'b0, PED_MAX})
+  )) ? MET_W'({1'b0, PED_MAX}) : MET_W'(l4_best);
   assign l4_accept = (l4_best_radius < 0) || l4_radius_covers_q;
 
   always_comb begin
@@ -409,9 +408,8 @@ module asd_pe_leafset
     for (int k = 0; k < 8; k++) begin
       logic signed [REL_W-1:0] flip_less_ml;
       flip_less_ml = REL_W'(l4_flip_relative[k] >>> 8);
-      l4_resolved.replace_threshold_flip[k] = minimum3(
-          l4_max_less_ml, flip_less_ml, l4_best_less_ml_clip
-      );
+      l4_resolved.replace_threshold_flip[k] =
+          minimum3(l4_max_less_ml, flip_less_ml, l4_best_less_ml_clip);
       l4_resolved.keep_cap_flip[k] = PED_W'(minimum3(l4_max_less_ml, flip_less_ml, l4_clip));
       l4_resolved.flip_over[k] = (l4_flip_radius[k] >= 0) && !l4_radius_covers_q;
     end

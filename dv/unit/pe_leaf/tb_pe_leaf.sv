@@ -138,10 +138,9 @@ module tb_pe_leaf;
     if (!entry.radius_check) return;
     checks++;
     if (!radius_matches(entry, 1'b0) && !radius_matches(entry, 1'b1)) begin
-      $error("cycle %0d context %0d: radius side x_ml %h layer_max %h open %h, expected %h %h %h or %h %h %h",
-             cycle, entry.radius_ctx, radius_x_ml, radius_layer_max, radius_open, entry.x_ml[0],
-             entry.layer_max[0], entry.open[0], entry.x_ml[1], entry.layer_max[1],
-             entry.open[1]);
+      $error("cycle %0d context %0d: radius side %h %h %h, expected %h %h %h or %h %h %h", cycle,
+             entry.radius_ctx, radius_x_ml, radius_layer_max, radius_open, entry.x_ml[0],
+             entry.layer_max[0], entry.open[0], entry.x_ml[1], entry.layer_max[1], entry.open[1]);
       errors++;
     end
   endtask
@@ -157,15 +156,15 @@ module tb_pe_leaf;
     end
     for (int l = 0; l < MAX_LAYERS; l++) begin
       if (entry.result_levels[l] && result_x_ml[l] !== entry.result_x_ml[l]) begin
-        $error("cycle %0d context %0d: x_ml of level %0d %h, expected %h", cycle,
-               entry.result_ctx, l, result_x_ml[l], entry.result_x_ml[l]);
+        $error("cycle %0d context %0d: x_ml of level %0d %h, expected %h", cycle, entry.result_ctx,
+               l, result_x_ml[l], entry.result_x_ml[l]);
         errors++;
       end
     end
     for (int b = 0; b < MAX_BITS; b++) begin
       if (entry.result_bits[b] && result_diff[b] !== entry.result_diff[b]) begin
-        $error("cycle %0d context %0d: diff of bit %0d %h, expected %h", cycle,
-               entry.result_ctx, b, result_diff[b], entry.result_diff[b]);
+        $error("cycle %0d context %0d: diff of bit %0d %h, expected %h", cycle, entry.result_ctx,
+               b, result_diff[b], entry.result_diff[b]);
         errors++;
       end
     end
