@@ -28,7 +28,8 @@ module asd_pe
 
   localparam int NUM_LOWER = MAX_LAYERS - 1;
   localparam int INC_W = PED_W + 1;
-  localparam logic signed [RADIUS_W-1:0] RADIUS_OPEN = RADIUS_W'(PED_MAX);
+  localparam logic signed [BOUND_W-1:0] BOUND_OPEN = BOUND_W'(PED_MAX);
+  localparam int BIT_W = $clog2(MAX_BITS);
   localparam int KBEST_INDEX_W = $clog2(KBEST_MAX);
   localparam int KBEST_COUNT_W = $clog2(KBEST_MAX + 1);
   localparam int NODE_ADDR_W = CTX_LOCAL_W + 1 + KBEST_INDEX_W;  // context, list, slot
@@ -38,6 +39,9 @@ module asd_pe
   logic [CTX_PER_PE-1:0] ctx_done;
   logic s1_searching;
   logic s1_first;
+  logic s1_path;
+  logic s1_flip;
+  logic [2:0] s1_path_axis_bit;
   label_t s1_child_re;
   label_t s1_child_im;
   logic [NODE_W-1:0] s4_nodes;
@@ -67,6 +71,10 @@ module asd_pe
   loop_job_t s1_job;
   job_head_t heads[CTX_PER_PE];
 
+  logic [CTX_LOCAL_W-1:0] s4_ctx_q;
+  logic signed [RS_W-1:0] s4_r00;
+  logic signed [C0_W-1:0] s4_c0;
+
   asd_pe_job_store u_job_store (
       .clk(clk),
       .write_valid(start_accept),
@@ -74,7 +82,10 @@ module asd_pe
       .write_data(start),
       .read_ctx(phase),
       .s1_job(s1_job),
-      .heads(heads)
+      .heads(heads),
+      .leaf_ctx(s4_ctx_q),
+      .leaf_r00(s4_r00),
+      .leaf_c0(s4_c0)
   );
 
   // KILL
@@ -116,7 +127,6 @@ module asd_pe
 
   // K-BEST LISTS
   logic [CTX_LOCAL_W-1:0] s3_ctx_q;
-  logic [CTX_LOCAL_W-1:0] s4_ctx_q;
   visit_job_t s3_job_q;
   visit_job_t s4_job_q;
   logic s3_cand_full;
@@ -130,6 +140,11 @@ module asd_pe
   logic [KBEST_INDEX_W-1:0] kbest_insert_slot;
   logic [KBEST_INDEX_W-1:0] kbest_head_slot;
   logic kbest_swap;
+  logic [LEVEL_W-1:0] kbest_base_level;
+  logic kbest_base_list;
+  logic [KBEST_INDEX_W-1:0] kbest_base_slot;
+  logic kbest_path_list;
+  logic [KBEST_INDEX_W-1:0] kbest_path_slot;
 
   asd_pe_kbest u_kbest (
       .clk(clk),
@@ -151,7 +166,14 @@ module asd_pe
       .insert_ped(s4_ped),
       .insert_slot(kbest_insert_slot),
       .head_slot(kbest_head_slot),
-      .swap_valid(kbest_swap)
+      .swap_valid(kbest_swap),
+      .swap_level(s4_level_q),
+      .base_level(kbest_base_level),
+      .base_list(kbest_base_list),
+      .base_slot(kbest_base_slot),
+      .top_level(LEVEL_W'(s4_job_q.layers - 3'd1)),
+      .path_list(kbest_path_list),
+      .path_slot(kbest_path_slot)
   );
 
   // S1 SLICE OR NEXT CHILD
@@ -211,10 +233,45 @@ module asd_pe
       .step_up(s1_up_im)
   );
 
+  // Symbol of the visit. A completion path starts with the flip child of its
+  // bit, the other axis at the sliced point.
+  logic s1_flip_im;
+  label_t s1_sym_re;
+  label_t s1_sym_im;
+
+  assign s1_flip_im = s1_path_axis_bit[2];
+
+  always_comb begin
+    if (s1_flip) begin
+      s1_sym_re = s1_flip_im ? s1_slice_re : flip_label(
+          s1_slice_re, s1_up_re, s1_mod, s1_path_axis_bit[1:0]
+      );
+      s1_sym_im = !s1_flip_im ? s1_slice_im : flip_label(
+          s1_slice_im, s1_up_im, s1_mod, s1_path_axis_bit[1:0]
+      );
+    end else if (s1_first) begin
+      s1_sym_re = s1_slice_re;
+      s1_sym_im = s1_slice_im;
+    end else begin
+      s1_sym_re = s1_child_re;
+      s1_sym_im = s1_child_im;
+    end
+  end
+
+  // Bias parts of the two bounds, B_p + W(i + 1) and B_p + W(i)
+  logic [BIAS_SUM_W+1:0] s1_sibling_base;
+  logic [BIAS_SUM_W+1:0] s1_own_base;
+
+  assign s1_sibling_base = (BIAS_SUM_W + 2)'(s1_parent.bias_sum) +
+      (BIAS_SUM_W + 2)'(s1_job.bias_below[3'(s1_level)+3'd1]);
+  assign s1_own_base = (BIAS_SUM_W + 2)'(s1_parent.bias_sum) +
+      (BIAS_SUM_W + 2)'(s1_job.bias_below[3'(s1_level)]);
+
   logic s2_valid_q;
   logic [CTX_LOCAL_W-1:0] s2_ctx_q;
   logic [LEVEL_W-1:0] s2_level_q;
   logic s2_first_q;
+  logic s2_path_q;
   label_t s2_sym_re_q;
   label_t s2_sym_im_q;
   logic s2_up_re_q;
@@ -225,7 +282,8 @@ module asd_pe
   rs_cplx_t s2_coefficient_q[NUM_LOWER];
   node_t s2_parent_q;
   logic [BIAS_W-1:0] s2_bias_q;
-  logic [PED_W-1:0] s2_widen_q;
+  logic [BIAS_SUM_W+1:0] s2_sibling_base_q;
+  logic [BIAS_SUM_W+1:0] s2_own_base_q;
   visit_job_t s2_job_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -241,8 +299,9 @@ module asd_pe
       s2_ctx_q <= s1_ctx;
       s2_level_q <= s1_level;
       s2_first_q <= s1_first;
-      s2_sym_re_q <= s1_first ? s1_slice_re : s1_child_re;
-      s2_sym_im_q <= s1_first ? s1_slice_im : s1_child_im;
+      s2_path_q <= s1_path;
+      s2_sym_re_q <= s1_sym_re;
+      s2_sym_im_q <= s1_sym_im;
       s2_up_re_q <= s1_up_re;
       s2_up_im_q <= s1_up_im;
     end
@@ -258,7 +317,8 @@ module asd_pe
     end
     s2_parent_q <= s1_parent;
     s2_bias_q <= s1_job.bias[s1_level];
-    s2_widen_q <= s1_job.widen;
+    s2_sibling_base_q <= s1_sibling_base;
+    s2_own_base_q <= s1_own_base;
     s2_job_q <= s1_job.visit;
   end
 
@@ -285,6 +345,15 @@ module asd_pe
       .norm(s2_norm)
   );
 
+  // Bias of the child, beta_i * N(s), into the child's sum and its own bound
+  logic [BIAS_SUM_W-1:0] s2_bias_step;
+  logic [BIAS_SUM_W-1:0] s2_bias_sum;
+  logic [BIAS_SUM_W+1:0] s2_own_base;
+
+  assign s2_bias_step = BIAS_SUM_W'(s2_bias_q * BIAS_SUM_W'(s2_norm));
+  assign s2_bias_sum = s2_parent_q.bias_sum + s2_bias_step;
+  assign s2_own_base = s2_own_base_q + (BIAS_SUM_W + 2)'(s2_bias_step);
+
   asd_pe_psum u_psum (
       .coefficient(s2_coefficient_q),
       .mod(s2_mod_q),
@@ -297,6 +366,7 @@ module asd_pe
   logic s3_valid_q;
   logic [LEVEL_W-1:0] s3_level_q;
   logic s3_first_q;
+  logic s3_path_q;
   label_t s3_sym_re_q;
   label_t s3_sym_im_q;
   logic s3_up_re_q;
@@ -306,10 +376,12 @@ module asd_pe
   logic signed [B_W-1:0] s3_second_re_q;
   logic signed [B_W-1:0] s3_second_im_q;
   prod_cplx_t s3_product_q[NUM_LOWER];
-  logic [8:0] s3_norm_q;
-  node_t s3_parent_q;
-  logic [BIAS_W-1:0] s3_bias_q;
-  logic [PED_W-1:0] s3_widen_q;
+  logic [PED_W-1:0] s3_parent_ped_q;
+  logic [MAX_LAYERS-1:0][1:0][3:0] s3_parent_labels_q;
+  b_cplx_t [MAX_LAYERS-2:0] s3_parent_psum_q;
+  logic [BIAS_SUM_W-1:0] s3_bias_sum_q;
+  logic [BIAS_SUM_W+1:0] s3_sibling_base_q;
+  logic [BIAS_SUM_W+1:0] s3_own_base_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -324,6 +396,7 @@ module asd_pe
       s3_ctx_q <= s2_ctx_q;
       s3_level_q <= s2_level_q;
       s3_first_q <= s2_first_q;
+      s3_path_q <= s2_path_q;
       s3_sym_re_q <= s2_sym_re_q;
       s3_sym_im_q <= s2_sym_im_q;
       s3_up_re_q <= s2_up_re_q;
@@ -337,10 +410,12 @@ module asd_pe
     s3_second_re_q <= s2_second_re;
     s3_second_im_q <= s2_second_im;
     s3_product_q <= s2_product;
-    s3_norm_q <= s2_norm;
-    s3_parent_q <= s2_parent_q;
-    s3_bias_q <= s2_bias_q;
-    s3_widen_q <= s2_widen_q;
+    s3_parent_ped_q <= s2_parent_q.ped;
+    s3_parent_labels_q <= s2_parent_q.labels;
+    s3_parent_psum_q <= s2_parent_q.psum;
+    s3_bias_sum_q <= s2_bias_sum;
+    s3_sibling_base_q <= s2_sibling_base_q;
+    s3_own_base_q <= s2_own_base;
     s3_job_q <= s2_job_q;
   end
 
@@ -354,12 +429,13 @@ module asd_pe
   logic [MAX_LAYERS-1:0][1:0][3:0] s3_x_ml;
   logic [MAX_LAYERS-1:0][MET_W-1:0] s3_layer_max;
   logic [MAX_LAYERS-1:0] s3_path_differs;
+  logic [MAX_BITS-1:0] s3_open;
   logic signed [MET_W-1:0] s3_radius;
-  logic signed [RADIUS_W-1:0] s3_radius_widened;
-  logic signed [RADIUS_W-1:0] s3_tree_radius_widened;
-  logic s3_kbest;
+  logic s3_kbest_bound;
+  logic signed [BOUND_W-1:0] s3_kbest_limit;
+  logic signed [BOUND_W-1:0] s3_sibling_limit;
+  logic signed [BOUND_W-1:0] s3_own_limit;
   b_cplx_t s3_psum_next[NUM_LOWER];
-  logic [BIAS_SUM_W-1:0] s3_bias_sum;
 
   asd_pe_square u_square (
       .residual_re(s3_residual_re_q),
@@ -376,7 +452,7 @@ module asd_pe
   always_comb begin
     for (int l = 0; l < MAX_LAYERS; l++) begin
       s3_path_differs[l] = (l > int'(s3_level_q)) && (l < int'(s3_job_q.layers)) &&
-          (s3_parent_q.labels[l] != s3_x_ml[l]);
+          (s3_parent_labels_q[l] != s3_x_ml[l]);
     end
   end
 
@@ -384,28 +460,43 @@ module asd_pe
       .layer_max(s3_layer_max),
       .level(s3_level_q),
       .path_differs(s3_path_differs),
-      .widen(s3_widen_q),
-      .radius(s3_radius),
-      .radius_widened(s3_tree_radius_widened)
+      .radius(s3_radius)
   );
 
-  // Above the leaves a K-best child must beat the K-th candidate
-  assign s3_kbest = (s3_job_q.search_mode == SEARCH_KBEST);
-  assign s3_radius_widened = (!s3_kbest || s3_level_q == '0) ? s3_tree_radius_widened :
-      s3_cand_full ? RADIUS_W'(s3_cand_last_ped) - RADIUS_W'(1) : RADIUS_OPEN;
+  // PRUNING LIMITS
+  // sigma <= radius and omega <= radius are taken as PED <= radius plus the
+  // bias terms, so S4 compares the PED alone. Above level 1 a K-best
+  // candidate must beat the K-th one instead.
+  assign s3_kbest_bound = (s3_job_q.search_mode == SEARCH_KBEST) && !s3_path_q &&
+      (s3_level_q > LEVEL_W'(1));
+  assign s3_kbest_limit = s3_cand_full ? BOUND_W'(s3_cand_last_ped) - BOUND_W'(1) : BOUND_OPEN;
 
   always_comb begin
-    for (int j = 0; j < NUM_LOWER; j++) begin
-      s3_psum_next[j].i = s3_parent_q.psum[j].i - B_W'(s3_product_q[j].i);
-      s3_psum_next[j].q = s3_parent_q.psum[j].q - B_W'(s3_product_q[j].q);
+    if (s3_kbest_bound) begin
+      s3_sibling_limit = s3_kbest_limit;
+      s3_own_limit = s3_kbest_limit;
+    end else begin
+      s3_sibling_limit = BOUND_W'(s3_radius) + $signed(BOUND_W'(s3_sibling_base_q));
+      s3_own_limit = BOUND_W'(s3_radius) + $signed(BOUND_W'(s3_own_base_q));
     end
   end
 
-  assign s3_bias_sum = s3_parent_q.bias_sum + BIAS_SUM_W'(s3_bias_q * BIAS_SUM_W'(s3_norm_q));
+  // The root visit of a single layer hands the sample itself to the leaf set
+  always_comb begin
+    for (int j = 0; j < NUM_LOWER; j++) begin
+      if (s3_level_q == '0) begin
+        s3_psum_next[j] = s3_parent_psum_q[j];
+      end else begin
+        s3_psum_next[j].i = s3_parent_psum_q[j].i - B_W'(s3_product_q[j].i);
+        s3_psum_next[j].q = s3_parent_psum_q[j].q - B_W'(s3_product_q[j].q);
+      end
+    end
+  end
 
   logic s4_valid_q;
   logic [LEVEL_W-1:0] s4_level_q;
   logic s4_first_q;
+  logic s4_path_q;
   label_t s4_sym_re_q;
   label_t s4_sym_im_q;
   logic s4_up_re_q;
@@ -414,7 +505,9 @@ module asd_pe
   logic [SUM_W-9:0] s4_square_scaled_q;
   logic s4_saturated_q;
   logic signed [MET_W-1:0] s4_radius_q;
-  logic signed [RADIUS_W-1:0] s4_radius_widened_q;
+  logic signed [BOUND_W-1:0] s4_sibling_limit_q;
+  logic signed [BOUND_W-1:0] s4_own_limit_q;
+  logic [MAX_BITS-1:0] s4_open_q;
   b_cplx_t s4_psum_next_q[NUM_LOWER];
   logic [BIAS_SUM_W-1:0] s4_bias_sum_q;
   logic [PED_W-1:0] s4_parent_ped_q;
@@ -433,6 +526,7 @@ module asd_pe
       s4_ctx_q <= s3_ctx_q;
       s4_level_q <= s3_level_q;
       s4_first_q <= s3_first_q;
+      s4_path_q <= s3_path_q;
       s4_sym_re_q <= s3_sym_re_q;
       s4_sym_im_q <= s3_sym_im_q;
       s4_up_re_q <= s3_up_re_q;
@@ -445,11 +539,13 @@ module asd_pe
     s4_square_scaled_q <= s3_square_scaled;
     s4_saturated_q <= s3_saturated;
     s4_radius_q <= s3_radius;
-    s4_radius_widened_q <= s3_radius_widened;
+    s4_sibling_limit_q <= s3_sibling_limit;
+    s4_own_limit_q <= s3_own_limit;
+    s4_open_q <= s3_open;
     s4_psum_next_q <= s3_psum_next;
-    s4_bias_sum_q <= s3_bias_sum;
-    s4_parent_ped_q <= s3_parent_q.ped;
-    s4_parent_labels_q <= s3_parent_q.labels;
+    s4_bias_sum_q <= s3_bias_sum_q;
+    s4_parent_ped_q <= s3_parent_ped_q;
+    s4_parent_labels_q <= s3_parent_labels_q;
     s4_job_q <= s3_job_q;
   end
 
@@ -458,7 +554,8 @@ module asd_pe
   logic s4_kbest;
   logic [PED_W-1:0] s4_increment;
   logic [INC_W-1:0] s4_ped_sum;
-  logic s4_inside;
+  logic s4_sibling_inside;
+  logic s4_own_inside;
   logic [NODE_W-1:0] s4_nodes_next;
   logic s4_budget_done;
   logic s4_reserve_ok;
@@ -476,22 +573,35 @@ module asd_pe
       PED_MAX : s4_square_scaled_q[PED_W-1:0];
   assign s4_ped_sum = INC_W'(s4_parent_ped_q) + INC_W'(s4_increment);
   assign s4_ped = s4_ped_sum[PED_W] ? PED_MAX : s4_ped_sum[PED_W-1:0];
-  assign s4_inside = $signed(RADIUS_W'({1'b0, s4_ped})) <= s4_radius_widened_q;
+  assign s4_sibling_inside = $signed(BOUND_W'({1'b0, s4_ped})) <= s4_sibling_limit_q;
+  assign s4_own_inside = $signed(BOUND_W'({1'b0, s4_ped})) <= s4_own_limit_q;
   assign s4_nodes_next = s4_nodes + 1'b1;
   assign s4_budget_done = (s4_nodes_next == s4_job_q.budget);
 
   // A further child of this survivor must leave one node for the first child
-  // of every later survivor here and K nodes for every lower level.
+  // of every later survivor here and K nodes for every level from here down
+  // to level 1.
   always_comb begin
     int remaining;
     int reserve;
     remaining = int'(s4_job_q.budget) - int'(s4_nodes_next) - 1;
     reserve = int'(s4_survivor_count) - int'(s4_parent) - 1 +
-        int'(s4_job_q.kbest_k) * int'(s4_level_q);
+        int'(s4_job_q.kbest_k) * (int'(s4_level_q) - 1);
     s4_reserve_ok = (remaining >= reserve);
   end
 
   assign s4_more_parents = (KBEST_COUNT_W'(s4_parent) + 1'b1 < s4_survivor_count);
+
+  logic s4_completed;
+  logic [BIT_W-1:0] s4_path_bit;
+  logic [MAX_BITS-1:0] s4_used;
+  logic [MAX_BITS-1:0] s4_open_used;
+  path_e s4_path;
+  logic [BIT_W-1:0] s4_path_bit_next;
+  logic [LEVEL_W-1:0] s4_walk_level;
+
+  assign s4_used = used_bits(s4_job_q.layers, s4_job_q.level_mods);
+  assign s4_open_used = s4_open_q & s4_used;
 
   asd_pe_step u_step (
       .level(s4_level_q),
@@ -504,11 +614,18 @@ module asd_pe
       .up_re(s4_up_re_q),
       .up_im(s4_up_im_q),
       .outer_im(s4_outer_im_q),
-      .child_inside(s4_inside),
+      .sibling_inside(s4_sibling_inside),
+      .own_inside(s4_own_inside),
       .budget_done(s4_budget_done),
       .kbest(s4_kbest),
       .reserve_ok(s4_reserve_ok),
       .more_parents(s4_more_parents),
+      .path_visit(s4_path_q),
+      .completed(s4_completed),
+      .open_bits(s4_open_used),
+      .path_bit(s4_path_bit),
+      .path(s4_path),
+      .path_bit_next(s4_path_bit_next),
       .move(s4_move),
       .level_enum(s4_enum),
       .stay_enum(s4_stay_enum),
@@ -532,47 +649,88 @@ module asd_pe
           psum: {s4_psum_next_q[2], s4_psum_next_q[1], s4_psum_next_q[0]}
       };
 
+  // NODE STORE ACCESS
   // A depth-first path keeps the node of level l in slot l - 1 of list 0.
-  // K-best candidates go to the list that does not hold the survivors.
-  assign kbest_insert = s4_live && s4_kbest && s4_inside && (s4_level_q != '0);
-  assign kbest_swap = s4_live && s4_kbest && (s4_move == MOVE_LEVEL);
-  assign node_write = kbest_insert || (s4_live && !s4_kbest && s4_move == MOVE_DESCEND);
-  assign node_write_addr = s4_kbest ? {s4_ctx_q, !s4_select, kbest_insert_slot} :
-      {s4_ctx_q, 1'b0, KBEST_INDEX_W'(s4_level_q - 2'd1)};
+  // K-best candidates go to the list that does not hold the survivors. A
+  // completion path writes its nodes to one slot that holds no base node
+  // (list 1 in depth-first mode) and reads each back as the next parent.
+  logic [LEVEL_W-1:0] s4_path_level_next;
+  logic [NODE_ADDR_W-1:0] s4_path_addr;
+  logic [NODE_ADDR_W-1:0] s4_base_addr;
+  logic s4_walk_visit;
 
-  // Parent of the context's next visit, read now for its S1
+  assign s4_walk_visit = s4_live && !s4_path_q;
+  assign s4_path_level_next = LEVEL_W'(s4_path_bit_next >> 3);
+  assign kbest_base_level = s4_path_level_next + 2'd1;
+  assign s4_path_addr = s4_kbest ? {s4_ctx_q, kbest_path_list, kbest_path_slot} :
+      {s4_ctx_q, 1'b1, KBEST_INDEX_W'(0)};
+  assign s4_base_addr = s4_kbest ? {s4_ctx_q, kbest_base_list, kbest_base_slot} :
+      {s4_ctx_q, 1'b0, KBEST_INDEX_W'(s4_path_level_next)};
+
+  assign kbest_insert = s4_walk_visit && s4_kbest && s4_sibling_inside &&
+      (s4_level_q > LEVEL_W'(1));
+  assign kbest_swap = s4_walk_visit && s4_kbest && (s4_move == MOVE_LEVEL);
+  assign node_write = kbest_insert || (s4_walk_visit && !s4_kbest && s4_move == MOVE_DESCEND) ||
+      (s4_live && s4_path == PATH_DESCEND);
+
+  always_comb begin
+    if (s4_path_q) begin
+      node_write_addr = s4_path_addr;
+    end else if (s4_kbest) begin
+      node_write_addr = {s4_ctx_q, !s4_select, kbest_insert_slot};
+    end else begin
+      node_write_addr = {s4_ctx_q, 1'b0, KBEST_INDEX_W'(s4_level_q - 2'd1)};
+    end
+  end
+
+  // Parent of the context's next visit, read now for its S1. A path at the
+  // top level has the root as parent and ignores the read.
   always_comb begin
     node_read = s4_live;
-    case (s4_move)
-      MOVE_DESCEND: node_read_addr = {s4_ctx_q, 1'b0, KBEST_INDEX_W'(s4_level_q - 2'd1)};
-      MOVE_ASCEND:  node_read_addr = {s4_ctx_q, 1'b0, KBEST_INDEX_W'(s4_ascend_level)};
-      MOVE_PARENT:  node_read_addr = {s4_ctx_q, s4_select, s4_next_parent_slot};
-      MOVE_LEVEL:   node_read_addr = {s4_ctx_q, !s4_select, kbest_head_slot};
+    case (s4_path)
+      PATH_BIT: node_read_addr = s4_base_addr;
+      PATH_DESCEND: node_read_addr = s4_path_addr;
+      PATH_END: node_read_addr = {s4_ctx_q, 1'b0, KBEST_INDEX_W'(s4_walk_level)};
       default: begin
-        if (s4_kbest) begin
-          node_read_addr = {s4_ctx_q, s4_select, s4_parent_slot};
-        end else begin
-          node_read_addr = {s4_ctx_q, 1'b0, KBEST_INDEX_W'(s4_level_q)};
-        end
+        case (s4_move)
+          MOVE_DESCEND: node_read_addr = {s4_ctx_q, 1'b0, KBEST_INDEX_W'(s4_level_q - 2'd1)};
+          MOVE_ASCEND: node_read_addr = {s4_ctx_q, 1'b0, KBEST_INDEX_W'(s4_ascend_level)};
+          MOVE_PARENT: node_read_addr = {s4_ctx_q, s4_select, s4_next_parent_slot};
+          MOVE_LEVEL: node_read_addr = {s4_ctx_q, !s4_select, kbest_head_slot};
+          default: begin
+            if (s4_kbest) begin
+              node_read_addr = {s4_ctx_q, s4_select, s4_parent_slot};
+            end else begin
+              node_read_addr = {s4_ctx_q, 1'b0, KBEST_INDEX_W'(s4_level_q)};
+            end
+          end
+        endcase
       end
     endcase
   end
 
-  // LEAF TO THE SIDE PIPELINE
-  logic  s4_leaf_valid;
-  leaf_t s4_leaf;
+  // LEAF SET TO THE SIDE PIPELINE
+  // Every level-1 visit within its own bound hands its leaf set over, and so
+  // does the root visit of a single layer, with PED and bias sum zero.
+  logic s4_root_visit;
+  logic leafset_valid;
+  leafset_in_t leafset;
 
-  assign s4_leaf_valid = s4_live && s4_inside && (s4_level_q == '0);
+  assign s4_root_visit = (s4_level_q == '0);
+  assign leafset_valid = s4_live && (s4_root_visit || (s4_level_q == LEVEL_W'(1) && s4_own_inside));
 
   always_comb begin
-    s4_leaf.ctx = s4_ctx_q;
-    s4_leaf.ped = s4_ped;
-    s4_leaf.bias_sum = s4_bias_sum_q;
-    s4_leaf.radius = s4_radius_q;
-    s4_leaf.clip = s4_job_q.clip;
-    s4_leaf.labels = s4_labels;
-    s4_leaf.used = used_bits(s4_job_q.layers, s4_job_q.level_mods);
-    s4_leaf.label_bits = label_bits(s4_labels, s4_job_q.level_mods) & s4_leaf.used;
+    leafset.ctx = s4_ctx_q;
+    leafset.b0 = s4_psum_next_q[0];
+    leafset.r00 = s4_r00;
+    leafset.c0 = s4_c0;
+    leafset.ped = s4_root_visit ? '0 : s4_ped;
+    leafset.bias_sum = s4_root_visit ? '0 : s4_bias_sum_q;
+    leafset.radius = s4_radius_q;
+    leafset.labels = s4_labels;
+    leafset.level_mods = s4_job_q.level_mods;
+    leafset.used = s4_used;
+    leafset.clip = s4_job_q.clip;
   end
 
   // RESULT
@@ -595,11 +753,12 @@ module asd_pe
       .init_valid(start_accept),
       .init_ctx(start_ctx),
       .kill_ctx(kill_ctx),
-      .leaf_valid(s4_leaf_valid),
-      .leaf(s4_leaf),
+      .leafset_valid(leafset_valid),
+      .leafset(leafset),
       .radius_ctx(s3_ctx_q),
       .radius_x_ml(s3_x_ml),
       .radius_layer_max(s3_layer_max),
+      .radius_open(s3_open),
       .result_ctx(result_ctx),
       .result_x_ml(result_x_ml),
       .result_diff(result_diff),
@@ -635,7 +794,10 @@ module asd_pe
       .s4_live(s4_live),
       .s4_ctx(s4_ctx_q),
       .s4_level(s4_level_q),
+      .s4_path_visit(s4_path_q),
       .s4_move(s4_move),
+      .s4_path(s4_path),
+      .s4_path_bit_next(s4_path_bit_next),
       .s4_nodes_next(s4_nodes_next),
       .s4_enum(s4_enum),
       .s4_stay_enum(s4_stay_enum),
@@ -648,11 +810,17 @@ module asd_pe
       .s1_searching(s1_searching),
       .s1_level(s1_level),
       .s1_first(s1_first),
+      .s1_path(s1_path),
+      .s1_flip(s1_flip),
+      .s1_path_axis_bit(s1_path_axis_bit),
       .s1_child_re(s1_child_re),
       .s1_child_im(s1_child_im),
       .s4_nodes(s4_nodes),
       .s4_parent(s4_parent),
       .s4_enums(s4_enums),
+      .s4_walk_level(s4_walk_level),
+      .s4_path_bit(s4_path_bit),
+      .s4_completed(s4_completed),
       .result_nodes(result_nodes)
   );
 

@@ -32,7 +32,18 @@ module asd_pe_kbest
     input  logic [  PED_W-1:0] insert_ped,
     output logic [INDEX_W-1:0] insert_slot,   // node slot that takes the new candidate
     output logic [INDEX_W-1:0] head_slot,     // first candidate after this visit
-    input  logic               swap_valid
+    input  logic               swap_valid,
+    input  logic [LEVEL_W-1:0] swap_level,
+
+    // BASE NODES OF COMPLETION
+    // The first survivor of every level stays in its slot to the end of the
+    // search, because candidates of level 1 are never stored.
+    input  logic [LEVEL_W-1:0] base_level,
+    output logic               base_list,
+    output logic [INDEX_W-1:0] base_slot,
+    input  logic [LEVEL_W-1:0] top_level,
+    output logic               path_list,  // free slot for the nodes of a completion path
+    output logic [INDEX_W-1:0] path_slot
 );
 
   logic [CTX_PER_PE-1:0] select_q;
@@ -102,6 +113,24 @@ module asd_pe_kbest
       end
     end
   end
+
+  // BASE NODES
+  logic [MAX_LAYERS-1:0] base_list_q[CTX_PER_PE];
+  logic [INDEX_W-1:0] base_slot_q[CTX_PER_PE][MAX_LAYERS];
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CTX_PER_PE; c++) begin
+      if (s4_ctx == CTX_LOCAL_W'(c) && swap_valid) begin
+        base_list_q[c][swap_level] <= !select_q[c];
+        base_slot_q[c][swap_level] <= head_slot;
+      end
+    end
+  end
+
+  assign base_list = base_list_q[s4_ctx][base_level];
+  assign base_slot = base_slot_q[s4_ctx][base_level];
+  assign path_list = base_list_q[s4_ctx][top_level];
+  assign path_slot = base_slot_q[s4_ctx][top_level] ^ INDEX_W'(1);
 
   // COUNTS AND LIST SELECT
   always_ff @(posedge clk or negedge rst_n) begin

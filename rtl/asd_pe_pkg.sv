@@ -13,6 +13,7 @@ package asd_pe_pkg;
   localparam int BIAS_SUM_W = 31;
   localparam int MET_W = 32;  // signed metrics, LSB 2^-16
   localparam int RADIUS_W = MET_W + 2;
+  localparam int BOUND_W = MET_W + 4;  // radius plus the bias terms of a pruning bound
   localparam int NODE_W = BUDGET_W;
   localparam int LEVEL_W = 2;
   localparam int CTX_LOCAL_W = 2;
@@ -64,17 +65,13 @@ package asd_pe_pkg;
     MOVE_STOP    = 3'd5
   } move_e;
 
-  // Leaf handed to the side pipeline
-  typedef struct packed {
-    logic [CTX_LOCAL_W-1:0] ctx;
-    logic [PED_W-1:0] ped;
-    logic [BIAS_SUM_W-1:0] bias_sum;
-    logic signed [MET_W-1:0] radius;
-    logic [MAX_LAYERS-1:0][1:0][3:0] labels;
-    logic [MAX_BITS-1:0] label_bits;
-    logic [MAX_BITS-1:0] used;
-    logic [PED_W-1:0] clip;
-  } leaf_t;
+  // Completion path of a context after a visit
+  typedef enum logic [1:0] {
+    PATH_NONE    = 2'd0,  // the walk's own move applies
+    PATH_BIT     = 2'd1,  // flip child of the next open bit
+    PATH_DESCEND = 2'd2,  // first child below the node just visited
+    PATH_END     = 2'd3   // back to the walk, or stop
+  } path_e;
 
   // Level-1 visit handed to the leaf-set side pipeline (the root visit with
   // one layer, with PED and bias sum zero)
@@ -116,7 +113,7 @@ package asd_pe_pkg;
     yt_t [MAX_LAYERS-1:0] y;
     rs_tri_t r;
     logic [MAX_LAYERS-1:0][BIAS_W-1:0] bias;
-    logic [PED_W-1:0] widen;
+    logic [MAX_LAYERS:0][BIAS_SUM_W-1:0] bias_below;  // W(i), largest bias of the levels below i
     visit_job_t visit;
   } loop_job_t;
 
@@ -237,6 +234,40 @@ package asd_pe_pkg;
       4'd8: return 4'd9;
       default: return 4'd0;
     endcase
+  endfunction
+
+  // Flip child of one axis, the first point of the zig-zag sequence from the
+  // sliced point whose label bit differs. The sequence visits the points by
+  // distance, with the preferred side first at every distance.
+  function automatic label_t flip_label(label_t start, logic prefer_up, mod_e mod,
+                                        logic [1:0] label_bit);
+    int width;
+    logic [1:0] position;
+    int origin;
+    int best_rank;
+    int rank;
+    label_t label;
+    label_t best;
+    width = int'(bits_per_axis(mod));
+    position = 2'(width - 1 - int'(label_bit));
+    origin = int'(to_index(start));
+    best = start;
+    best_rank = 64;
+    for (int n = 0; n < 16; n++) begin
+      label = to_gray(4'(n));
+      if (n < (1 << width) && label[position] != start[position]) begin
+        if (n > origin) begin
+          rank = 2 * (n - origin) - (prefer_up ? 1 : 0);
+        end else begin
+          rank = 2 * (origin - n) - (prefer_up ? 0 : 1);
+        end
+        if (rank < best_rank) begin
+          best_rank = rank;
+          best = label;
+        end
+      end
+    end
+    return best;
   endfunction
 
   // Squared magnitude of an odd point, v^2

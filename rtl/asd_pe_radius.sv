@@ -5,10 +5,8 @@ module asd_pe_radius
 (
     input  logic        [MAX_LAYERS-1:0][MET_W-1:0] layer_max,
     input  logic        [   LEVEL_W-1:0]            level,
-    input  logic        [MAX_LAYERS-1:0]            path_differs,   // path symbol differs from x_ML
-    input  logic        [     PED_W-1:0]            widen,
-    output logic signed [     MET_W-1:0]            radius,
-    output logic signed [  RADIUS_W-1:0]            radius_widened
+    input  logic        [MAX_LAYERS-1:0]            path_differs,  // path symbol differs from x_ML
+    output logic signed [     MET_W-1:0]            radius
 );
 
   logic signed [MET_W-1:0] masked[MAX_LAYERS];
@@ -31,6 +29,5 @@ module asd_pe_radius
   assign pair_max[0] = (masked[0] > masked[1]) ? masked[0] : masked[1];
   assign pair_max[1] = (masked[2] > masked[3]) ? masked[2] : masked[3];
   assign radius = (pair_max[0] > pair_max[1]) ? pair_max[0] : pair_max[1];
-  assign radius_widened = RADIUS_W'(radius) + $signed(RADIUS_W'({1'b0, widen}));
 
 endmodule

@@ -14,11 +14,20 @@ module asd_pe_step
     input logic                         up_im,
     input logic                         outer_im,
 
-    input logic child_inside,
+    input logic sibling_inside,  // sigma within the radius, or a K-best candidate
+    input logic own_inside,      // omega within the radius
     input logic budget_done,
     input logic kbest,
-    input logic reserve_ok,    // a further K-best child leaves the reserve
-    input logic more_parents,  // a further K-best survivor waits at this level
+    input logic reserve_ok,      // a further K-best child leaves the reserve
+    input logic more_parents,    // a further K-best survivor waits at this level
+
+    // COMPLETION
+    input logic                         path_visit,  // visit of a completion path
+    input logic                         completed,   // completion already started
+    input logic [MAX_BITS-1:0]          open_bits,   // open and used, as this visit saw them
+    input logic [$clog2(MAX_BITS)-1:0]  path_bit,
+    output path_e                       path,
+    output logic [$clog2(MAX_BITS)-1:0] path_bit_next,
 
     output move_e                     move,
     output level_enum_t               level_enum  [MAX_LAYERS],  // enumerators after entry
@@ -71,7 +80,7 @@ module asd_pe_step
     logic found;
     stay_ok   = 1'b0;
     stay_enum = level_enum[level];
-    if (child_inside) begin
+    if (sibling_inside) begin
       stay_ok   = advance_ok[level];
       stay_enum = advance_next[level];
     end else if (!level_enum[level].row_first) begin
@@ -89,19 +98,19 @@ module asd_pe_step
     end
     ascend_enum = advance_next[ascend_level];
 
-    if (budget_done) begin
+    if (budget_done || level == '0) begin
       move = MOVE_STOP;
     end else if (kbest) begin
       if (stay_ok && reserve_ok) begin
         move = MOVE_STAY;
       end else if (more_parents) begin
         move = MOVE_PARENT;
-      end else if (level != '0) begin
+      end else if (level != LEVEL_W'(1)) begin
         move = MOVE_LEVEL;
       end else begin
         move = MOVE_STOP;
       end
-    end else if (child_inside && level != '0) begin
+    end else if (own_inside && level != LEVEL_W'(1)) begin
       move = MOVE_DESCEND;
     end else if (stay_ok) begin
       move = MOVE_STAY;
@@ -109,6 +118,48 @@ module asd_pe_step
       move = MOVE_ASCEND;
     end else begin
       move = MOVE_STOP;
+    end
+  end
+
+  // NEXT OPEN BIT
+  // Bits of level 0 never start a path. A path visit looks only past its own bit.
+  logic [MAX_BITS-1:0] path_candidates;
+  logic path_found;
+  logic path_trigger;
+
+  always_comb begin
+    path_found = 1'b0;
+    path_bit_next = '0;
+    for (int b = MAX_BITS - 1; b >= 8; b--) begin
+      path_candidates[b] = open_bits[b] && (!path_visit || b > int'(path_bit));
+      if (path_candidates[b]) begin
+        path_found = 1'b1;
+        path_bit_next = $clog2(MAX_BITS)'(b);
+      end
+    end
+    path_candidates[7:0] = '0;
+  end
+
+  // Depth-first completion follows the first level-1 visit, K-best
+  // completion the last one.
+  assign path_trigger = !path_visit && level == LEVEL_W'(1) &&
+      (kbest ? (move == MOVE_STOP) : !completed);
+
+  always_comb begin
+    if (budget_done) begin
+      path = PATH_NONE;
+    end else if (path_visit) begin
+      if (own_inside && level != LEVEL_W'(1)) begin
+        path = PATH_DESCEND;
+      end else if (path_found) begin
+        path = PATH_BIT;
+      end else begin
+        path = PATH_END;
+      end
+    end else if (path_trigger && path_found) begin
+      path = PATH_BIT;
+    end else begin
+      path = PATH_NONE;
     end
   end
 
