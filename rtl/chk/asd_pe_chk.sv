@@ -1,4 +1,4 @@
-// Bound checker for asd_pe: radius metrics, accepted leaves and the hard decision.
+// Bound checker for asd_pe: radius, leaf sets, the hard decision and the budget.
 module asd_pe_chk
   import asd_pkg::*;
   import asd_pe_pkg::*;
@@ -17,35 +17,29 @@ module asd_pe_chk
     input logic      [ CTX_PER_PE-1:0] ctx_busy,
     input logic      [ CTX_PER_PE-1:0] kill_ctx,
 
-    // S4 visit
-    input logic                             s4_live,
-    input logic [CTX_LOCAL_W-1:0]           s4_ctx,
-    input logic [    LEVEL_W-1:0]           s4_level,
-    input logic [      PED_W-1:0]           s4_ped,
-    input logic [ MAX_LAYERS-1:0][1:0][3:0] s4_labels, // leaf path, valid at level 0
+    // Radius read in S3
+    input logic                                   s3_valid,
+    input logic [CTX_LOCAL_W-1:0]                 s3_ctx,
+    input logic [ MAX_LAYERS-1:0][MET_W-1:0]      s3_layer_max,
+    input logic [ MAX_LAYERS-1:0][      1:0][3:0] s3_x_ml,
 
-    // Leaf pipeline L1
-    input logic                    leaf_valid,
-    input logic                    leaf_accept,
-    input logic signed [MET_W-1:0] leaf_lambda,
-    input leaf_t                   leaf,
+    // S4 visit and leaf-set hand-over
+    input logic                   s4_live,
+    input logic [CTX_LOCAL_W-1:0] s4_ctx,
+    input logic [     NODE_W-1:0] s4_nodes_next,
+    input logic                   leafset_valid,
+    input leafset_in_t            leafset,
 
-    // Soft state
-    input logic [CTX_PER_PE-1:0][MAX_BITS-1:0][MET_W-1:0] lam_bar_offset,  // from lam_ml
-    input logic [CTX_PER_PE-1:0] lam_bar_fresh,
-    input logic [CTX_PER_PE-1:0] layer_max_pending,  // metrics written, maxima not yet
-    input logic signed [MET_W-1:0] lam_ml[CTX_PER_PE],
-    input logic [MAX_LAYERS-1:0][1:0][3:0] x_ml[CTX_PER_PE],
-    input logic [MAX_LAYERS-1:0][MET_W-1:0] layer_max[CTX_PER_PE],
-
-    input logic                   result_write,
-    input logic [CTX_LOCAL_W-1:0] result_ctx,
-
-    // Result register
-    input logic    result_valid,
-    input logic    result_ready,
-    input logic    result_drop,
-    input result_t result,
+    // Result load and register
+    input logic                                    result_write,
+    input logic      [CTX_LOCAL_W-1:0]             result_ctx,
+    input logic      [ MAX_LAYERS-1:0][1:0][3:0]   result_x_ml,
+    input logic                                    result_erasure,
+    input job_head_t                               heads         [CTX_PER_PE],
+    input logic                                    result_valid,
+    input logic                                    result_ready,
+    input logic                                    result_drop,
+    input result_t                                 result,
 
     // RAM handshakes
     input logic                   s1_valid,
@@ -63,17 +57,11 @@ module asd_pe_chk
     input logic [2:0] cand_slot[CTX_PER_PE][KBEST_MAX]
 );
 
+  // Cycles from a hand-over to the last cycle on which its merge can write
+  localparam longint MERGE_LAST = 6;
+
   // JOBS
   pe_start_t jobs[CTX_PER_PE];
-  logic signed [MET_W-1:0] lam_bar[CTX_PER_PE][MAX_BITS];
-
-  always_comb begin
-    for (int c = 0; c < CTX_PER_PE; c++) begin
-      for (int b = 0; b < MAX_BITS; b++) begin
-        lam_bar[c][b] = lam_bar_fresh[c] ? MET_INF : lam_ml[c] + lam_bar_offset[c][b];
-      end
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (start_accept) begin
@@ -81,81 +69,138 @@ module asd_pe_chk
     end
   end
 
-  // INDEPENDENT METRIC
-  function automatic logic signed [MET_W+1:0] point_norm(label_t label, mod_e mod);
-    int index;
-    int point;
-    index = int'(to_index(label));
-    point = 2 * index - ((1 << bits_per_axis(mod)) - 1);
-    return (MET_W + 2)'(point * point);
+  // INDEPENDENT LEAF SET
+  // Best leaf of a hand-over, from the closed form of level 0
+  function automatic longint point_value(int index, int width);
+    return longint'(2 * index - ((1 << width) - 1));
   endfunction
 
-  function automatic logic signed [MET_W+1:0] metric(job_t job, logic [PED_W-1:0] ped,
-                                                     logic [MAX_LAYERS-1:0][1:0][3:0] labels);
-    logic signed [MET_W+1:0] total;
-    total = (MET_W + 2)'(ped);
-    for (int level_index = 0; level_index < MAX_LAYERS; level_index++) begin
-      if (level_index < int'(job.layers)) begin
-        total = total - (MET_W + 2)'(job.bias[level_index]) *
-            (point_norm(labels[level_index][0], job.level_mods[level_index]) +
-             point_norm(labels[level_index][1], job.level_mods[level_index]));
+  function automatic int best_point(longint u, longint c, int width);
+    int count;
+    count = 0;
+    if (c <= 0) begin
+      return (u >= 0) ? (1 << width) - 1 : 0;
+    end
+    for (int t = 2 - (1 << width); t <= (1 << width) - 2; t += 2) begin
+      if (u >= c * longint'(t)) begin
+        count++;
       end
     end
-    return total;
+    return count;
   endfunction
 
-  // Pruning is exact only when the widening covers the largest bias sum
-  function automatic logic widen_covers(job_t job);
-    longint largest;
-    largest = 0;
-    for (int level_index = 0; level_index < MAX_LAYERS; level_index++) begin
-      if (level_index < int'(job.layers)) begin
-        largest += longint'(job.bias[level_index]) * 2 *
-            longint'(((1 << bits_per_axis(job.level_mods[level_index])) - 1) ** 2);
-      end
-    end
-    return longint'(job.widen) >= largest;
-  endfunction
-
-  function automatic logic signed [MET_W-1:0] used_max(logic [CTX_LOCAL_W-1:0] ctx, int level);
-    logic signed [MET_W-1:0] largest;
-    int unsigned bits;
-    largest = MET_LOW;
-    bits = bits_per_axis(jobs[ctx].job.level_mods[level]);
+  function automatic longint best_metric(leafset_in_t entry, output logic [3:0] best_re,
+                                         output logic [3:0] best_im);
+    int width;
+    longint sample[2];
+    longint u;
+    longint cost;
+    longint total;
+    int index[2];
+    width = int'(bits_per_axis(entry.level_mods[0]));
+    sample[0] = longint'(entry.b0.i);
+    sample[1] = longint'(entry.b0.q);
+    cost = 0;
     for (int a = 0; a < 2; a++) begin
-      for (int j = 0; j < 4; j++) begin
-        if (j < int'(bits) && lam_bar[ctx][8*level+4*a+j] > largest) begin
-          largest = lam_bar[ctx][8*level+4*a+j];
-        end
+      u = longint'(entry.r00) * sample[a];
+      index[a] = best_point(u, longint'(entry.c0), width);
+      cost += sample[a] * sample[a] - 2 * u * point_value(index[a], width) +
+          longint'(entry.c0) * point_value(index[a], width) * point_value(index[a], width);
+    end
+    best_re = to_gray(4'(index[0]));
+    best_im = to_gray(4'(index[1]));
+    total = longint'(entry.ped) - longint'(entry.bias_sum) + ((cost + 128) >>> 8);
+    return (total > longint'(PED_MAX)) ? longint'(PED_MAX) : total;
+  endfunction
+
+  // Radius of a visit at the given level from the state that its S3 read
+  function automatic longint visit_radius(logic [MAX_LAYERS-1:0][MET_W-1:0] layer_max,
+                                          logic [MAX_LAYERS-1:0][1:0][3:0] x_ml,
+                                          logic [MAX_LAYERS-1:0][1:0][3:0] labels, int level,
+                                          int layers);
+    longint largest;
+    largest = longint'(MET_LOW);
+    for (int l = 0; l < layers; l++) begin
+      if ((l <= level || labels[l] != x_ml[l]) && longint'($signed(layer_max[l])) > largest) begin
+        largest = longint'($signed(layer_max[l]));
       end
     end
     return largest;
   endfunction
 
-  // MINIMUM LEAF TRACKER
-  logic signed [MET_W+1:0] min_lambda_q[CTX_PER_PE];
-  logic [MAX_LAYERS-1:0][1:0][3:0] min_labels_q[CTX_PER_PE];
-  logic [MAX_LAYERS-1:0][1:0][3:0] visit_labels;
-  logic signed [MET_W+1:0] visit_lambda;
-
-  assign visit_labels = s4_labels;
-  assign visit_lambda = metric(jobs[s4_ctx].job, s4_ped, visit_labels);
+  // S3 READ OF THE VISIT IN S4
+  logic s4_read_q;
+  logic [MAX_LAYERS-1:0][MET_W-1:0] s4_layer_max_q;
+  logic [MAX_LAYERS-1:0][1:0][3:0] s4_x_ml_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      s4_read_q <= 1'b0;
+    end else begin
+      s4_read_q <= s3_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s4_layer_max_q <= s3_layer_max;
+    s4_x_ml_q <= s3_x_ml;
+  end
+
+  // LEAF SETS OF EACH JOB
+  longint handover_metric;
+  logic [3:0] handover_best_re;
+  logic [3:0] handover_best_im;
+  logic handover_merges;
+  logic [MAX_LAYERS-1:0][1:0][3:0] handover_path;
+  logic signed [MET_W+1:0] least_metric_q[CTX_PER_PE];
+  logic [MAX_LAYERS-1:0][1:0][3:0] least_path_q[CTX_PER_PE];
+  logic merged_q[CTX_PER_PE];
+  longint handover_cycle_q[CTX_PER_PE];
+  re_seq_t handover_seq_q[CTX_PER_PE];
+  logic handover_seen_q[CTX_PER_PE];
+  longint cycle_q;
+
+  always_comb begin
+    handover_metric = best_metric(leafset, handover_best_re, handover_best_im);
+    handover_merges = handover_metric <= longint'(leafset.radius);
+    handover_path = leafset.labels;
+    handover_path[0][0] = handover_best_re;
+    handover_path[0][1] = handover_best_im;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= 0;
       for (int c = 0; c < CTX_PER_PE; c++) begin
-        min_lambda_q[c] <= (MET_W + 2)'(MET_INF);
-        min_labels_q[c] <= '0;
+        least_metric_q[c] <= (MET_W + 2)'(MET_INF);
+        least_path_q[c] <= '0;
+        merged_q[c] <= 1'b0;
+        handover_seen_q[c] <= 1'b0;
+        handover_cycle_q[c] <= 0;
+        handover_seq_q[c] <= '0;
       end
     end else begin
+      cycle_q <= cycle_q + 1;
       for (int c = 0; c < CTX_PER_PE; c++) begin
+        if (kill_ctx[c]) begin
+          handover_seen_q[c] <= 1'b0;
+        end
         if (start_accept && start_ctx == CTX_LOCAL_W'(c)) begin
-          min_lambda_q[c] <= (MET_W + 2)'(MET_INF);
-          min_labels_q[c] <= '0;
-        end else if (s4_live && s4_ctx == CTX_LOCAL_W'(c) && s4_level == '0 &&
-                     visit_lambda < min_lambda_q[c]) begin
-          min_lambda_q[c] <= visit_lambda;
-          min_labels_q[c] <= visit_labels;
+          handover_seen_q[c] <= 1'b0;
+          least_metric_q[c] <= (MET_W + 2)'(MET_INF);
+          least_path_q[c] <= '0;
+          merged_q[c] <= 1'b0;
+        end else if (leafset_valid && leafset.ctx == CTX_LOCAL_W'(c)) begin
+          handover_seen_q[c] <= 1'b1;
+          handover_cycle_q[c] <= cycle_q;
+          handover_seq_q[c] <= heads[c].seq;
+          if (handover_merges) begin
+            merged_q[c] <= 1'b1;
+            if (handover_metric < longint'(least_metric_q[c])) begin
+              least_metric_q[c] <= (MET_W + 2)'(handover_metric);
+              least_path_q[c] <= handover_path;
+            end
+          end
         end
       end
     end
@@ -179,87 +224,98 @@ module asd_pe_chk
   a_phase :
   assert property (@(posedge clk) disable iff (!rst_n) phase_settled_q |-> phase == tim_phase);
 
-  // ACCEPTED LEAF INSIDE THE RADIUS
-  logic signed [MET_W+1:0] leaf_metric;
-
-  assign leaf_metric = metric(jobs[leaf.ctx].job, leaf.ped, leaf.labels);
-
-  a_leaf_metric :
+  // START AND BUDGET
+  a_start_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      leaf_valid |-> leaf_metric == (MET_W + 2)'(leaf_lambda));
+      start_accept |-> !ctx_busy[start_ctx]);
 
-  a_leaf_in_radius :
+  a_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
-      leaf_valid && leaf_accept |-> leaf_metric <= (MET_W + 2)'(leaf.radius));
+      s4_live |-> s4_nodes_next != '0 && s4_nodes_next <= jobs[s4_ctx].budget);
+
+  // LEAF-SET HAND-OVER
+  // The radius handed over is the one that the visit read in S3, and the
+  // job of the context is the one that issued the visit.
+  a_leafset_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leafset_valid |-> s4_read_q && leafset.ctx == s4_ctx);
+
+  a_leafset_radius :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leafset_valid |-> longint'(leafset.radius) == visit_radius(
+      s4_layer_max_q,
+      s4_x_ml_q,
+      leafset.labels,
+      (jobs[leafset.ctx].job.layers == 3'd1) ? 0 : 1,
+      int'(jobs[leafset.ctx].job.layers)
+  ));
+
+  a_leafset_own_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leafset_valid |-> ctx_busy[leafset.ctx] && !kill_ctx[leafset.ctx]);
 
   for (genvar c = 0; c < CTX_PER_PE; c++) begin : g_ctx
     logic init;
     assign init = start_accept && start_ctx == CTX_LOCAL_W'(c);
 
-    // RADIUS METRICS NEVER GROW
-    // The previous values are kept in flops, because $past inside these
-    // generate blocks did not return the previous cycle's value in Verilator.
-    logic init_previous_q;
-    logic signed [MET_W-1:0] lam_ml_previous_q;
-    logic signed [MET_W-1:0] lam_bar_previous_q[MAX_BITS];
-    logic signed [MET_W-1:0] lam_ml_now;
+    // A new job starts only after every leaf set of the last one has merged
+    // or was dropped by a kill.
+    a_leafset_before_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        init && handover_seen_q[c] |-> cycle_q - handover_cycle_q[c] > MERGE_LAST);
 
-    assign lam_ml_now = lam_ml[c];
+    a_leafset_before_result :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        result_write && result_ctx == CTX_LOCAL_W'(c) && handover_seen_q[c] |->
+        cycle_q - handover_cycle_q[c] > MERGE_LAST && handover_seq_q[c] == heads[c].seq);
+
+    // RADIUS METRICS NEVER GROW
+    // Each S3 read of a context is compared with its last read in the same job.
+    logic read;
+    logic read_seen_q;
+    logic [MAX_LAYERS-1:0][MET_W-1:0] read_previous_q;
+
+    assign read = s3_valid && s3_ctx == CTX_LOCAL_W'(c);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        init_previous_q <= 1'b1;
-      end else begin
-        init_previous_q <= init;
+        read_seen_q <= 1'b0;
+      end else if (init) begin
+        read_seen_q <= 1'b0;
+      end else if (read) begin
+        read_seen_q <= 1'b1;
       end
     end
 
     always_ff @(posedge clk) begin
-      lam_ml_previous_q <= lam_ml_now;
-      for (int b = 0; b < MAX_BITS; b++) begin
-        lam_bar_previous_q[b] <= lam_bar[c][b];
+      if (read) begin
+        read_previous_q <= s3_layer_max;
       end
     end
 
-    a_lam_ml_shrinks :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !init_previous_q |-> lam_ml_now <= lam_ml_previous_q);
-
-    for (genvar b = 0; b < MAX_BITS; b++) begin : g_bit
-      logic signed [MET_W-1:0] lam_bar_now;
-      assign lam_bar_now = lam_bar[c][b];
-
-      a_lam_bar_shrinks :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          !init_previous_q |-> lam_bar_now <= lam_bar_previous_q[b]);
-    end
-
-    // PER-LAYER MAXIMA MATCH THE METRICS
     for (genvar l = 0; l < MAX_LAYERS; l++) begin : g_level
-      a_layer_max :
+      a_radius_shrinks :
       assert property (@(posedge clk) disable iff (!rst_n)
-          ctx_busy[c] && !layer_max_pending[c] && l < int'(jobs[c].job.layers) |->
+          read && read_seen_q && l < int'(jobs[c].job.layers) |->
           $signed(
-          layer_max[c][l]
-      ) == used_max(
-          CTX_LOCAL_W'(c), l
+          s3_layer_max[l]
+      ) <= $signed(
+          read_previous_q[l]
       ));
     end
 
-    // HARD DECISION IS THE MINIMUM LEAF VISITED
+    // HARD DECISION
+    // x_ML is the path of the least best leaf of the merged leaf sets, the
+    // first one merged among equals, and an erasure means none merged.
     a_hard_decision :
     assert property (@(posedge clk) disable iff (!rst_n)
-        result_write && result_ctx == CTX_LOCAL_W'(c) && !kill_ctx[c] &&
-        lam_ml[c] != MET_INF && widen_covers(
-        jobs[c].job
-    ) |-> (MET_W + 2)'(lam_ml[c]) == min_lambda_q[c] && x_ml[c] == min_labels_q[c]);
+        result_write && result_ctx == CTX_LOCAL_W'(c) && !kill_ctx[c] && merged_q[c] |->
+        !result_erasure && result_x_ml == least_path_q[c]);
 
-    a_erasure_without_leaf :
+    a_erasure_without_leaf_set :
     assert property (@(posedge clk) disable iff (!rst_n)
-        result_write && result_ctx == CTX_LOCAL_W'(c) && !kill_ctx[c] &&
-        widen_covers(
-        jobs[c].job
-    ) && lam_ml[c] == MET_INF |-> min_lambda_q[c] == (MET_W + 2)'(MET_INF));
+        result_write && result_ctx == CTX_LOCAL_W'(c) && !kill_ctx[c] && !merged_q[c] |->
+        result_erasure);
   end
 
   // RESULT REGISTER
@@ -282,6 +338,10 @@ module asd_pe_chk
   a_result_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       result_held_q |-> result_valid && result == result_previous_q);
+
+  a_result_nodes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid |-> result.nodes != '0);
 
   // JOB STORE
   // The job store turns with the phase and takes a start for the context in S1 only
