@@ -1,6 +1,7 @@
 // Unit testbench of one search PE against the reference model's search vectors.
 module tb_pe;
   import asd_pkg::*;
+  import asd_pe_pkg::*;
 
   localparam int MAX_JOBS = 8192;
   localparam int WATCHDOG_CYCLES = 2_000_000;
@@ -46,6 +47,7 @@ module tb_pe;
   int checks;
   int errors;
   int seed;
+  int cut_rate;  // cuts per thousand completion visits, 0 for none
 
   initial begin
     string path;
@@ -65,6 +67,9 @@ module tb_pe;
     end
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
+    end
+    if (!$value$plusargs("cuts=%d", cut_rate)) begin
+      cut_rate = 0;
     end
     file = $fopen(path, "r");
     if (file == 0) begin
@@ -126,9 +131,49 @@ module tb_pe;
     end
   end
 
+  // RESULT REGISTER MODEL STATE
+  logic model_busy[CTX_PER_PE];
+  int model_job[CTX_PER_PE];
+  cycle_t model_finished_at[CTX_PER_PE];
+  logic model_valid;
+  int model_result_job;
+  int model_last;
+
   // DISPATCH
+  // With +cuts, a flush of one running job's tag and k or an abort is pulsed
+  // while a leaf set of the job is in flight or while it walks a completion
+  // path. The PE takes the cut on the cycle it is driven.
   int next_job;
   int done_jobs;
+  int handover_age[CTX_PER_PE];
+  int cuts_leafset_flush;
+  int cuts_leafset_abort;
+  int cuts_path_flush;
+  int cuts_path_abort;
+  int path_visits;
+  int path_descents;
+  int restarts_after_leafset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CTX_PER_PE; c++) begin
+        handover_age[c] <= 1000;
+      end
+    end else begin
+      for (int c = 0; c < CTX_PER_PE; c++) begin
+        if (u_pe.leafset_valid && u_pe.leafset.ctx == 2'(c)) begin
+          handover_age[c] <= 0;
+        end else if (handover_age[c] < 1000) begin
+          handover_age[c] <= handover_age[c] + 1;
+        end
+      end
+    end
+  end
+
+  function automatic logic cut_matches(logic abort, sym_tag_t tag, logic [K_W-1:0] k0,
+                                       sym_tag_t job_tag, logic [K_W-1:0] job_k);
+    return abort || (job_tag == tag && job_k >= k0);
+  endfunction
 
   initial begin
     start_valid = 1'b0;
@@ -144,8 +189,34 @@ module tb_pe;
     wait (rst_n);
     forever begin
       @(negedge clk);
-      start_valid  = 1'b0;
+      start_valid = 1'b0;
+      tim_abort = 1'b0;
+      tim_flush_valid = 1'b0;
       result_ready = ($urandom % 4 != 0);
+      if (cut_rate > 0) begin
+        for (int c = 0; c < CTX_PER_PE; c++) begin
+          logic in_flight;
+          logic on_path;
+          in_flight = model_busy[c] && handover_age[c] < 5 && !u_pe.ctx_done[c];
+          on_path = model_busy[c] && u_pe.s4_live && u_pe.s4_ctx_q == 2'(c) && u_pe.s4_path_q;
+          // A job hands over far more leaf sets than it walks completion
+          // paths, so the leaf-set cuts take a twentieth of the rate.
+          if (!tim_abort && !tim_flush_valid && (in_flight || on_path) &&
+              ($urandom % 20000 < (on_path ? 20 : 1) * cut_rate)) begin
+            if ($urandom % 4 == 0) begin
+              tim_abort = 1'b1;
+              if (on_path) cuts_path_abort++;
+              else cuts_leafset_abort++;
+            end else begin
+              tim_flush_valid = 1'b1;
+              tim_flush_tag = job_start[model_job[c]].job.tag;
+              tim_flush_k = job_start[model_job[c]].job.k;
+              if (on_path) cuts_path_flush++;
+              else cuts_leafset_flush++;
+            end
+          end
+        end
+      end
       if (next_job < num_jobs && ctx_free[tim_now[1:0]] && ($urandom % 8 != 0)) begin
         start_valid = 1'b1;
         start_ctx = tim_now[1:0];
@@ -158,12 +229,6 @@ module tb_pe;
   // A context is finished from its start plus the expected cycle count. On
   // every cycle on which the register is empty or taken, the first finished
   // context after the one loaded last is loaded and is free on the next cycle.
-  logic model_busy[CTX_PER_PE];
-  int model_job[CTX_PER_PE];
-  cycle_t model_finished_at[CTX_PER_PE];
-  logic model_valid;
-  int model_result_job;
-  int model_last;
 
   initial begin
     for (int c = 0; c < CTX_PER_PE; c++) begin
@@ -171,6 +236,13 @@ module tb_pe;
     end
     model_valid = 1'b0;
     model_last = CTX_PER_PE - 1;
+    path_visits = 0;
+    path_descents = 0;
+    restarts_after_leafset = 0;
+    cuts_leafset_flush = 0;
+    cuts_leafset_abort = 0;
+    cuts_path_flush = 0;
+    cuts_path_abort = 0;
     checks = 0;
     errors = 0;
     done_jobs = 0;
@@ -195,10 +267,32 @@ module tb_pe;
         errors++;
         $error("cycle %0d: result valid %0b, expected %0b", tim_now, result_valid, model_valid);
       end
-      if (model_valid && result_ready) begin
+      if (model_valid && cut_matches(
+              tim_abort, tim_flush_tag, tim_flush_k, job_start[model_result_job].job.tag, job_start[model_result_job].job.k
+          ) && (tim_abort || tim_flush_valid)) begin
+        model_valid = 1'b0;
+        done_jobs++;
+      end else if (model_valid && result_ready) begin
         check_result(model_result_job);
         model_valid = 1'b0;
         done_jobs++;
+      end
+
+      // Cut contexts are free on the next cycle and never report
+      for (int c = 0; c < CTX_PER_PE; c++) begin
+        if (model_busy[c] && (tim_abort || tim_flush_valid) && cut_matches(
+                tim_abort, tim_flush_tag, tim_flush_k, job_start[model_job[c]].job.tag, job_start[model_job[c]].job.k
+            )) begin
+          model_busy[c] = 1'b0;
+          done_jobs++;
+        end
+      end
+
+      if (u_pe.s4_live && u_pe.s4_path_q) begin
+        path_visits++;
+      end
+      if (u_pe.s4_live && u_pe.s4_path == PATH_DESCEND) begin
+        path_descents++;
       end
 
       candidates = '0;
@@ -225,7 +319,15 @@ module tb_pe;
         model_busy[pick] = 1'b0;
       end
 
-      if (start_valid) begin
+      if (start_valid && (tim_abort || tim_flush_valid) && cut_matches(
+              tim_abort, tim_flush_tag, tim_flush_k, job_start[next_job].job.tag, job_start[next_job].job.k
+          )) begin
+        done_jobs++;
+        next_job <= next_job + 1;
+      end else if (start_valid) begin
+        if (handover_age[start_ctx] <= 16) begin
+          restarts_after_leafset++;
+        end
         model_busy[start_ctx] = 1'b1;
         model_job[start_ctx] = next_job;
         model_finished_at[start_ctx] = tim_now + cycle_t'(job_cycles[next_job]);
@@ -268,6 +370,20 @@ module tb_pe;
       end
     join_any
     repeat (4) @(posedge clk);
+    $display("completion visits %0d, descents %0d, restarts after a leaf set %0d", path_visits,
+             path_descents, restarts_after_leafset);
+    if (cut_rate > 0) begin
+      $display("cuts with a leaf set in flight: %0d flush, %0d abort", cuts_leafset_flush,
+               cuts_leafset_abort);
+      $display("cuts on a completion path: %0d flush, %0d abort", cuts_path_flush,
+               cuts_path_abort);
+      checks++;
+      if (cuts_leafset_flush == 0 || cuts_leafset_abort == 0 || cuts_path_flush == 0 ||
+          cuts_path_abort == 0) begin
+        errors++;
+        $error("a kind of cut never happened");
+      end
+    end
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED (%0d checks)", checks);
       $finish;
