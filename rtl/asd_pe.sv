@@ -72,6 +72,7 @@ module asd_pe
   job_head_t heads[CTX_PER_PE];
 
   logic [CTX_LOCAL_W-1:0] s4_ctx_q;
+  logic [LEVEL_W-1:0] s4_level_q;
   logic signed [RS_W-1:0] s4_r00;
   logic signed [C0_W-1:0] s4_c0;
 
@@ -235,7 +236,7 @@ module asd_pe
 
   // Symbol of the visit. A completion path starts with the flip child of its
   // bit, the other axis at the sliced point.
-  logic s1_flip_im;
+  logic   s1_flip_im;
   label_t s1_sym_re;
   label_t s1_sym_im;
 
@@ -243,12 +244,10 @@ module asd_pe
 
   always_comb begin
     if (s1_flip) begin
-      s1_sym_re = s1_flip_im ? s1_slice_re : flip_label(
-          s1_slice_re, s1_up_re, s1_mod, s1_path_axis_bit[1:0]
-      );
-      s1_sym_im = !s1_flip_im ? s1_slice_im : flip_label(
-          s1_slice_im, s1_up_im, s1_mod, s1_path_axis_bit[1:0]
-      );
+      s1_sym_re = s1_flip_im ? s1_slice_re :
+          flip_label(s1_slice_re, s1_up_re, s1_mod, s1_path_axis_bit[1:0]);
+      s1_sym_im = !s1_flip_im ? s1_slice_im :
+          flip_label(s1_slice_im, s1_up_im, s1_mod, s1_path_axis_bit[1:0]);
     end else if (s1_first) begin
       s1_sym_re = s1_slice_re;
       s1_sym_im = s1_slice_im;
@@ -351,8 +350,8 @@ module asd_pe
   logic [BIAS_SUM_W+1:0] s2_own_base;
 
   assign s2_bias_step = BIAS_SUM_W'(s2_bias_q * BIAS_SUM_W'(s2_norm));
-  assign s2_bias_sum = s2_parent_q.bias_sum + s2_bias_step;
-  assign s2_own_base = s2_own_base_q + (BIAS_SUM_W + 2)'(s2_bias_step);
+  assign s2_bias_sum  = s2_parent_q.bias_sum + s2_bias_step;
+  assign s2_own_base  = s2_own_base_q + (BIAS_SUM_W + 2)'(s2_bias_step);
 
   asd_pe_psum u_psum (
       .coefficient(s2_coefficient_q),
@@ -494,7 +493,6 @@ module asd_pe
   end
 
   logic s4_valid_q;
-  logic [LEVEL_W-1:0] s4_level_q;
   logic s4_first_q;
   logic s4_path_q;
   label_t s4_sym_re_q;
@@ -694,9 +692,9 @@ module asd_pe
       default: begin
         case (s4_move)
           MOVE_DESCEND: node_read_addr = {s4_ctx_q, 1'b0, KBEST_INDEX_W'(s4_level_q - 2'd1)};
-          MOVE_ASCEND: node_read_addr = {s4_ctx_q, 1'b0, KBEST_INDEX_W'(s4_ascend_level)};
-          MOVE_PARENT: node_read_addr = {s4_ctx_q, s4_select, s4_next_parent_slot};
-          MOVE_LEVEL: node_read_addr = {s4_ctx_q, !s4_select, kbest_head_slot};
+          MOVE_ASCEND:  node_read_addr = {s4_ctx_q, 1'b0, KBEST_INDEX_W'(s4_ascend_level)};
+          MOVE_PARENT:  node_read_addr = {s4_ctx_q, s4_select, s4_next_parent_slot};
+          MOVE_LEVEL:   node_read_addr = {s4_ctx_q, !s4_select, kbest_head_slot};
           default: begin
             if (s4_kbest) begin
               node_read_addr = {s4_ctx_q, s4_select, s4_parent_slot};

@@ -26,7 +26,7 @@ module asd_pe_context
     input path_e                         s4_path,
     input logic        [      BIT_W-1:0] s4_path_bit_next,
     input logic        [     NODE_W-1:0] s4_nodes_next,
-    input level_enum_t                   s4_enum          [MAX_LAYERS],
+    input level_enum_t                   s4_enum         [MAX_LAYERS],
     input level_enum_t                   s4_stay_enum,
     input logic        [    LEVEL_W-1:0] s4_ascend_level,
     input level_enum_t                   s4_ascend_enum,

@@ -14,9 +14,9 @@ module asd_pe_job_store
     output job_head_t                   heads   [CTX_PER_PE],
 
     // LEVEL 0 OF A LEAF SET
-    input  logic                   [CTX_LOCAL_W-1:0] leaf_ctx,
-    output logic signed            [       RS_W-1:0] leaf_r00,
-    output logic signed            [       C0_W-1:0] leaf_c0
+    input  logic        [CTX_LOCAL_W-1:0] leaf_ctx,
+    output logic signed [       RS_W-1:0] leaf_r00,
+    output logic signed [       C0_W-1:0] leaf_c0
 );
 
   // LARGEST BIAS PER LEVEL
@@ -24,10 +24,10 @@ module asd_pe_job_store
   // per job so that the loop only adds.
   function automatic logic [BIAS_SUM_W-1:0] level_bias_max(logic [BIAS_W-1:0] bias, mod_e mod);
     case (mod)
-      MOD_QPSK: return BIAS_SUM_W'(bias) << 1;
-      MOD_QAM16: return (BIAS_SUM_W'(bias) << 4) + (BIAS_SUM_W'(bias) << 1);
-      MOD_QAM64: return (BIAS_SUM_W'(bias) << 7) - (BIAS_SUM_W'(bias) << 5) + (BIAS_SUM_W'(bias) << 1);
-      default: return (BIAS_SUM_W'(bias) << 9) - (BIAS_SUM_W'(bias) << 6) + (BIAS_SUM_W'(bias) << 1);
+      MOD_QPSK:  return BIAS_SUM_W'(bias) * 2;
+      MOD_QAM16: return BIAS_SUM_W'(bias) * 18;
+      MOD_QAM64: return BIAS_SUM_W'(bias) * 98;
+      default:   return BIAS_SUM_W'(bias) * 450;
     endcase
   endfunction
 
@@ -66,7 +66,7 @@ module asd_pe_job_store
 
   // LEVEL 0
   logic signed [RS_W-1:0] r00_q[CTX_PER_PE];
-  logic signed [C0_W-1:0] c0_q[CTX_PER_PE];
+  logic signed [C0_W-1:0] c0_q [CTX_PER_PE];
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CTX_PER_PE; c++) begin

@@ -42,7 +42,7 @@ module asd_pe_kbest
     output logic               base_list,
     output logic [INDEX_W-1:0] base_slot,
     input  logic [LEVEL_W-1:0] top_level,
-    output logic               path_list,  // free slot for the nodes of a completion path
+    output logic               path_list,   // free slot for the nodes of a completion path
     output logic [INDEX_W-1:0] path_slot
 );
 

@@ -22,12 +22,12 @@ module asd_pe_step
     input logic more_parents,    // a further K-best survivor waits at this level
 
     // COMPLETION
-    input logic                         path_visit,  // visit of a completion path
-    input logic                         completed,   // completion already started
-    input logic [MAX_BITS-1:0]          open_bits,   // open and used, as this visit saw them
-    input logic [$clog2(MAX_BITS)-1:0]  path_bit,
-    output path_e                       path,
-    output logic [$clog2(MAX_BITS)-1:0] path_bit_next,
+    input  logic                         path_visit,    // visit of a completion path
+    input  logic                         completed,     // completion already started
+    input  logic  [        MAX_BITS-1:0] open_bits,     // open and used, as this visit saw them
+    input  logic  [$clog2(MAX_BITS)-1:0] path_bit,
+    output path_e                        path,
+    output logic  [$clog2(MAX_BITS)-1:0] path_bit_next,
 
     output move_e                     move,
     output level_enum_t               level_enum  [MAX_LAYERS],  // enumerators after entry

@@ -24,22 +24,22 @@ module asd_pe_chk
     input logic [ MAX_LAYERS-1:0][      1:0][3:0] s3_x_ml,
 
     // S4 visit and leaf-set hand-over
-    input logic                   s4_live,
-    input logic [CTX_LOCAL_W-1:0] s4_ctx,
-    input logic [     NODE_W-1:0] s4_nodes_next,
-    input logic                   leafset_valid,
-    input leafset_in_t            leafset,
+    input logic                          s4_live,
+    input logic        [CTX_LOCAL_W-1:0] s4_ctx,
+    input logic        [     NODE_W-1:0] s4_nodes_next,
+    input logic                          leafset_valid,
+    input leafset_in_t                   leafset,
 
     // Result load and register
-    input logic                                    result_write,
-    input logic      [CTX_LOCAL_W-1:0]             result_ctx,
-    input logic      [ MAX_LAYERS-1:0][1:0][3:0]   result_x_ml,
-    input logic                                    result_erasure,
-    input job_head_t                               heads         [CTX_PER_PE],
-    input logic                                    result_valid,
-    input logic                                    result_ready,
-    input logic                                    result_drop,
-    input result_t                                 result,
+    input logic                                  result_write,
+    input logic      [CTX_LOCAL_W-1:0]           result_ctx,
+    input logic      [ MAX_LAYERS-1:0][1:0][3:0] result_x_ml,
+    input logic                                  result_erasure,
+    input job_head_t                             heads         [CTX_PER_PE],
+    input logic                                  result_valid,
+    input logic                                  result_ready,
+    input logic                                  result_drop,
+    input result_t                               result,
 
     // RAM handshakes
     input logic                   s1_valid,
@@ -104,20 +104,24 @@ module asd_pe_chk
     for (int a = 0; a < 2; a++) begin
       u = longint'(entry.r00) * sample[a];
       index[a] = best_point(u, longint'(entry.c0), width);
-      cost += sample[a] * sample[a] - 2 * u * point_value(index[a], width) +
-          longint'(entry.c0) * point_value(index[a], width) * point_value(index[a], width);
+      cost += sample[a] * sample[a] - 2 * u * point_value(
+          index[a], width
+      ) + longint'(entry.c0) * point_value(
+          index[a], width
+      ) * point_value(
+          index[a], width
+      );
     end
     best_re = to_gray(4'(index[0]));
     best_im = to_gray(4'(index[1]));
-    total = longint'(entry.ped) - longint'(entry.bias_sum) + ((cost + 128) >>> 8);
+    total   = longint'(entry.ped) - longint'(entry.bias_sum) + ((cost + 128) >>> 8);
     return (total > longint'(PED_MAX)) ? longint'(PED_MAX) : total;
   endfunction
 
   // Radius of a visit at the given level from the state that its S3 read
-  function automatic longint visit_radius(logic [MAX_LAYERS-1:0][MET_W-1:0] layer_max,
-                                          logic [MAX_LAYERS-1:0][1:0][3:0] x_ml,
-                                          logic [MAX_LAYERS-1:0][1:0][3:0] labels, int level,
-                                          int layers);
+  function automatic longint visit_radius(
+      logic [MAX_LAYERS-1:0][MET_W-1:0] layer_max, logic [MAX_LAYERS-1:0][1:0][3:0] x_ml,
+      logic [MAX_LAYERS-1:0][1:0][3:0] labels, int level, int layers);
     longint largest;
     largest = longint'(MET_LOW);
     for (int l = 0; l < layers; l++) begin
@@ -191,14 +195,14 @@ module asd_pe_chk
           least_path_q[c] <= '0;
           merged_q[c] <= 1'b0;
         end else if (leafset_valid && leafset.ctx == CTX_LOCAL_W'(c)) begin
-          handover_seen_q[c] <= 1'b1;
+          handover_seen_q[c]  <= 1'b1;
           handover_cycle_q[c] <= cycle_q;
-          handover_seq_q[c] <= heads[c].seq;
+          handover_seq_q[c]   <= heads[c].seq;
           if (handover_merges) begin
             merged_q[c] <= 1'b1;
             if (handover_metric < longint'(least_metric_q[c])) begin
               least_metric_q[c] <= (MET_W + 2)'(handover_metric);
-              least_path_q[c] <= handover_path;
+              least_path_q[c]   <= handover_path;
             end
           end
         end
@@ -226,8 +230,7 @@ module asd_pe_chk
 
   // START AND BUDGET
   a_start_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      start_accept |-> !ctx_busy[start_ctx]);
+  assert property (@(posedge clk) disable iff (!rst_n) start_accept |-> !ctx_busy[start_ctx]);
 
   a_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -340,8 +343,7 @@ module asd_pe_chk
       result_held_q |-> result_valid && result == result_previous_q);
 
   a_result_nodes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid |-> result.nodes != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> result.nodes != '0);
 
   // JOB STORE
   // The job store turns with the phase and takes a start for the context in S1 only

@@ -198,7 +198,7 @@ module tb_pe;
           logic in_flight;
           logic on_path;
           in_flight = model_busy[c] && handover_age[c] < 5 && !u_pe.ctx_done[c];
-          on_path = model_busy[c] && u_pe.s4_live && u_pe.s4_ctx_q == 2'(c) && u_pe.s4_path_q;
+          on_path   = model_busy[c] && u_pe.s4_live && u_pe.s4_ctx_q == 2'(c) && u_pe.s4_path_q;
           // A job hands over far more leaf sets than it walks completion
           // paths, so the leaf-set cuts take a twentieth of the rate.
           if (!tim_abort && !tim_flush_valid && (in_flight || on_path) &&
@@ -268,7 +268,11 @@ module tb_pe;
         $error("cycle %0d: result valid %0b, expected %0b", tim_now, result_valid, model_valid);
       end
       if (model_valid && cut_matches(
-              tim_abort, tim_flush_tag, tim_flush_k, job_start[model_result_job].job.tag, job_start[model_result_job].job.k
+              tim_abort,
+              tim_flush_tag,
+              tim_flush_k,
+              job_start[model_result_job].job.tag,
+              job_start[model_result_job].job.k
           ) && (tim_abort || tim_flush_valid)) begin
         model_valid = 1'b0;
         done_jobs++;
@@ -281,7 +285,11 @@ module tb_pe;
       // Cut contexts are free on the next cycle and never report
       for (int c = 0; c < CTX_PER_PE; c++) begin
         if (model_busy[c] && (tim_abort || tim_flush_valid) && cut_matches(
-                tim_abort, tim_flush_tag, tim_flush_k, job_start[model_job[c]].job.tag, job_start[model_job[c]].job.k
+                tim_abort,
+                tim_flush_tag,
+                tim_flush_k,
+                job_start[model_job[c]].job.tag,
+                job_start[model_job[c]].job.k
             )) begin
           model_busy[c] = 1'b0;
           done_jobs++;
@@ -320,7 +328,11 @@ module tb_pe;
       end
 
       if (start_valid && (tim_abort || tim_flush_valid) && cut_matches(
-              tim_abort, tim_flush_tag, tim_flush_k, job_start[next_job].job.tag, job_start[next_job].job.k
+              tim_abort,
+              tim_flush_tag,
+              tim_flush_k,
+              job_start[next_job].job.tag,
+              job_start[next_job].job.k
           )) begin
         done_jobs++;
         next_job <= next_job + 1;
@@ -375,8 +387,7 @@ module tb_pe;
     if (cut_rate > 0) begin
       $display("cuts with a leaf set in flight: %0d flush, %0d abort", cuts_leafset_flush,
                cuts_leafset_abort);
-      $display("cuts on a completion path: %0d flush, %0d abort", cuts_path_flush,
-               cuts_path_abort);
+      $display("cuts on a completion path: %0d flush, %0d abort", cuts_path_flush, cuts_path_abort);
       checks++;
       if (cuts_leafset_flush == 0 || cuts_leafset_abort == 0 || cuts_path_flush == 0 ||
           cuts_path_abort == 0) begin
