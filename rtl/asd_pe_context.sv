@@ -79,9 +79,8 @@ module asd_pe_context
   logic walk_stop_q[CTX_PER_PE];  // the walk ended at the visit that started completion
 
   // STATE UPDATE
-  // The result is ready twelve cycles after the last visit's S1 slot ends,
-  // once the last leaf set has merged. The two waiting steps fall on the
-  // context's S4 phase.
+  // The result is ready nine cycles after the last visit's S4, once its leaf
+  // set has merged, so the two waiting steps fall on the context's S4 phase.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < CTX_PER_PE; c++) begin

@@ -384,6 +384,11 @@ module tb_pe;
     repeat (4) @(posedge clk);
     $display("completion visits %0d, descents %0d, restarts after a leaf set %0d", path_visits,
              path_descents, restarts_after_leafset);
+    checks++;
+    if (restarts_after_leafset == 0) begin
+      errors++;
+      $error("no context restarted right after a leaf set");
+    end
     if (cut_rate > 0) begin
       $display("cuts with a leaf set in flight: %0d flush, %0d abort", cuts_leafset_flush,
                cuts_leafset_abort);
