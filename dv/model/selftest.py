@@ -249,7 +249,8 @@ def test_top(args, Checks):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("test", choices=["pack", "layout", "maxlog", "qr", "search", "collect", "ingest", "top"])
+    parser.add_argument("test", choices=["pack", "layout", "maxlog", "qr", "search", "leafset", "unlimited",
+                                         "collect", "ingest", "top"])
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     if args.test == "pack":
@@ -266,6 +267,9 @@ def main():
     elif args.test == "collect":
         import selftest_collect
         selftest_collect.test_collect(args, Checks)
+    elif args.test in ("leafset", "unlimited"):
+        import selftest_leafset
+        getattr(selftest_leafset, f"test_{args.test}")(args, Checks)
     elif args.test == "qr":
         import selftest_fixed
         selftest_fixed.test_qr(args, Checks)
