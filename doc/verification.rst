@@ -288,6 +288,40 @@ flushes. It also compares the model cycle by cycle with a second reading of
 the cycle rule, written separately from the search section, at 1, 5, 7, 13
 and 24 PEs under random starts, flushes, aborts and LLR stalls.
 
+Leaf set and search exactness
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two model self-tests check the search model against enumerations written
+from the search section alone (``dv/model/selftest_leafset.py``). They call
+the model's leaf set and search and share no code with them.
+
+.. list-table:: Search exactness tests
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``model-leafset``
+     - 6,000 random level-1 nodes of every level-0 modulation, with b_0
+       anywhere in the 25-bit range, on a decision boundary or next to one,
+       R_00 positive, zero and negative, c positive, zero and negative (c =
+       R_00^2 - 256 beta_0 with beta_0 below 2^20), and random PED and bias
+       sum. Every leaf below the node is evaluated with the leaf metric. The
+       best leaf must have the least metric and the largest index of the
+       least cost on each axis, and phi of every level-0 bit must equal the
+       least metric over the leaves whose bit differs from the best leaf's.
+   * - ``model-unlimited``
+     - 240 jobs of 1 to 4 layers with mixed modulations (weak channels with
+       a small diagonal and a large bias, rank-deficient ones with a zero
+       column or a zero or negative R_ii, random ones and rotated jobs from
+       a QR at -5 to 25 dB), searched depth-first with a budget of 511,
+       larger than the tree. Every leaf is enumerated with the PEDs rounded
+       per level and the full bias sum. The search must end before the
+       budget without an erasure, its x_ML must have the least metric, and
+       each diff must equal the least metric over the leaves whose bit
+       differs from x_ML, clipped at lambda_ML plus the clip, less
+       lambda_ML. Of several leaves with the least metric any one is
+       accepted as x_ML, and the diffs are taken against it.
+
 Top-level tests
 ~~~~~~~~~~~~~~~
 
@@ -505,6 +539,27 @@ tag.
        and 16-QAM on layers 0 to 3
      -
      - passes
+   * - ``top_kbest8_floor``
+     - K-best with K = 8 and allowance, FLOOR and CAP at 24 = 8 (L - 1),
+       1,638 REs at 20 dB, no erasure
+     - 55
+     - open
+   * - ``top_floor_boundary``
+     - FLOOR = 3 at 4 layers and FLOOR = 1 at 2 layers accepted, with every
+       budget at one path, FLOOR = 2 and FLOOR = 0 ignored
+     - 53
+     - open
+   * - ``top_zero_column_unregularized``
+     - ``regularize`` clear and a fixed channel with a zero column that
+       sorts to level 0, the eight LLR bytes of that layer are zero
+     - 54
+     - open
+   * - ``top_pool_15db``, ``top_pool_20db``
+     - two symbols at 15 dB or at 20 dB with the default budget registers,
+       at least 500 REs with a budget from the pool and 500 that use up
+       their budget, no deadline miss and no erasure
+     -
+     - open
    * - ``top_ingest_flush_write``
      - P = 2.0, beats of a cut symbol written on the cycle before the flush
        and dropped at the write on the flush cycle, the new symbol's beats
@@ -627,6 +682,12 @@ noise. The amplitude bit of each axis then has a max-log LLR of
 metric's bias were left in. With the default LLR scale of 4.0 the bytes of both
 amplitude bits must have magnitude 16, not 13. The runner checks this in
 the model's expected file before the design runs.
+
+In ``top_zero_column_unregularized`` every leaf below a level-1 node has the
+same metric, because R_00, b_0 and c are all zero, so every level-0 LLR is
+zero. Layer 1 is the zero column, and the runner checks that bytes 8 to 15
+of every word in the model's expected file are zero before the design
+runs.
 
 Accuracy
 ~~~~~~~~
@@ -1234,6 +1295,9 @@ keeps entry records apart from the entries.
    * - ``late_at_write``, ``past_limit_at_write``
      - a beat that waited for its entry and is dropped at the write as
        late or as past-limit
+   * - ``budget_from_pool``, ``budget_used_up``
+     - a search dispatched with a budget above the allowance, and one whose
+       node count equals its budget
    * - ``counter_read_on_pulse``, ``counter_read_after_pulse``
      - a read of ``counter_reads`` with its setup phase on the cycle of a
        pulse of its counter, which it must not count yet, or on the cycle

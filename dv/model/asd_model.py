@@ -754,6 +754,10 @@ class TopModel:
                 start_record = {"job": job, "budget": budget, "search_mode": cfg["search_mode"],
                                 "kbest_k": cfg["kbest_k"]}
                 result, cycles, _ = search.run_search(start_record)
+                if budget > cfg["allowance"]:
+                    self.count("budget_from_pool")
+                if result["nodes"] == budget:
+                    self.count("budget_used_up")
                 if collector.dropped(job):
                     free_from[context] = t + 1
                 else:
