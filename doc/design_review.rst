@@ -20,6 +20,8 @@ the registered collection grants with the one-cycle flush delay and of the
 writer's tag in the reorder buffer. Rows 37 to 41 are faults in the text and
 in one unit test, and rows 42 to 50 are cases that were worked through and
 hold.
+Rows 51 to 55 come from the review of the search with the leaf set and
+are listed in their own section at the end.
 Every fix below is in the specification, and in the RTL where the design
 changed, and none of them eases a requirement.
 The last column names the test or run in ``dv/`` that covers the
@@ -588,3 +590,87 @@ grants were registered (V + 124 and V + 6 before), and no burst, random or
 flush pattern in ``model-collect`` goes beyond it. The 3
 cycles of margin in E_TAIL are therefore all there is, and any change to the
 collector must recompute COLLECT_MAX and E_TAIL.
+
+Review of the search with the leaf set
+--------------------------------------
+
+The search was changed so that every visit of a level-1 node resolves the
+whole level-0 subtree below it in closed form, pruning uses the bias of each
+path, and a completion pass gives every bit of the upper levels a path that
+can carry its counter-hypothesis. One reviewer worked through the change
+with the requirements and the plan. The per-axis comparisons and the per-bit
+minima of the leaf set held, including when x_ML moves during a merge. The
+five rows below are the faults that were found. Each fix is in the
+specification and in the model, and the RTL follows it in the PE, the
+dispatcher and the rotation unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 51
+     - Ending a row on the child's own bias breaks the stopping rule,
+       because that bound is not monotone along a row. On a weak level (R =
+       1, beta = 0.06 in grid units, b = 13.95) the row visits children 13,
+       15 and 11 with PEDs 0.90, 1.10 and 8.70, which less their own bias
+       are -9.24, -12.40 and 1.44. A row ended at child 13 never reaches
+       child 15, which is inside, and an unlimited search can finish as
+       exhausted without the ML leaf.
+     - major
+     - Rows and levels end on the sibling bound, the PED less the parent's
+       bias sum, the largest bias of the child's level and the largest bias
+       of every level below. It is the same function of the PED for every
+       sibling. The exact bound of the child's own path decides only
+       whether the walk descends or takes the leaf set.
+     - ``model-unlimited``, ``accuracy``
+   * - 52
+     - A leaf set is ready about three side-pipeline stages after b_0 is
+       known. The last leaf set of job A could merge after its context was
+       freed and given job B, and overwrite B's new lambda_ML, x_ML and
+       radius, or A's result could leave without it. A flush that kills a
+       context with a leaf set in flight does the same to its next job.
+     - major
+     - A context stays busy until its last leaf set has merged, and every
+       side-pipeline stage drops the entries of a killed context. The drain
+       is part of SEARCH_FIXED_LAT (12) and of the model's schedule.
+     - ``unit-pe`` (a new job on the first free cycle after a level-1
+       visit, a flush and an abort with a leaf set in flight) and the PE
+       checker's property that a leaf set merges only into the job that
+       issued it
+   * - 53
+     - The erasure rule and the FLOOR check still counted L visits per
+       path. At 4 layers with a time limit of 3, three visits reach level 1
+       and its leaf set, yet the RE was erased and counted as a deadline
+       miss, and a strobe with FLOOR = 3 was ignored.
+     - minor
+     - One path takes max(1, L - 1) visits, K times that in K-best, in the
+       erasure rule, the FLOOR check and the model.
+     - ``unit-dispatch`` (time limit of exactly L - 1),
+       ``top_floor_boundary``
+   * - 54
+     - The bias weight was not defined with regularization off. A zero
+       column at level 0 gives R_00 = 0 and b_0 = 0. A regularized beta
+       then makes c = -beta, the concave branch picks the end points, and
+       the second Gray bit of each axis gets an LLR of about one scale unit
+       where max-log gives zero. The job carried neither c nor beta.
+     - minor
+     - beta_l is sigma^2 times the square of the level's constellation
+       factor with regularization on and zero with it off. The rotation
+       unit forms c0 from the same rounded R_00 that the search multiplies
+       with b, and the job carries c0 and every level's beta.
+     - ``top_zero_column_unregularized``, ``top_rank_deficient``,
+       ``model-leafset``
+   * - 55
+     - K-best with K = 8 and a budget equal to a FLOOR of 32 at 4 layers.
+       The leaf set of the first level-1 survivor started completion, which
+       can ask for up to 48 visits, so the other seven survivors never
+       reached a leaf set.
+     - minor
+     - In K-best mode completion starts after the last visit of level 1 and
+       is paid from the budget left beyond the reserve.
+     - ``top_kbest8_floor``, ``unit-pe-kbest``
