@@ -102,7 +102,10 @@ def random_node(rng):
 
 
 def model_leaf_set(node):
-    return search.leaf_set(node["b0"], node["r"], node["c"], node["mod"], node["p"], node["bias_sum"])
+    points, bits = 2 << node["mod"], node["mod"] + 1
+    leaves = search.LeafSet(node["b0"], node["r"], node["c"], points, bits, node["p"], node["bias_sum"])
+    phi = [leaves.flips.get(b) for b in range(8)]
+    return leaves.best, leaves.metric, phi
 
 
 def test_leafset(args, Checks):
