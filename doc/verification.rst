@@ -546,7 +546,7 @@ tag.
      - open
    * - ``top_floor_boundary``
      - FLOOR = 3 at 4 layers and FLOOR = 1 at 2 layers accepted, with every
-       budget at one path, FLOOR = 2 and FLOOR = 0 ignored
+       budget at one path, FLOOR = 2 and FLOOR = 0 ignored between them
      - 53
      - open
    * - ``top_zero_column_unregularized``
