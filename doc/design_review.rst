@@ -20,8 +20,9 @@ the registered collection grants with the one-cycle flush delay and of the
 writer's tag in the reorder buffer. Rows 37 to 41 are faults in the text and
 in one unit test, and rows 42 to 50 are cases that were worked through and
 hold.
-Rows 51 to 55 come from the review of the search with the leaf set and
-are listed in their own section at the end.
+Rows 51 to 55 come from the review of the plan of the search with the
+leaf set, and rows 56 to 65 from the review of its specification. Both are
+listed in their own section at the end.
 Every fix below is in the specification, and in the RTL where the design
 changed, and none of them eases a requirement.
 The last column names the test or run in ``dv/`` that covers the
@@ -674,3 +675,109 @@ dispatcher and the rotation unit.
      - In K-best mode completion starts after the last visit of level 1 and
        is paid from the budget left beyond the reserve.
      - ``top_kbest8_floor``, ``unit-pe-kbest``
+
+The specification of the change was then read by another reviewer, who
+worked numeric cases through it with a sequential implementation of the
+text of their own. The leaf-set choices matched brute force on 200,000
+random axes (QPSK to 256-QAM, R_00 zero and negative, c from -1 to 2, exact
+ties), and that implementation matched exhaustive clipped max-log on 2,600
+unlimited searches on weak and rank-deficient channels. The visibility
+window of a merge, the reuse of a context after a finish, a flush, an abort
+or a restart on the first free cycle, and the dispatcher's time limit and
+queue bound at the new search latency also held. The skip test of
+completion must read the open bits with the radius in S3, because a read
+in S4 sees one more merge and changes the node counts. Rows 56 to 65 are
+the faults found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 56
+     - The level-0 loop of the merge was written with differs() against
+       the old x_ML, while the sentence after it said the new one. One
+       layer of 64-QAM with R_00 = 687, beta_0 = 0, b_0 = (-1684, -8068) and
+       clip 36,377 gives x = (2, 0) against an old x_ML of (0, 0). As
+       written, two real-axis bits stayed at the clip (78,421) where max-log
+       gives 53,465 and 45,371.
+     - serious
+     - The loop compares the label bits of x with x_ML after the branch,
+       and the pseudo-code says so.
+     - ``model-unlimited``, ``unit-pe-leaf``, ``unit-pe``
+   * - 57
+     - The timing section gave a time limit of 7 at W = W_MIN, which is 6
+       with SEARCH_FIXED_LAT = 12 (slack 48 - 11 - 12 = 25).
+     - minor
+     - The figure is 6.
+     - text only, the time limit itself is checked by ``unit-dispatch``
+   * - 58
+     - The stand-in array of the dispatcher vectors still finished a job on
+       t + 4 min(n, B) + 9, so a job given its whole time limit never
+       finished exactly on its deadline.
+     - minor
+     - The stand-in uses SEARCH_FIXED_LAT, defined once in the model.
+     - ``unit-dispatch``
+   * - 59
+     - In K-best mode the need is K times max(1, L - 1), although with one
+       or two layers a single visit gives a hard decision. At K = 8, L = 2
+       and a time limit of 5 the RE is erased and counted as a deadline
+       miss, and floor_nodes from 1 to 7 is refused.
+     - minor
+     - None. The architecture sets the need of K-best to K paths. Listed in
+       the known issues.
+     - none
+   * - 60
+     - With a search clip of 0 every bit is open at every skip test, so
+       completion spends up to 48 visits (four layers of 256-QAM) on
+       differences that are all 0.
+     - minor
+     - None. A clip of 0 passes the strobe check and gives zero LLRs in
+       any case. Listed in the known issues.
+     - none
+   * - 61
+     - The leaf set section said the leaf metric equals the old one. With a
+       level-0 residual of 2^17 or more and p - B below 0 they differ,
+       because level 0 has no residual limit and PED_MAX is applied after
+       the bias is removed.
+     - minor
+     - The text states the rule as it is and why the cheapest leaf has the
+       least metric.
+     - ``model-leafset``
+   * - 62
+     - The text said that the radius only shrinks. A node's radius can
+       rise when x_ML moves (lambda_ML 100, clip 50, a level-1 child on
+       x_ML[2] with radius 120 has 140 after a merge that moves s_2).
+     - minor
+     - The invariant is that every metric forming the radius never grows.
+       Pruning stays exact, which the unlimited search shows.
+     - ``model-unlimited``, the PE checker
+   * - 63
+     - The results section still bounded the dispatcher's erasure write at
+       r - 146 and the known issues still described the leaf set as not
+       built.
+     - minor
+     - r - 149, and the known issues follow the design.
+     - text only
+   * - 64
+     - In K-best mode completion flips a bit against n0 below the first
+       survivor, which need not lie on x_ML. With three layers of QPSK,
+       K = 4 and a budget of 31, the paths for bits 8 and 16 started on
+       x_ML's own bit value and both bits stayed at the clip (67 of 455
+       paths in 400 random K-best jobs, none in depth-first).
+     - minor
+     - None. x_ML is not yet visible to the first completion decision in
+       depth-first mode, so the flip is taken against n0 in both modes.
+       Listed in the known issues.
+     - none
+   * - 65
+     - The dispatcher proof still required a budget of L visits (K times L
+       in K-best), so a correct dispatcher that sends a job with B = L - 1
+       fails ``p_budget_covers_need``.
+     - minor
+     - The harness and the property text use the new need.
+     - ``make formal``
