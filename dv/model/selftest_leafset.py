@@ -201,7 +201,9 @@ class Tree:
                          bias_sum + self.job["bias"][level] * norm(path[level], points))
             path[level] = (0, 0)
 
-        walk(self.layers - 1, [(0, 0)] * 4, 0, 0) if self.layers > 1 else nodes.append(([(0, 0)] * 4, 0, 0))
+        if self.layers == 1:
+            return [([(0, 0)] * 4, 0, 0)]
+        walk(self.layers - 1, [(0, 0)] * 4, 0, 0)
         return nodes
 
     def leaves(self):
