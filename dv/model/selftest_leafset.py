@@ -1,6 +1,5 @@
 import numpy as np
 
-import asd_pack
 import gen_vectors
 import search
 
@@ -15,10 +14,6 @@ BUDGET = 511
 
 
 # CONSTELLATION
-
-def axis_values(points):
-    return np.arange(points, dtype=np.int64) * 2 - (points - 1)
-
 
 def label_bits(points):
     """labels[n, j] = label bit j of point n (bit 0 is the MSB of the Gray code)."""
