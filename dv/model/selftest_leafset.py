@@ -1,6 +1,5 @@
 import numpy as np
 
-import asd_pack
 import gen_vectors
 import search
 
@@ -15,10 +14,6 @@ BUDGET = 511
 
 
 # CONSTELLATION
-
-def axis_values(points):
-    return np.arange(points, dtype=np.int64) * 2 - (points - 1)
-
 
 def label_bits(points):
     """labels[n, j] = label bit j of point n (bit 0 is the MSB of the Gray code)."""
@@ -201,7 +196,9 @@ class Tree:
                          bias_sum + self.job["bias"][level] * norm(path[level], points))
             path[level] = (0, 0)
 
-        walk(self.layers - 1, [(0, 0)] * 4, 0, 0) if self.layers > 1 else nodes.append(([(0, 0)] * 4, 0, 0))
+        if self.layers == 1:
+            return [([(0, 0)] * 4, 0, 0)]
+        walk(self.layers - 1, [(0, 0)] * 4, 0, 0)
         return nodes
 
     def leaves(self):
