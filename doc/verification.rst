@@ -559,7 +559,13 @@ tag.
        at least 500 REs with a budget from the pool and 500 that use up
        their budget, no deadline miss and no erasure
      -
-     - open
+     - fails, known issue (no RE leaves nodes for the pool)
+   * - ``top_default_15db``, ``top_default_20db``
+     - one symbol at 15 dB or at 20 dB, 4 layers of 256-QAM over 8 ports,
+       the default budget registers, every word, cycle and ``tuser`` as the
+       model gives, no deadline miss and no erasure
+     -
+     - passes
    * - ``top_ingest_flush_write``
      - P = 2.0, beats of a cut symbol written on the cycle before the flush
        and dropped at the write on the flush cycle, the new symbol's beats
