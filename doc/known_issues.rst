@@ -16,7 +16,7 @@ Missed targets
 - ``asd_pe`` synthesizes to 118,908 cells and 4 RAM macros (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``), above the 80,000 cells that the architecture allows one PE. The same target gave 109,098 cells before the job store became a register file and the leaf pipeline moved to metric offsets. The largest part is the leaf pipeline with the soft-output state of the four contexts (32 counter-hypothesis metrics each and a 32-lane update), followed by the partial-sum products, the slicers and the loop registers. The last ``make synth`` run predates the register-file job store and the metric offsets. It gave the PE 109,094 cells, and the array at ``NUM_PE`` = 24 with its 24 PEs 2,657,697 cells (39,441 of them in the collector and its glue).
 - ``asd_egress`` failed its layout in clock tree synthesis with a 0 ns minimum input delay (``make pnr-unit UNIT=asd_egress``): the hold repair reached its buffer limit after 5,056 buffers with -0.394 ns left at the RAM write data inputs, which are driven straight from the ports. The layout SDC now gives the ports a 0.40 ns minimum input delay, below the clock insertion delay of the launching units, and with it the unit of this release passed clock tree synthesis, but its layout had not finished detailed route when this was written, so no layout of ``asd_egress`` has passed yet.
 
-- ``top_pool_15db``: with the default budget registers at 15 dB every RE uses its whole allowance of 84 visits, so no RE leaves nodes for the surplus pool and no budget is raised from it, against the test's 500 (the words, cycles and counters of the same run match the model, and ``top_default_15db`` checks them at this operating point)
+- ``top_pool_15db``: with the default budget registers at 15 dB every RE uses its whole allowance of 84 visits, so no RE leaves nodes for the surplus pool and no budget is raised from it, against the test's 500. The test stops at this check before its simulation, and ``top_default_15db`` compares words, cycles and counters at this operating point
 - ``top_pool_20db``: as ``top_pool_15db`` at 20 dB, where every RE also uses its whole allowance
 
 Not built or not run
