@@ -51,8 +51,12 @@ hand-written SystemVerilog for one 333 MHz clock on ASAP7.
 - Rotation of one RE every two cycles on 48 radix-4 Booth multipliers with
   the three-multiplier complex product.
 - Depth-first single-tree search with soft output, or K-best (K up to 8), on
-  four interleaved contexts per PE. The regularization bias sigma^2 |s|^2 is
-  removed from the leaf metric.
+  four interleaved contexts per PE. Levels above the leaves are enumerated
+  in Schnorr-Euchner order, and every visit of a level-1 node resolves the
+  whole level-0 subtree below it in closed form (the best leaf and, for
+  every level-0 bit, the best leaf with that bit flipped). Pruning takes each
+  path's own MMSE bias, and after the first leaf set every upper-level bit
+  still at the clip gets one counter-hypothesis path.
 - Results collected through PE registers and two-entry group and output
   buffers, each level with a round robin whose grant is registered, within
   128 cycles of a search's end.
@@ -120,9 +124,9 @@ OpenROAD flow in `$FLOW_HOME` and run outside CI, as does `make pnr`
 |---|---|---|---|
 | Top-level tests, every word, cycle and `tuser` as the model gives | all pass | 58 of 58 pass | `make coverage` |
 | Throughput at 4 layers, 8 ports, 256-QAM, 20 symbols at NR strobe spacing, four per SNR point from 15 to 35 dB | 91.7 M RE/s, zero deadline misses | no deadline miss, no flush, no erasure at P = 3.625 | `make coverage` (`top_throughput`) |
-| 4x4 16-QAM hard decision, gap to exhaustive ML at VER 1e-2 | <= 0.5 dB | 0.04 dB | `make accuracy` |
+| 4x4 16-QAM hard decision, gap to exhaustive ML at VER 1e-2 | <= 0.5 dB | -0.01 dB | `make accuracy` |
 | 4-layer 256-QAM hard decision, gap to a floating-point sphere decoder | <= 1.0 dB | 0.00 dB | `make accuracy` |
-| Default-budget LLRs within 2 LSB of clipped max-log, 15 to 35 dB pooled | >= 95% of bits | 80.7% (missed) | `make accuracy` |
+| Default-budget LLRs within 2 LSB of clipped max-log, 15 to 35 dB pooled | >= 95% of bits | 93.7% (missed) | `make accuracy` |
 | Channel fetch rate with bursts outstanding 256 cycles | 0.5 beat per cycle | 0.500 (0.469 with 256 cycles to the first beat) | `make unit-chan_fetch` |
 | Line and branch coverage of `rtl/` over the whole suite | 90% each | 95.5% of 1,920 lines, 98.1% of 932 branches | `make coverage` |
 | Cover points of the test plan | every one hit | 8 of 8 | `make coverage` |
