@@ -1,3 +1,5 @@
+import functools
+
 PED_MAX = (1 << 26) - 1
 INF = (1 << 31) - 1
 DIFF_MAX = (1 << 24) - 1
@@ -31,12 +33,14 @@ def times_symbol(r, symbol, points):
 # AXIS ENUMERATION
 
 def slice_axis(u, r, points):
-    def above(t):
-        return u >= t * r if r >= 0 else u <= t * r
-
-    start = sum(1 for n in range(points - 1) if above(2 * n + 2 - points))
-    direction = 1 if above(value(start, points)) else -1
-    return start, direction
+    boundaries = range(2 - points, points - 1, 2)
+    if r >= 0:
+        start = sum(1 for t in boundaries if u >= t * r)
+        above = u >= value(start, points) * r
+    else:
+        start = sum(1 for t in boundaries if u <= t * r)
+        above = u <= value(start, points) * r
+    return start, 1 if above else -1
 
 
 class Axis:
@@ -125,6 +129,16 @@ def leaf_cost(b, u, c, v):
     return b * b - 2 * u * v + c * v * v
 
 
+@functools.lru_cache(maxsize=None)
+def flip_candidates(points, bits, best, j):
+    """(low, high) for c > 0 and for c <= 0 of label bit j around the best point, None where absent."""
+    others = [n for n in range(points) if label_bit(n, bits, j) != label_bit(best, bits, j)]
+    below = [n for n in others if n < best]
+    above = [n for n in others if n > best]
+    convex = (max(below) if below else None, min(above) if above else None)
+    return convex, (min(others), max(others))
+
+
 def leaf_axis(b, r, c, points, bits):
     """Best point of one level-0 axis and the flip point of each label bit, with their costs."""
     u = r * b
@@ -139,14 +153,8 @@ def leaf_axis(b, r, c, points, bits):
 
     flips = []
     for j in range(bits):
-        others = [n for n in range(points) if label_bit(n, bits, j) != label_bit(best, bits, j)]
-        if c > 0:
-            below = [n for n in others if n < best]
-            above = [n for n in others if n > best]
-            low = max(below) if below else None
-            high = min(above) if above else None
-        else:
-            low, high = min(others), max(others)
+        convex, concave = flip_candidates(points, bits, best, j)
+        low, high = convex if c > 0 else concave
         if low is None or low == high:
             flip = high
         elif high is None:
