@@ -8,6 +8,7 @@ rtl/asd_pe_square.sv
 rtl/asd_pe_radius.sv
 rtl/asd_pe_psum.sv
 rtl/asd_pe_points.sv
+rtl/asd_pe_leafset.sv
 rtl/asd_pe_leaf.sv
 rtl/asd_pe_job_store.sv
 rtl/asd_pe_kbest.sv

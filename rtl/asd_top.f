@@ -17,6 +17,7 @@ rtl/asd_pe_enum.sv
 rtl/asd_pe_gray_mult.sv
 rtl/asd_pe_job_store.sv
 rtl/asd_pe_kbest.sv
+rtl/asd_pe_leafset.sv
 rtl/asd_pe_leaf.sv
 rtl/asd_pe_nodes.sv
 rtl/asd_pe_points.sv
