@@ -255,37 +255,42 @@ package asd_pe_pkg;
   endfunction
 
   // Flip child of one axis, the first point of the zig-zag sequence from the
-  // sliced point whose label bit differs. The sequence visits the points by
-  // distance, with the preferred side first at every distance.
+  // sliced point whose label bit differs. Gray bit k toggles from index n - 1
+  // to n exactly where n mod 2^(k+1) = 2^k, so the nearest differing point on
+  // each side follows from the toggle next to the sliced point, and the
+  // nearer one wins, the preferred side on a tie.
   function automatic label_t flip_label(label_t start, logic prefer_up, mod_e mod,
                                         logic [1:0] label_bit);
-    int width;
     logic [1:0] position;
-    int origin;
-    int best_rank;
-    int rank;
-    label_t label;
-    label_t best;
-    width = int'(bits_per_axis(mod));
-    position = 2'(width - 1 - int'(label_bit));
-    origin = int'(to_index(start));
-    best = start;
-    best_rank = 64;
-    for (int n = 0; n < 16; n++) begin
-      label = to_gray(4'(n));
-      if (n < (1 << width) && label[position] != start[position]) begin
-        if (n > origin) begin
-          rank = 2 * (n - origin) - (prefer_up ? 1 : 0);
-        end else begin
-          rank = 2 * (origin - n) - (prefer_up ? 0 : 1);
-        end
-        if (rank < best_rank) begin
-          best_rank = rank;
-          best = label;
-        end
-      end
+    logic signed [6:0] origin;
+    logic signed [6:0] period;
+    logic signed [6:0] half;
+    logic signed [6:0] base;
+    logic signed [6:0] offset;
+    logic signed [6:0] up_point;
+    logic signed [6:0] toggle;
+    logic signed [6:0] down_point;
+    logic signed [6:0] up_gap;
+    logic signed [6:0] down_gap;
+    logic up_ok;
+    logic down_ok;
+    position = 2'(mod) - label_bit;
+    origin = 7'(to_index(start));
+    period = 7'(2) << position;
+    half = 7'(1) << position;
+    base = origin & ~(period - 7'(1));
+    offset = origin & (period - 7'(1));
+    up_point = (offset < half) ? (base | half) : (base + period + half);
+    toggle = (offset >= half) ? (base | half) : (base - period + half);
+    down_point = toggle - 7'(1);
+    up_ok = (up_point < (7'(2) << 2'(mod)));
+    down_ok = (toggle >= 7'(1));
+    up_gap = up_point - origin;
+    down_gap = origin - down_point;
+    if (up_ok && (!down_ok || up_gap < down_gap || (up_gap == down_gap && prefer_up))) begin
+      return to_gray(up_point[3:0]);
     end
-    return best;
+    return to_gray(down_point[3:0]);
   endfunction
 
   // Squared magnitude of an odd point, v^2
