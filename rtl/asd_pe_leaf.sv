@@ -69,63 +69,79 @@ module asd_pe_leaf
   assign l5_differs = label_bits(l5_set.labels ^ l5_x_ml_old, l5_set.level_mods);
   assign l5_offset_old = offset_q[l5_set.ctx];
 
-  // L5 LIMITS OF THE NEW-ML BRANCH
-  // A limit is the threshold plus the shift, and an offset that the branch keeps
-  // is the old one plus the shift. Both lie between zero and the clip, so they are
-  // formed modulo 2^PED_W.
+  // L5 BOUNDS AND LIMITS
+  // Both branches take min(A + shift, limit) per bit, with A the old offset (zero for a
+  // differing bit of a new x_ML) and shift zero when lambda_ML is kept. A + shift is the
+  // smaller one exactly when A is at most the bound of the bit's class, which is the
+  // limit less the shift. The results lie between zero and the clip, so the sums are
+  // formed modulo 2^PED_W and the bounds are clamped to PED_W + 2 bits.
   function automatic logic signed [COMPARE_W-1:0] clamp(logic signed [RADIUS_W-1:0] threshold);
     if (threshold < 0) return '1;
     if (threshold > RADIUS_W'(1 << PED_W)) return COMPARE_W'(1 << PED_W);
     return COMPARE_W'(threshold);
   endfunction
 
+  logic [PED_W-1:0] l5_shift;
+  logic signed [COMPARE_W-1:0] l5_clip_bound;
   logic signed [COMPARE_W-1:0] l5_threshold;
-  logic signed [COMPARE_W-1:0] l5_threshold_flip[8];
-  logic [PED_W-1:0] l5_limit_flip[8];
-  logic [7:0] l5_flip_open;
+  logic signed [COMPARE_W-1:0] l5_bound_upper[2];  // same label bit, differing
+  logic [PED_W-1:0] l5_limit_upper[2];
+  logic signed [COMPARE_W-1:0] l5_bound_flip[8][2];
+  logic [PED_W-1:0] l5_limit_flip[8][2];
 
+  assign l5_shift = l5_set.new_ml ? PED_W'(l5_set.shift) : '0;
+  assign l5_clip_bound = $signed({2'b00, l5_set.clip});
   assign l5_threshold = clamp(l5_set.replace_threshold);
+  assign l5_bound_upper[0] = l5_set.new_ml ? l5_threshold : l5_clip_bound;
+  assign l5_limit_upper[0] = l5_set.clip;
+  assign l5_bound_upper[1] = l5_set.new_ml ? l5_threshold : $signed({2'b00, l5_set.keep_cap});
+  assign l5_limit_upper[1] = l5_set.new_ml ? l5_set.clip : l5_set.keep_cap;
 
   always_comb begin
     for (int k = 0; k < 8; k++) begin
-      l5_threshold_flip[k] = clamp($signed(l5_set.replace_threshold_flip[k]));
-      l5_limit_flip[k] = PED_W'(l5_set.replace_threshold_flip[k]) + PED_W'(l5_set.shift);
-      l5_flip_open[k] = !l5_set.flip_over[k];
+      logic open;
+      logic signed [COMPARE_W-1:0] replace_bound;
+      logic [PED_W-1:0] replace_limit;
+      logic [PED_W-1:0] keep_limit;
+      open = !l5_set.flip_over[k];
+      replace_bound = open ? clamp($signed(l5_set.replace_threshold_flip[k])) : l5_threshold;
+      replace_limit = open ? PED_W'(l5_set.replace_threshold_flip[k]) + PED_W'(l5_set.shift) :
+          l5_set.clip;
+      keep_limit = open ? l5_set.keep_cap_flip[k] : l5_set.clip;
+      l5_bound_flip[k][0] = l5_set.new_ml ? replace_bound : $signed({2'b00, keep_limit});
+      l5_limit_flip[k][0] = l5_set.new_ml ? replace_limit : keep_limit;
+      l5_bound_flip[k][1] = l5_set.new_ml ? replace_bound : $signed({2'b00, l5_set.keep_cap});
+      l5_limit_flip[k][1] = l5_set.new_ml ? replace_limit : l5_set.keep_cap;
     end
   end
 
   // L5 MERGE
+  // After a merge no used offset is above the clip, so a bit is open when its offset
+  // equals the clip.
   logic [MAX_BITS-1:0][PED_W-1:0] l5_offset;
   logic [MAX_BITS-1:0] l5_open;
 
   always_comb begin
     for (int b = 0; b < MAX_BITS; b++) begin
-      logic flip;
       logic [PED_W-1:0] start;
-      logic [PED_W-1:0] shifted;
-      logic signed [COMPARE_W-1:0] threshold;
+      logic signed [COMPARE_W-1:0] bound;
       logic [PED_W-1:0] limit;
-      logic [PED_W-1:0] replaced;
-      logic [PED_W-1:0] cap;
-      logic [PED_W-1:0] kept;
-      flip = (b < 8) && l5_flip_open[b%8];
-      start = l5_differs[b] ? '0 : l5_offset_old[b];
-      shifted = start + PED_W'(l5_set.shift);
-      threshold = flip ? l5_threshold_flip[b%8] : l5_threshold;
-      limit = flip ? l5_limit_flip[b%8] : l5_set.clip;
-      replaced = ($signed({2'b00, start}) <= threshold) ? shifted : limit;
-      if (l5_differs[b]) begin
-        cap = l5_set.keep_cap;
+      start = (l5_set.new_ml && l5_differs[b]) ? '0 : l5_offset_old[b];
+      if (b < 8) begin
+        bound = l5_bound_flip[b%8][l5_differs[b]];
+        limit = l5_limit_flip[b%8][l5_differs[b]];
       end else begin
-        cap = flip ? l5_set.keep_cap_flip[b%8] : l5_set.clip;
+        bound = l5_bound_upper[l5_differs[b]];
+        limit = l5_limit_upper[l5_differs[b]];
       end
-      kept = (l5_offset_old[b] <= cap) ? l5_offset_old[b] : cap;
       if (!l5_set.used[b]) begin
         l5_offset[b] = l5_offset_old[b];
+      end else if ($signed({2'b00, start}) <= bound) begin
+        l5_offset[b] = start + l5_shift;
       end else begin
-        l5_offset[b] = l5_set.new_ml ? replaced : kept;
+        l5_offset[b] = limit;
       end
-      l5_open[b] = !l5_set.used[b] || (l5_offset[b] >= l5_set.clip);
+      l5_open[b] = !l5_set.used[b] || (l5_offset[b] == l5_set.clip);
     end
   end
 
@@ -216,12 +232,15 @@ module asd_pe_leaf
       logic [3:0][PED_W-1:0] value;
       logic [3:0] largest;
       logic [PED_W-1:0] maximum;
-      value = l6_pair_max_q[4*l+:4];
+      value   = l6_pair_max_q[4*l+:4];
+      largest = '1;
       for (int i = 0; i < 4; i++) begin
-        largest[i] = 1'b1;
-        for (int k = 0; k < 4; k++) begin
-          if (k < i) largest[i] = largest[i] && (value[i] > value[k]);
-          if (k > i) largest[i] = largest[i] && (value[i] >= value[k]);
+        for (int k = i + 1; k < 4; k++) begin
+          if (value[k] > value[i]) begin
+            largest[i] = 1'b0;
+          end else begin
+            largest[k] = 1'b0;
+          end
         end
       end
       maximum = '0;

@@ -23,6 +23,7 @@ module asd_pe_leafset
 
   localparam int U_W = RS_W + B_W;  // R_00 times b, LSB 2^-24
   localparam int MAX_H = 14;
+  localparam int NUM_ODD = 7;  // odd multiples c, 3c .. 13c
   localparam int NUM_H = 2 * MAX_H + 1;  // tests u >= c*h for h = -14 .. 14
   localparam int MULTIPLE_W = C0_W + 4;
   localparam int TEST_W = U_W + 1;
@@ -46,53 +47,83 @@ module asd_pe_leafset
   } carried_t;
 
   // LABEL BIT AND CHOICES
-  function automatic logic label_bit(logic [3:0] n, int bits, int j);
+  function automatic logic [4:0] axis_points(mod_e mod);
+    return 5'd2 << mod;
+  endfunction
+
+  function automatic logic label_bit(logic [3:0] n, mod_e mod, logic [1:0] j);
     logic [3:0] gray;
     gray = n ^ (n >> 1);
-    return gray[bits-1-j];
+    return gray[2'(mod)-j];
   endfunction
 
   // Position h + MAX_H of the test vector holds u >= c*h
-  function automatic logic [3:0] best_point(logic [NUM_H-1:0] above, logic positive, int bits);
-    int points;
+  function automatic logic [3:0] best_point(logic [NUM_H-1:0] above, logic positive, mod_e mod);
+    logic [4:0] points;
     logic [4:0] count;
-    points = 1 << bits;
+    points = axis_points(mod);
     count  = '0;
     for (int t = -MAX_H; t <= MAX_H; t += 2) begin
-      if (t >= 2 - points && t <= points - 2) begin
+      if ($signed(
+              6'(t)
+          ) >= $signed(
+              6'd2 - {1'b0, points}
+          ) && $signed(
+              6'(t)
+          ) <= $signed(
+              {1'b0, points} - 6'd2
+          )) begin
         count = count + 5'(above[t+MAX_H]);
       end
     end
     if (!positive) begin
-      return above[MAX_H] ? 4'(points - 1) : 4'd0;
+      return above[MAX_H] ? 4'(points - 5'd1) : 4'd0;
     end
     return count[3:0];
   endfunction
 
-  function automatic logic [3:0] flip_point(logic [NUM_H-1:0] above, logic positive, int bits,
-                                            logic [3:0] best, int j);
-    int   points;
-    int   low;
-    int   high;
+  // Candidates below and above the best point (c > 0) or the ends of the flipped set
+  // (c <= 0), then the test at their midpoint h = low + high - (m - 1)
+  function automatic logic [3:0] flip_point(logic [NUM_H-1:0] above, logic positive, mod_e mod,
+                                            logic [3:0] best, logic [1:0] j);
+    logic [4:0] points;
+    logic [3:0] low;
+    logic [3:0] high;
+    logic has_low;
+    logic has_high;
     logic best_bit;
-    points = 1 << bits;
-    low = -1;
-    high = -1;
-    best_bit = label_bit(best, bits, j);
+    logic [4:0] middle;
+    points = axis_points(mod);
+    low = '0;
+    high = '0;
+    has_low = 1'b0;
+    has_high = 1'b0;
+    best_bit = label_bit(best, mod, j);
     for (int n = 0; n < 16; n++) begin
-      if (n < points && label_bit(4'(n), bits, j) != best_bit) begin
+      if (5'(n) < points && label_bit(4'(n), mod, j) != best_bit) begin
         if (positive) begin
-          if (n < int'(best)) low = n;
-          if (n > int'(best) && high < 0) high = n;
+          if (4'(n) < best) begin
+            low = 4'(n);
+            has_low = 1'b1;
+          end
+          if (4'(n) > best && !has_high) begin
+            high = 4'(n);
+            has_high = 1'b1;
+          end
         end else begin
-          if (low < 0) low = n;
-          high = n;
+          if (!has_low) begin
+            low = 4'(n);
+            has_low = 1'b1;
+          end
+          high = 4'(n);
+          has_high = 1'b1;
         end
       end
     end
-    if (low < 0) return 4'(high);
-    if (high < 0 || high == low) return 4'(low);
-    return above[low+high-(points-1)+MAX_H] ? 4'(high) : 4'(low);
+    middle = 5'(low) + 5'(high) + 5'(MAX_H + 1) - points;
+    if (!has_low) return high;
+    if (!has_high || high == low) return low;
+    return above[middle] ? high : low;
   endfunction
 
   function automatic logic signed [RADIUS_W-1:0] minimum3(logic signed [REL_W-1:0] first,
@@ -130,7 +161,7 @@ module asd_pe_leafset
   // L1 PRODUCTS
   logic signed [U_W-1:0] l1_u[2];
   logic [SQUARE_W-1:0] l1_square[2];
-  logic signed [MULTIPLE_W-1:0] l1_multiple[MAX_H];  // c*(k+1)
+  logic signed [MULTIPLE_W-1:0] l1_odd[NUM_ODD];  // c*(2k+1)
   logic signed [OFFSET_W-1:0] l1_offset;
 
   assign l1_u[0] = U_W'(l1_set_q.r00 * l1_set_q.b0.i);
@@ -139,17 +170,23 @@ module asd_pe_leafset
   assign l1_square[1] = SQUARE_W'(l1_set_q.b0.q * l1_set_q.b0.q);
   assign l1_offset = $signed(OFFSET_W'(l1_set_q.ped)) - $signed(OFFSET_W'(l1_set_q.bias_sum));
 
-  always_comb begin
-    for (int k = 0; k < MAX_H; k++) begin
-      l1_multiple[k] = MULTIPLE_W'(l1_set_q.c0) * $signed(MULTIPLE_W'(k + 1));
-    end
-  end
+  // Odd multiples by shift and add, the even ones are shifts of them in L2
+  logic signed [MULTIPLE_W-1:0] l1_c;
+
+  assign l1_c = MULTIPLE_W'(l1_set_q.c0);
+  assign l1_odd[0] = l1_c;
+  assign l1_odd[1] = (l1_c <<< 1) + l1_c;
+  assign l1_odd[2] = (l1_c <<< 2) + l1_c;
+  assign l1_odd[3] = (l1_c <<< 3) - l1_c;
+  assign l1_odd[4] = (l1_c <<< 3) + l1_c;
+  assign l1_odd[5] = (l1_c <<< 3) + (l1_c <<< 1) + l1_c;
+  assign l1_odd[6] = (l1_c <<< 3) + (l1_c <<< 2) + l1_c;
 
   logic l2_valid_q;
   carried_t l2_set_q;
   logic signed [U_W-1:0] l2_u_q[2];
   logic [SQUARE_W-1:0] l2_square_q[2];
-  logic signed [MULTIPLE_W-1:0] l2_multiple_q[MAX_H];
+  logic signed [MULTIPLE_W-1:0] l2_odd_q[NUM_ODD];
   logic signed [OFFSET_W-1:0] l2_offset_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -171,7 +208,7 @@ module asd_pe_leafset
       l2_set_q.clip <= l1_set_q.clip;
       l2_u_q <= l1_u;
       l2_square_q <= l1_square;
-      l2_multiple_q <= l1_multiple;
+      l2_odd_q <= l1_odd;
       l2_offset_q <= l1_offset;
     end
   end
@@ -179,19 +216,35 @@ module asd_pe_leafset
   // L2 BOUNDARY TESTS
   // Negative h is tested as u + c*|h| >= 0, so only the positive multiples are held.
   logic [1:0][NUM_H-1:0] l2_above;
+  logic signed [MULTIPLE_W-1:0] l2_multiple[MAX_H];  // c*(k+1)
   logic l2_positive;
-  int l2_bits;
+  mod_e l2_mod;
 
   assign l2_positive = l2_set_q.c0 > 0;
-  assign l2_bits = int'(bits_per_axis(l2_set_q.level_mods[0]));
+  assign l2_mod = l2_set_q.level_mods[0];
+
+  always_comb begin
+    for (int k = 0; k < MAX_H; k++) begin
+      case (k + 1)
+        2: l2_multiple[k] = l2_odd_q[0] <<< 1;
+        4: l2_multiple[k] = l2_odd_q[0] <<< 2;
+        6: l2_multiple[k] = l2_odd_q[1] <<< 1;
+        8: l2_multiple[k] = l2_odd_q[0] <<< 3;
+        10: l2_multiple[k] = l2_odd_q[2] <<< 1;
+        12: l2_multiple[k] = l2_odd_q[1] <<< 2;
+        14: l2_multiple[k] = l2_odd_q[3] <<< 1;
+        default: l2_multiple[k] = l2_odd_q[k/2];
+      endcase
+    end
+  end
 
   always_comb begin
     for (int a = 0; a < 2; a++) begin
       for (int h = -MAX_H; h <= MAX_H; h++) begin
         if (h > 0) begin
-          l2_above[a][h+MAX_H] = TEST_W'(l2_u_q[a]) >= TEST_W'(l2_multiple_q[h-1]);
+          l2_above[a][h+MAX_H] = TEST_W'(l2_u_q[a]) >= TEST_W'(l2_multiple[h-1]);
         end else if (h < 0) begin
-          l2_above[a][h+MAX_H] = TEST_W'(l2_u_q[a]) + TEST_W'(l2_multiple_q[-h-1]) >= 0;
+          l2_above[a][h+MAX_H] = TEST_W'(l2_u_q[a]) + TEST_W'(l2_multiple[-h-1]) >= 0;
         end else begin
           l2_above[a][h+MAX_H] = l2_u_q[a] >= 0;
         end
@@ -204,10 +257,10 @@ module asd_pe_leafset
 
   always_comb begin
     for (int a = 0; a < 2; a++) begin
-      l2_point[a][0] = best_point(l2_above[a], l2_positive, l2_bits);
+      l2_point[a][0] = best_point(l2_above[a], l2_positive, l2_mod);
       for (int j = 0; j < 4; j++) begin
-        if (j < l2_bits) begin
-          l2_point[a][j+1] = flip_point(l2_above[a], l2_positive, l2_bits, l2_point[a][0], j);
+        if (j <= int'(l2_mod)) begin
+          l2_point[a][j+1] = flip_point(l2_above[a], l2_positive, l2_mod, l2_point[a][0], 2'(j));
         end else begin
           l2_point[a][j+1] = l2_point[a][0];
         end
@@ -246,34 +299,59 @@ module asd_pe_leafset
   end
 
   // L3 POINT COSTS
-  // G(n) = c v^2 - 2 u v, the cost F(n) less b^2
+  // G(n) = c v^2 - 2 u v, the cost F(n) less b^2. With |v| = 2i + 1, v^2 = 8 T(i) + 1 for
+  // the triangular number T(i), so both products take a 3-bit or 5-bit factor.
   logic signed [COST_W-1:0] l3_cost[2][NUM_POINTS];
-  int l3_points;
+  logic [3:0] l3_half_points;
 
-  assign l3_points = 1 << bits_per_axis(l3_set_q.level_mods[0]);
+  assign l3_half_points = 4'(axis_points(l3_set_q.level_mods[0]) >> 1);
 
   always_comb begin
     for (int a = 0; a < 2; a++) begin
       for (int p = 0; p < NUM_POINTS; p++) begin
-        logic signed [5:0] value;
-        logic [7:0] value_square;
-        value = 6'(2 * int'(l3_point_q[a][p]) - (l3_points - 1));
-        value_square = 8'(value * value);
-        l3_cost[a][p] = COST_W'(l3_set_q.c0) * $signed(COST_W'({1'b0, value_square})) -
-            ((COST_W'(l3_u_q[a]) * COST_W'(value)) <<< 1);
+        logic [3:0] index;
+        logic negative;
+        logic [2:0] half;
+        logic [4:0] triangle;
+        logic signed [C0_W+5:0] c_triangle;
+        logic signed [U_W+3:0] u_half;
+        logic signed [U_W+4:0] u_odd;
+        index = l3_point_q[a][p];
+        negative = index < l3_half_points;
+        half = 3'(negative ? l3_half_points - 4'd1 - index : index - l3_half_points);
+        case (half)
+          3'd0: triangle = 5'd0;
+          3'd1: triangle = 5'd1;
+          3'd2: triangle = 5'd3;
+          3'd3: triangle = 5'd6;
+          3'd4: triangle = 5'd10;
+          3'd5: triangle = 5'd15;
+          3'd6: triangle = 5'd21;
+          default: triangle = 5'd28;
+        endcase
+        c_triangle = l3_set_q.c0 * $signed({1'b0, triangle});
+        u_half = l3_u_q[a] * $signed({1'b0, half});
+        u_odd = (U_W + 5)'(l3_u_q[a]) + (U_W + 5)'(u_half <<< 1);
+        if (negative) begin
+          l3_cost[a][p] = COST_W'(l3_set_q.c0) + (COST_W'(c_triangle) <<< 3) +
+              (COST_W'(u_odd) <<< 1);
+        end else begin
+          l3_cost[a][p] = COST_W'(l3_set_q.c0) + (COST_W'(c_triangle) <<< 3) -
+              (COST_W'(u_odd) <<< 1);
+        end
       end
     end
   end
 
-  // L3 TERMS AGAINST LAMBDA_ML AND THE RADIUS
-  // The sums of L4 carry lambda_ML and the radius at the LSB 2^-24 so that each
-  // comparison is the sign of one sum, with the same floor as the metric.
+  // L3 TERMS AGAINST LAMBDA_ML
+  // The sums of L4 carry lambda_ML at the LSB 2^-24, so each value relative to it has the
+  // same floor as the metric.
   logic signed [MET_W-1:0] l3_lambda_ml;
   logic signed [TOTAL_W-1:0] l3_ml_scaled;
   logic signed [TOTAL_W-1:0] l3_relative;
   logic signed [TOTAL_W-1:0] l3_relative_clip;
   logic signed [TOTAL_W-1:0] l3_negated;
-  logic signed [TOTAL_W-1:0] l3_radius_term;
+  logic signed [RADIUS_W-1:0] l3_radius_less_ml;
   logic signed [RADIUS_W-1:0] l3_max_less_ml;
   logic [MAX_LAYERS-1:0][1:0][3:0] l3_labels;
 
@@ -283,7 +361,7 @@ module asd_pe_leafset
   assign l3_relative = l3_common_q - l3_ml_scaled;
   assign l3_relative_clip = l3_relative + (TOTAL_W'({1'b0, l3_set_q.clip}) <<< 8);
   assign l3_negated = l3_ml_scaled + TOTAL_W'(255) - l3_common_q;
-  assign l3_radius_term = l3_common_q - ((TOTAL_W'(l3_set_q.radius) + TOTAL_W'(1)) <<< 8);
+  assign l3_radius_less_ml = RADIUS_W'(l3_set_q.radius) - RADIUS_W'(l3_lambda_ml);
   assign l3_max_less_ml = PED_LIMIT - RADIUS_W'(l3_lambda_ml);
 
   always_comb begin
@@ -303,7 +381,7 @@ module asd_pe_leafset
   logic signed [TOTAL_W-1:0] l4_relative_q;
   logic signed [TOTAL_W-1:0] l4_relative_clip_q;
   logic signed [TOTAL_W-1:0] l4_negated_q;
-  logic signed [TOTAL_W-1:0] l4_radius_term_q;
+  logic signed [RADIUS_W-1:0] l4_radius_less_ml_q;
   logic signed [MET_W-1:0] l4_lambda_ml_q;
   logic signed [RADIUS_W-1:0] l4_max_less_ml_q;
   logic l4_radius_covers_q;  // radius at or above PED_MAX
@@ -328,7 +406,7 @@ module asd_pe_leafset
       l4_relative_q <= l3_relative;
       l4_relative_clip_q <= l3_relative_clip;
       l4_negated_q <= l3_negated;
-      l4_radius_term_q <= l3_radius_term;
+      l4_radius_less_ml_q <= l3_radius_less_ml;
       l4_lambda_ml_q <= l3_lambda_ml;
       l4_max_less_ml_q <= l3_max_less_ml;
       l4_radius_covers_q <= RADIUS_W'(l3_set_q.radius) >= PED_LIMIT;
@@ -342,23 +420,18 @@ module asd_pe_leafset
   logic signed [TOTAL_W-1:0] l4_best_relative;
   logic signed [TOTAL_W-1:0] l4_best_relative_clip;
   logic signed [TOTAL_W-1:0] l4_best_negated;
-  logic signed [TOTAL_W-1:0] l4_best_radius;
   logic signed [TOTAL_W-1:0] l4_flip_relative[8];
-  logic signed [TOTAL_W-1:0] l4_flip_radius[8];
 
   assign l4_best_absolute = l4_common_q + TOTAL_W'(l4_cost_q[0][0]) + TOTAL_W'(l4_cost_q[1][0]);
   assign l4_best_relative = l4_relative_q + TOTAL_W'(l4_cost_q[0][0]) + TOTAL_W'(l4_cost_q[1][0]);
   assign l4_best_relative_clip = l4_relative_clip_q + TOTAL_W'(l4_cost_q[0][0]) +
       TOTAL_W'(l4_cost_q[1][0]);
   assign l4_best_negated = l4_negated_q - TOTAL_W'(l4_cost_q[0][0]) - TOTAL_W'(l4_cost_q[1][0]);
-  assign l4_best_radius = l4_radius_term_q + TOTAL_W'(l4_cost_q[0][0]) + TOTAL_W'(l4_cost_q[1][0]);
 
   always_comb begin
     for (int a = 0; a < 2; a++) begin
       for (int j = 0; j < 4; j++) begin
         l4_flip_relative[4*a+j] = l4_relative_q + TOTAL_W'(l4_cost_q[a][j+1]) +
-            TOTAL_W'(l4_cost_q[1-a][0]);
-        l4_flip_radius[4*a+j] = l4_radius_term_q + TOTAL_W'(l4_cost_q[a][j+1]) +
             TOTAL_W'(l4_cost_q[1-a][0]);
       end
     end
@@ -376,6 +449,7 @@ module asd_pe_leafset
   logic signed [REL_W-1:0] l4_ml_less_max;
   logic signed [REL_W-1:0] l4_clip;
   logic signed [MET_W-1:0] l4_lambda;
+  logic signed [REL_W-1:0] l4_radius;
   logic l4_accept;
   leafset_merge_t l4_resolved;
 
@@ -390,7 +464,8 @@ module asd_pe_leafset
   assign l4_lambda = (l4_best > $signed(
       REL_W'({1'b0, PED_MAX})
   )) ? MET_W'({1'b0, PED_MAX}) : MET_W'(l4_best);
-  assign l4_accept = (l4_best_radius < 0) || l4_radius_covers_q;
+  assign l4_radius = REL_W'(l4_radius_less_ml_q);
+  assign l4_accept = (l4_best_less_ml <= l4_radius) || l4_radius_covers_q;
 
   always_comb begin
     l4_resolved.ctx = l4_ctx_q;
@@ -411,7 +486,7 @@ module asd_pe_leafset
       l4_resolved.replace_threshold_flip[k] =
           minimum3(l4_max_less_ml, flip_less_ml, l4_best_less_ml_clip);
       l4_resolved.keep_cap_flip[k] = PED_W'(minimum3(l4_max_less_ml, flip_less_ml, l4_clip));
-      l4_resolved.flip_over[k] = (l4_flip_radius[k] >= 0) && !l4_radius_covers_q;
+      l4_resolved.flip_over[k] = (flip_less_ml > l4_radius) && !l4_radius_covers_q;
     end
   end
 
