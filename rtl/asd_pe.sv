@@ -29,6 +29,7 @@ module asd_pe
   localparam int NUM_LOWER = MAX_LAYERS - 1;
   localparam int INC_W = PED_W + 1;
   localparam logic signed [BOUND_W-1:0] BOUND_OPEN = BOUND_W'(PED_MAX);
+  localparam logic signed [BOUND_W-1:0] BOUND_PED_MAX = BOUND_W'(PED_MAX);
   localparam int BIT_W = $clog2(MAX_BITS);
   localparam int KBEST_INDEX_W = $clog2(KBEST_MAX);
   localparam int KBEST_COUNT_W = $clog2(KBEST_MAX + 1);
@@ -431,9 +432,11 @@ module asd_pe
   logic [MAX_BITS-1:0] s3_open;
   logic signed [MET_W-1:0] s3_radius;
   logic s3_kbest_bound;
-  logic signed [BOUND_W-1:0] s3_kbest_limit;
-  logic signed [BOUND_W-1:0] s3_sibling_limit;
-  logic signed [BOUND_W-1:0] s3_own_limit;
+  logic signed [BOUND_W-1:0] s3_bound;
+  logic signed [BOUND_W-1:0] s3_sibling_offset;
+  logic signed [BOUND_W-1:0] s3_own_offset;
+  logic signed [BOUND_W-1:0] s3_sibling_full;
+  logic signed [BOUND_W-1:0] s3_own_full;
   b_cplx_t s3_psum_next[NUM_LOWER];
 
   asd_pe_square u_square (
@@ -462,21 +465,28 @@ module asd_pe
       .radius(s3_radius)
   );
 
-  // PRUNING LIMITS
-  // sigma <= radius and omega <= radius are taken as PED <= radius plus the
-  // bias terms, so S4 compares the PED alone. Above level 1 a K-best
-  // candidate must beat the K-th one instead.
+  // PRUNING BOUNDS
+  // A test P - K <= radius, with K the bias terms of sigma or omega, is
+  // split so that no adder follows the radius tree. S3 passes the radius,
+  // K - p and K - PED_MAX, and S4 tests radius + (K - p) - inc >= 0, or
+  // radius + (K - PED_MAX) >= 0 where the PED saturates. Above level 1 a
+  // K-best candidate must beat the K-th one instead, with K = 0.
   assign s3_kbest_bound = (s3_job_q.search_mode == SEARCH_KBEST) && !s3_path_q &&
       (s3_level_q > LEVEL_W'(1));
-  assign s3_kbest_limit = s3_cand_full ? BOUND_W'(s3_cand_last_ped) - BOUND_W'(1) : BOUND_OPEN;
 
   always_comb begin
     if (s3_kbest_bound) begin
-      s3_sibling_limit = s3_kbest_limit;
-      s3_own_limit = s3_kbest_limit;
+      s3_bound = s3_cand_full ? BOUND_W'(s3_cand_last_ped) - BOUND_W'(1) : BOUND_OPEN;
+      s3_sibling_offset = -BOUND_W'(s3_parent_ped_q);
+      s3_own_offset = -BOUND_W'(s3_parent_ped_q);
+      s3_sibling_full = -BOUND_PED_MAX;
+      s3_own_full = -BOUND_PED_MAX;
     end else begin
-      s3_sibling_limit = BOUND_W'(s3_radius) + $signed(BOUND_W'(s3_sibling_base_q));
-      s3_own_limit = BOUND_W'(s3_radius) + $signed(BOUND_W'(s3_own_base_q));
+      s3_bound = BOUND_W'(s3_radius);
+      s3_sibling_offset = BOUND_W'(s3_sibling_base_q) - BOUND_W'(s3_parent_ped_q);
+      s3_own_offset = BOUND_W'(s3_own_base_q) - BOUND_W'(s3_parent_ped_q);
+      s3_sibling_full = BOUND_W'(s3_sibling_base_q) - BOUND_PED_MAX;
+      s3_own_full = BOUND_W'(s3_own_base_q) - BOUND_PED_MAX;
     end
   end
 
@@ -503,8 +513,11 @@ module asd_pe
   logic [SUM_W-9:0] s4_square_scaled_q;
   logic s4_saturated_q;
   logic signed [MET_W-1:0] s4_radius_q;
-  logic signed [BOUND_W-1:0] s4_sibling_limit_q;
-  logic signed [BOUND_W-1:0] s4_own_limit_q;
+  logic signed [BOUND_W-1:0] s4_bound_q;
+  logic signed [BOUND_W-1:0] s4_sibling_offset_q;
+  logic signed [BOUND_W-1:0] s4_own_offset_q;
+  logic signed [BOUND_W-1:0] s4_sibling_full_q;
+  logic signed [BOUND_W-1:0] s4_own_full_q;
   logic [MAX_BITS-1:0] s4_open_q;
   b_cplx_t s4_psum_next_q[NUM_LOWER];
   logic [BIAS_SUM_W-1:0] s4_bias_sum_q;
@@ -537,8 +550,11 @@ module asd_pe
     s4_square_scaled_q <= s3_square_scaled;
     s4_saturated_q <= s3_saturated;
     s4_radius_q <= s3_radius;
-    s4_sibling_limit_q <= s3_sibling_limit;
-    s4_own_limit_q <= s3_own_limit;
+    s4_bound_q <= s3_bound;
+    s4_sibling_offset_q <= s3_sibling_offset;
+    s4_own_offset_q <= s3_own_offset;
+    s4_sibling_full_q <= s3_sibling_full;
+    s4_own_full_q <= s3_own_full;
     s4_open_q <= s3_open;
     s4_psum_next_q <= s3_psum_next;
     s4_bias_sum_q <= s3_bias_sum_q;
@@ -571,8 +587,44 @@ module asd_pe
       PED_MAX : s4_square_scaled_q[PED_W-1:0];
   assign s4_ped_sum = INC_W'(s4_parent_ped_q) + INC_W'(s4_increment);
   assign s4_ped = s4_ped_sum[PED_W] ? PED_MAX : s4_ped_sum[PED_W-1:0];
-  assign s4_sibling_inside = $signed(BOUND_W'({1'b0, s4_ped})) <= s4_sibling_limit_q;
-  assign s4_own_inside = $signed(BOUND_W'({1'b0, s4_ped})) <= s4_own_limit_q;
+
+  // Each bound test is one carry chain behind a carry-save step, in
+  // parallel with the PED add. The two's complement of the increment takes
+  // its +1 as the free low bit of the carries.
+  function automatic logic bound_holds(logic signed [BOUND_W-1:0] bound,
+                                       logic signed [BOUND_W-1:0] offset,
+                                       logic [PED_W-1:0] increment);
+    logic [BOUND_W-1:0] negated;
+    logic [BOUND_W-1:0] sum;
+    logic [BOUND_W-1:0] carry;
+    logic [BOUND_W-1:0] total;
+    negated = ~BOUND_W'(increment);
+    sum = bound ^ offset ^ negated;
+    carry = {
+      (bound[BOUND_W-2:0] & offset[BOUND_W-2:0]) |
+             (bound[BOUND_W-2:0] & negated[BOUND_W-2:0]) |
+             (offset[BOUND_W-2:0] & negated[BOUND_W-2:0]),
+      1'b1
+    };
+    total = sum + carry;
+    return !total[BOUND_W-1];
+  endfunction
+
+  logic s4_sibling_fits;
+  logic s4_own_fits;
+  logic s4_sibling_full_fits;
+  logic s4_own_full_fits;
+  logic signed [BOUND_W-1:0] s4_sibling_full_margin;
+  logic signed [BOUND_W-1:0] s4_own_full_margin;
+
+  assign s4_sibling_fits = bound_holds(s4_bound_q, s4_sibling_offset_q, s4_increment);
+  assign s4_own_fits = bound_holds(s4_bound_q, s4_own_offset_q, s4_increment);
+  assign s4_sibling_full_margin = s4_bound_q + s4_sibling_full_q;
+  assign s4_own_full_margin = s4_bound_q + s4_own_full_q;
+  assign s4_sibling_full_fits = !s4_sibling_full_margin[BOUND_W-1];
+  assign s4_own_full_fits = !s4_own_full_margin[BOUND_W-1];
+  assign s4_sibling_inside = s4_ped_sum[PED_W] ? s4_sibling_full_fits : s4_sibling_fits;
+  assign s4_own_inside = s4_ped_sum[PED_W] ? s4_own_full_fits : s4_own_fits;
   assign s4_nodes_next = s4_nodes + 1'b1;
   assign s4_budget_done = (s4_nodes_next == s4_job_q.budget);
 
