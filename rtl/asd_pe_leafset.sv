@@ -64,15 +64,7 @@ module asd_pe_leafset
     points = axis_points(mod);
     count  = '0;
     for (int t = -MAX_H; t <= MAX_H; t += 2) begin
-      if ($signed(
-              6'(t)
-          ) >= $signed(
-              6'd2 - {1'b0, points}
-          ) && $signed(
-              6'(t)
-          ) <= $signed(
-              {1'b0, points} - 6'd2
-          )) begin
+      if (5'(t < 0 ? -t : t) + 5'd2 <= points) begin
         count = count + 5'(above[t+MAX_H]);
       end
     end
