@@ -26,6 +26,9 @@ module asd_pe_leafset
   localparam int NUM_ODD = 7;  // odd multiples c, 3c .. 13c
   localparam int NUM_H = 2 * MAX_H + 1;  // tests u >= c*h for h = -14 .. 14
   localparam int MULTIPLE_W = C0_W + 4;
+  localparam int NUM_HALF = 8;  // |v| = 1, 3 .. 15
+  localparam int SQUARE_C_W = C0_W + 8;  // c v^2
+  localparam int U_ODD_W = U_W + 4;  // u |v|
   localparam int TEST_W = U_W + 1;
   localparam int SQUARE_W = 2 * B_W - 1;
   localparam int OFFSET_W = BIAS_SUM_W + 2;  // PED less bias sum
@@ -38,7 +41,6 @@ module asd_pe_leafset
   // Fields carried past L1
   typedef struct packed {
     logic [CTX_LOCAL_W-1:0] ctx;
-    logic signed [C0_W-1:0] c0;
     logic signed [MET_W-1:0] radius;
     logic [MAX_LAYERS-1:0][1:0][3:0] labels;
     mod_e [MAX_LAYERS-1:0] level_mods;
@@ -144,10 +146,9 @@ module asd_pe_leafset
     end
   end
 
+  // Data registers of L1 to L4 load on every cycle and are qualified by the valid bits.
   always_ff @(posedge clk) begin
-    if (leafset_valid) begin
-      l1_set_q <= leafset;
-    end
+    l1_set_q <= leafset;
   end
 
   // L1 PRODUCTS
@@ -190,19 +191,16 @@ module asd_pe_leafset
   end
 
   always_ff @(posedge clk) begin
-    if (l1_valid_q) begin
-      l2_set_q.ctx <= l1_set_q.ctx;
-      l2_set_q.c0 <= l1_set_q.c0;
-      l2_set_q.radius <= l1_set_q.radius;
-      l2_set_q.labels <= l1_set_q.labels;
-      l2_set_q.level_mods <= l1_set_q.level_mods;
-      l2_set_q.used <= l1_set_q.used;
-      l2_set_q.clip <= l1_set_q.clip;
-      l2_u_q <= l1_u;
-      l2_square_q <= l1_square;
-      l2_odd_q <= l1_odd;
-      l2_offset_q <= l1_offset;
-    end
+    l2_set_q.ctx <= l1_set_q.ctx;
+    l2_set_q.radius <= l1_set_q.radius;
+    l2_set_q.labels <= l1_set_q.labels;
+    l2_set_q.level_mods <= l1_set_q.level_mods;
+    l2_set_q.used <= l1_set_q.used;
+    l2_set_q.clip <= l1_set_q.clip;
+    l2_u_q <= l1_u;
+    l2_square_q <= l1_square;
+    l2_odd_q <= l1_odd;
+    l2_offset_q <= l1_offset;
   end
 
   // L2 BOUNDARY TESTS
@@ -212,7 +210,7 @@ module asd_pe_leafset
   logic l2_positive;
   mod_e l2_mod;
 
-  assign l2_positive = l2_set_q.c0 > 0;
+  assign l2_positive = l2_odd_q[0] > 0;
   assign l2_mod = l2_set_q.level_mods[0];
 
   always_comb begin
@@ -267,9 +265,40 @@ module asd_pe_leafset
   assign l2_common = TOTAL_W'(l2_square_q[0]) + TOTAL_W'(l2_square_q[1]) +
       (TOTAL_W'(l2_offset_q) <<< 8) + TOTAL_W'(128);
 
+  // L2 COST TABLES
+  // Every point cost is c v^2 - 2 u v, so the multiples of c by v^2 and of u by |v| are
+  // formed once here and L3 only selects and adds.
+  logic signed [SQUARE_C_W-1:0] l2_square_c[NUM_HALF];  // c (2i+1)^2
+  logic signed [U_ODD_W-1:0] l2_u_odd[2][NUM_HALF];  // u (2i+1)
+
+  assign l2_square_c[0] = SQUARE_C_W'(l2_odd_q[0]);
+  assign l2_square_c[1] = SQUARE_C_W'(l2_odd_q[4]);
+  assign l2_square_c[2] = (SQUARE_C_W'(l2_odd_q[1]) <<< 3) + SQUARE_C_W'(l2_odd_q[0]);
+  assign l2_square_c[3] = (SQUARE_C_W'(l2_odd_q[1]) <<< 4) + SQUARE_C_W'(l2_odd_q[0]);
+  assign l2_square_c[4] = (SQUARE_C_W'(l2_odd_q[2]) <<< 4) + SQUARE_C_W'(l2_odd_q[0]);
+  assign l2_square_c[5] = (SQUARE_C_W'(l2_odd_q[0]) <<< 7) - SQUARE_C_W'(l2_odd_q[3]);
+  assign l2_square_c[6] = (SQUARE_C_W'(l2_odd_q[2]) <<< 5) + SQUARE_C_W'(l2_odd_q[4]);
+  assign l2_square_c[7] = (SQUARE_C_W'(l2_odd_q[3]) <<< 5) + SQUARE_C_W'(l2_odd_q[0]);
+
+  always_comb begin
+    for (int a = 0; a < 2; a++) begin
+      logic signed [U_ODD_W-1:0] u;
+      u = U_ODD_W'(l2_u_q[a]);
+      l2_u_odd[a][0] = u;
+      l2_u_odd[a][1] = (u <<< 1) + u;
+      l2_u_odd[a][2] = (u <<< 2) + u;
+      l2_u_odd[a][3] = (u <<< 3) - u;
+      l2_u_odd[a][4] = (u <<< 3) + u;
+      l2_u_odd[a][5] = (u <<< 3) + (u <<< 1) + u;
+      l2_u_odd[a][6] = (u <<< 4) - (u <<< 1) - u;
+      l2_u_odd[a][7] = (u <<< 4) - u;
+    end
+  end
+
   logic l3_valid_q;
   carried_t l3_set_q;
-  logic signed [U_W-1:0] l3_u_q[2];
+  logic signed [SQUARE_C_W-1:0] l3_square_c_q[NUM_HALF];
+  logic signed [U_ODD_W-1:0] l3_u_odd_q[2][NUM_HALF];
   logic [1:0][NUM_POINTS-1:0][3:0] l3_point_q;
   logic signed [TOTAL_W-1:0] l3_common_q;
 
@@ -282,17 +311,15 @@ module asd_pe_leafset
   end
 
   always_ff @(posedge clk) begin
-    if (l2_valid_q) begin
-      l3_set_q <= l2_set_q;
-      l3_u_q <= l2_u_q;
-      l3_point_q <= l2_point;
-      l3_common_q <= l2_common;
-    end
+    l3_set_q <= l2_set_q;
+    l3_square_c_q <= l2_square_c;
+    l3_u_odd_q <= l2_u_odd;
+    l3_point_q <= l2_point;
+    l3_common_q <= l2_common;
   end
 
   // L3 POINT COSTS
-  // G(n) = c v^2 - 2 u v, the cost F(n) less b^2. With |v| = 2i + 1, v^2 = 8 T(i) + 1 for
-  // the triangular number T(i), so both products take a 3-bit or 5-bit factor.
+  // G(n) = c v^2 - 2 u v, the cost F(n) less b^2, with |v| = 2i + 1
   logic signed [COST_W-1:0] l3_cost[2][NUM_POINTS];
   logic [3:0] l3_half_points;
 
@@ -304,33 +331,14 @@ module asd_pe_leafset
         logic [3:0] index;
         logic negative;
         logic [2:0] half;
-        logic [4:0] triangle;
-        logic signed [C0_W+5:0] c_triangle;
-        logic signed [U_W+3:0] u_half;
-        logic signed [U_W+4:0] u_odd;
+        logic signed [COST_W-1:0] square_term;
+        logic signed [COST_W-1:0] linear_term;
         index = l3_point_q[a][p];
         negative = index < l3_half_points;
         half = 3'(negative ? l3_half_points - 4'd1 - index : index - l3_half_points);
-        case (half)
-          3'd0: triangle = 5'd0;
-          3'd1: triangle = 5'd1;
-          3'd2: triangle = 5'd3;
-          3'd3: triangle = 5'd6;
-          3'd4: triangle = 5'd10;
-          3'd5: triangle = 5'd15;
-          3'd6: triangle = 5'd21;
-          default: triangle = 5'd28;
-        endcase
-        c_triangle = l3_set_q.c0 * $signed({1'b0, triangle});
-        u_half = l3_u_q[a] * $signed({1'b0, half});
-        u_odd = (U_W + 5)'(l3_u_q[a]) + (U_W + 5)'(u_half <<< 1);
-        if (negative) begin
-          l3_cost[a][p] = COST_W'(l3_set_q.c0) + (COST_W'(c_triangle) <<< 3) +
-              (COST_W'(u_odd) <<< 1);
-        end else begin
-          l3_cost[a][p] = COST_W'(l3_set_q.c0) + (COST_W'(c_triangle) <<< 3) -
-              (COST_W'(u_odd) <<< 1);
-        end
+        square_term = COST_W'(l3_square_c_q[half]);
+        linear_term = COST_W'(l3_u_odd_q[a][half]) <<< 1;
+        l3_cost[a][p] = negative ? square_term + linear_term : square_term - linear_term;
       end
     end
   end
@@ -342,7 +350,6 @@ module asd_pe_leafset
   logic signed [TOTAL_W-1:0] l3_ml_scaled;
   logic signed [TOTAL_W-1:0] l3_relative;
   logic signed [TOTAL_W-1:0] l3_relative_clip;
-  logic signed [TOTAL_W-1:0] l3_negated;
   logic signed [RADIUS_W-1:0] l3_radius_less_ml;
   logic signed [RADIUS_W-1:0] l3_max_less_ml;
   logic [MAX_LAYERS-1:0][1:0][3:0] l3_labels;
@@ -352,7 +359,6 @@ module asd_pe_leafset
   assign l3_ml_scaled = TOTAL_W'(l3_lambda_ml) <<< 8;
   assign l3_relative = l3_common_q - l3_ml_scaled;
   assign l3_relative_clip = l3_relative + (TOTAL_W'({1'b0, l3_set_q.clip}) <<< 8);
-  assign l3_negated = l3_ml_scaled + TOTAL_W'(255) - l3_common_q;
   assign l3_radius_less_ml = RADIUS_W'(l3_set_q.radius) - RADIUS_W'(l3_lambda_ml);
   assign l3_max_less_ml = PED_LIMIT - RADIUS_W'(l3_lambda_ml);
 
@@ -372,7 +378,6 @@ module asd_pe_leafset
   logic signed [TOTAL_W-1:0] l4_common_q;
   logic signed [TOTAL_W-1:0] l4_relative_q;
   logic signed [TOTAL_W-1:0] l4_relative_clip_q;
-  logic signed [TOTAL_W-1:0] l4_negated_q;
   logic signed [RADIUS_W-1:0] l4_radius_less_ml_q;
   logic signed [MET_W-1:0] l4_lambda_ml_q;
   logic signed [RADIUS_W-1:0] l4_max_less_ml_q;
@@ -387,22 +392,19 @@ module asd_pe_leafset
   end
 
   always_ff @(posedge clk) begin
-    if (l3_valid_q) begin
-      l4_ctx_q <= l3_set_q.ctx;
-      l4_level_mods_q <= l3_set_q.level_mods;
-      l4_used_q <= l3_set_q.used;
-      l4_clip_q <= l3_set_q.clip;
-      l4_labels_q <= l3_labels;
-      l4_cost_q <= l3_cost;
-      l4_common_q <= l3_common_q;
-      l4_relative_q <= l3_relative;
-      l4_relative_clip_q <= l3_relative_clip;
-      l4_negated_q <= l3_negated;
-      l4_radius_less_ml_q <= l3_radius_less_ml;
-      l4_lambda_ml_q <= l3_lambda_ml;
-      l4_max_less_ml_q <= l3_max_less_ml;
-      l4_radius_covers_q <= RADIUS_W'(l3_set_q.radius) >= PED_LIMIT;
-    end
+    l4_ctx_q <= l3_set_q.ctx;
+    l4_level_mods_q <= l3_set_q.level_mods;
+    l4_used_q <= l3_set_q.used;
+    l4_clip_q <= l3_set_q.clip;
+    l4_labels_q <= l3_labels;
+    l4_cost_q <= l3_cost;
+    l4_common_q <= l3_common_q;
+    l4_relative_q <= l3_relative;
+    l4_relative_clip_q <= l3_relative_clip;
+    l4_radius_less_ml_q <= l3_radius_less_ml;
+    l4_lambda_ml_q <= l3_lambda_ml;
+    l4_max_less_ml_q <= l3_max_less_ml;
+    l4_radius_covers_q <= RADIUS_W'(l3_set_q.radius) >= PED_LIMIT;
   end
 
   // L4 METRIC SUMS
@@ -411,14 +413,12 @@ module asd_pe_leafset
   logic signed [TOTAL_W-1:0] l4_best_absolute;
   logic signed [TOTAL_W-1:0] l4_best_relative;
   logic signed [TOTAL_W-1:0] l4_best_relative_clip;
-  logic signed [TOTAL_W-1:0] l4_best_negated;
   logic signed [TOTAL_W-1:0] l4_flip_relative[8];
 
   assign l4_best_absolute = l4_common_q + TOTAL_W'(l4_cost_q[0][0]) + TOTAL_W'(l4_cost_q[1][0]);
   assign l4_best_relative = l4_relative_q + TOTAL_W'(l4_cost_q[0][0]) + TOTAL_W'(l4_cost_q[1][0]);
   assign l4_best_relative_clip = l4_relative_clip_q + TOTAL_W'(l4_cost_q[0][0]) +
       TOTAL_W'(l4_cost_q[1][0]);
-  assign l4_best_negated = l4_negated_q - TOTAL_W'(l4_cost_q[0][0]) - TOTAL_W'(l4_cost_q[1][0]);
 
   always_comb begin
     for (int a = 0; a < 2; a++) begin
@@ -448,7 +448,9 @@ module asd_pe_leafset
   assign l4_best = REL_W'(l4_best_absolute >>> 8);
   assign l4_best_less_ml = REL_W'(l4_best_relative >>> 8);
   assign l4_best_less_ml_clip = REL_W'(l4_best_relative_clip >>> 8);
-  assign l4_ml_less_best = REL_W'(l4_best_negated >>> 8);
+  // The floor of (255 - x) / 256 is minus the floor of x / 256, so lambda_ML less the best
+  // metric is the negated offset.
+  assign l4_ml_less_best = -l4_best_less_ml;
   assign l4_max_less_ml = REL_W'(l4_max_less_ml_q);
   assign l4_max_less_ml_clip = l4_max_less_ml + REL_W'({1'b0, l4_clip_q});
   assign l4_ml_less_max = -l4_max_less_ml;
@@ -493,9 +495,7 @@ module asd_pe_leafset
   end
 
   always_ff @(posedge clk) begin
-    if (l4_valid_q) begin
-      resolved <= l4_resolved;
-    end
+    resolved <= l4_resolved;
   end
 
 endmodule
