@@ -319,7 +319,11 @@ module asd_pe_leafset
   end
 
   // L3 POINT COSTS
-  // G(n) = c v^2 - 2 u v, the cost F(n) less b^2, with |v| = 2i + 1
+  // G(n) = c v^2 - 2 u v, the cost F(n) less b^2, with |v| = 2i + 1. The linear term is
+  // kept in one's complement with its carry apart, so each sum below stays one adder tree.
+  logic signed [COST_W-1:0] l3_square[2][NUM_POINTS];
+  logic signed [COST_W-1:0] l3_linear[2][NUM_POINTS];
+  logic l3_carry[2][NUM_POINTS];
   logic signed [COST_W-1:0] l3_cost[2][NUM_POINTS];
   logic [3:0] l3_half_points;
 
@@ -331,25 +335,26 @@ module asd_pe_leafset
         logic [3:0] index;
         logic negative;
         logic [2:0] half;
-        logic signed [COST_W-1:0] square_term;
         logic signed [COST_W-1:0] linear_term;
         index = l3_point_q[a][p];
         negative = index < l3_half_points;
         half = 3'(negative ? l3_half_points - 4'd1 - index : index - l3_half_points);
-        square_term = COST_W'(l3_square_c_q[half]);
         linear_term = COST_W'(l3_u_odd_q[a][half]) <<< 1;
-        l3_cost[a][p] = negative ? square_term + linear_term : square_term - linear_term;
+        l3_square[a][p] = COST_W'(l3_square_c_q[half]);
+        l3_linear[a][p] = negative ? linear_term : ~linear_term;
+        l3_carry[a][p] = !negative;
+        l3_cost[a][p] = l3_square[a][p] + l3_linear[a][p] + COST_W'(l3_carry[a][p]);
       end
     end
   end
 
   // L3 TERMS AGAINST LAMBDA_ML
-  // The sums of L4 carry lambda_ML at the LSB 2^-24, so each value relative to it has the
-  // same floor as the metric.
+  // The sums carry lambda_ML at the LSB 2^-24, so each value relative to it has the same
+  // floor as the metric. Each axis gets b^2 + 256 (PED - bias sum) + 128 less lambda_ML
+  // with the cost of its own best point added.
   logic signed [MET_W-1:0] l3_lambda_ml;
   logic signed [TOTAL_W-1:0] l3_ml_scaled;
-  logic signed [TOTAL_W-1:0] l3_relative;
-  logic signed [TOTAL_W-1:0] l3_relative_clip;
+  logic signed [TOTAL_W-1:0] l3_partial[2];
   logic signed [RADIUS_W-1:0] l3_radius_less_ml;
   logic signed [RADIUS_W-1:0] l3_max_less_ml;
   logic [MAX_LAYERS-1:0][1:0][3:0] l3_labels;
@@ -357,10 +362,15 @@ module asd_pe_leafset
   assign state_ctx = l3_set_q.ctx;
   assign l3_lambda_ml = state_lambda_ml;
   assign l3_ml_scaled = TOTAL_W'(l3_lambda_ml) <<< 8;
-  assign l3_relative = l3_common_q - l3_ml_scaled;
-  assign l3_relative_clip = l3_relative + (TOTAL_W'({1'b0, l3_set_q.clip}) <<< 8);
   assign l3_radius_less_ml = RADIUS_W'(l3_set_q.radius) - RADIUS_W'(l3_lambda_ml);
   assign l3_max_less_ml = PED_LIMIT - RADIUS_W'(l3_lambda_ml);
+
+  always_comb begin
+    for (int a = 0; a < 2; a++) begin
+      l3_partial[a] = l3_common_q - l3_ml_scaled + TOTAL_W'(l3_square[a][0]) +
+          TOTAL_W'(l3_linear[a][0]) + TOTAL_W'(l3_carry[a][0]);
+    end
+  end
 
   always_comb begin
     l3_labels = l3_set_q.labels;
@@ -374,10 +384,9 @@ module asd_pe_leafset
   logic [MAX_BITS-1:0] l4_used_q;
   logic [PED_W-1:0] l4_clip_q;
   logic [MAX_LAYERS-1:0][1:0][3:0] l4_labels_q;
-  logic signed [COST_W-1:0] l4_cost_q[2][NUM_POINTS];
-  logic signed [TOTAL_W-1:0] l4_common_q;
-  logic signed [TOTAL_W-1:0] l4_relative_q;
-  logic signed [TOTAL_W-1:0] l4_relative_clip_q;
+  logic signed [TOTAL_W-1:0] l4_partial_q[2];
+  logic signed [COST_W-1:0] l4_best_cost_q;  // imaginary axis
+  logic signed [COST_W-1:0] l4_flip_cost_q[2][4];
   logic signed [RADIUS_W-1:0] l4_radius_less_ml_q;
   logic signed [MET_W-1:0] l4_lambda_ml_q;
   logic signed [RADIUS_W-1:0] l4_max_less_ml_q;
@@ -397,10 +406,13 @@ module asd_pe_leafset
     l4_used_q <= l3_set_q.used;
     l4_clip_q <= l3_set_q.clip;
     l4_labels_q <= l3_labels;
-    l4_cost_q <= l3_cost;
-    l4_common_q <= l3_common_q;
-    l4_relative_q <= l3_relative;
-    l4_relative_clip_q <= l3_relative_clip;
+    l4_partial_q <= l3_partial;
+    l4_best_cost_q <= l3_cost[1][0];
+    for (int a = 0; a < 2; a++) begin
+      for (int j = 0; j < 4; j++) begin
+        l4_flip_cost_q[a][j] <= l3_cost[a][j+1];
+      end
+    end
     l4_radius_less_ml_q <= l3_radius_less_ml;
     l4_lambda_ml_q <= l3_lambda_ml;
     l4_max_less_ml_q <= l3_max_less_ml;
@@ -415,16 +427,16 @@ module asd_pe_leafset
   logic signed [TOTAL_W-1:0] l4_best_relative_clip;
   logic signed [TOTAL_W-1:0] l4_flip_relative[8];
 
-  assign l4_best_absolute = l4_common_q + TOTAL_W'(l4_cost_q[0][0]) + TOTAL_W'(l4_cost_q[1][0]);
-  assign l4_best_relative = l4_relative_q + TOTAL_W'(l4_cost_q[0][0]) + TOTAL_W'(l4_cost_q[1][0]);
-  assign l4_best_relative_clip = l4_relative_clip_q + TOTAL_W'(l4_cost_q[0][0]) +
-      TOTAL_W'(l4_cost_q[1][0]);
+  assign l4_best_relative = l4_partial_q[0] + TOTAL_W'(l4_best_cost_q);
+  assign l4_best_absolute = l4_partial_q[0] + TOTAL_W'(l4_best_cost_q) +
+      (TOTAL_W'(l4_lambda_ml_q) <<< 8);
+  assign l4_best_relative_clip = l4_partial_q[0] + TOTAL_W'(l4_best_cost_q) +
+      (TOTAL_W'({1'b0, l4_clip_q}) <<< 8);
 
   always_comb begin
     for (int a = 0; a < 2; a++) begin
       for (int j = 0; j < 4; j++) begin
-        l4_flip_relative[4*a+j] = l4_relative_q + TOTAL_W'(l4_cost_q[a][j+1]) +
-            TOTAL_W'(l4_cost_q[1-a][0]);
+        l4_flip_relative[4*a+j] = l4_partial_q[1-a] + TOTAL_W'(l4_flip_cost_q[a][j]);
       end
     end
   end
