@@ -28,7 +28,7 @@ module asd_pe_leafset
   localparam int MULTIPLE_W = C0_W + 4;
   localparam int NUM_HALF = 8;  // |v| = 1, 3 .. 15
   localparam int SQUARE_C_W = C0_W + 8;  // c v^2
-  localparam int U_ODD_W = U_W + 4;  // u |v|
+  localparam int U_TRIPLE_W = U_W + 2;
   localparam int TEST_W = U_W + 1;
   localparam int SQUARE_W = 2 * B_W - 1;
   localparam int OFFSET_W = BIAS_SUM_W + 2;  // PED less bias sum
@@ -265,11 +265,11 @@ module asd_pe_leafset
   assign l2_common = TOTAL_W'(l2_square_q[0]) + TOTAL_W'(l2_square_q[1]) +
       (TOTAL_W'(l2_offset_q) <<< 8) + TOTAL_W'(128);
 
-  // L2 COST TABLES
-  // Every point cost is c v^2 - 2 u v, so the multiples of c by v^2 and of u by |v| are
-  // formed once here and L3 only selects and adds.
-  logic signed [SQUARE_C_W-1:0] l2_square_c[NUM_HALF];  // c (2i+1)^2
-  logic signed [U_ODD_W-1:0] l2_u_odd[2][NUM_HALF];  // u (2i+1)
+  // L2 COST TABLE
+  // c v^2 for |v| = 2i + 1 is shared by every point of both axes. The linear term takes
+  // u |v| as (u or 3u) + 4 (0, u, 2u or 3u), so each axis needs only 3u.
+  logic signed [SQUARE_C_W-1:0] l2_square_c[NUM_HALF];
+  logic signed [U_TRIPLE_W-1:0] l2_u_triple[2];
 
   assign l2_square_c[0] = SQUARE_C_W'(l2_odd_q[0]);
   assign l2_square_c[1] = SQUARE_C_W'(l2_odd_q[4]);
@@ -282,23 +282,15 @@ module asd_pe_leafset
 
   always_comb begin
     for (int a = 0; a < 2; a++) begin
-      logic signed [U_ODD_W-1:0] u;
-      u = U_ODD_W'(l2_u_q[a]);
-      l2_u_odd[a][0] = u;
-      l2_u_odd[a][1] = (u <<< 1) + u;
-      l2_u_odd[a][2] = (u <<< 2) + u;
-      l2_u_odd[a][3] = (u <<< 3) - u;
-      l2_u_odd[a][4] = (u <<< 3) + u;
-      l2_u_odd[a][5] = (u <<< 3) + (u <<< 1) + u;
-      l2_u_odd[a][6] = (u <<< 4) - (u <<< 1) - u;
-      l2_u_odd[a][7] = (u <<< 4) - u;
+      l2_u_triple[a] = (U_TRIPLE_W'(l2_u_q[a]) <<< 1) + U_TRIPLE_W'(l2_u_q[a]);
     end
   end
 
   logic l3_valid_q;
   carried_t l3_set_q;
   logic signed [SQUARE_C_W-1:0] l3_square_c_q[NUM_HALF];
-  logic signed [U_ODD_W-1:0] l3_u_odd_q[2][NUM_HALF];
+  logic signed [U_W-1:0] l3_u_q[2];
+  logic signed [U_TRIPLE_W-1:0] l3_u_triple_q[2];
   logic [1:0][NUM_POINTS-1:0][3:0] l3_point_q;
   logic signed [TOTAL_W-1:0] l3_common_q;
 
@@ -313,17 +305,20 @@ module asd_pe_leafset
   always_ff @(posedge clk) begin
     l3_set_q <= l2_set_q;
     l3_square_c_q <= l2_square_c;
-    l3_u_odd_q <= l2_u_odd;
+    l3_u_q <= l2_u_q;
+    l3_u_triple_q <= l2_u_triple;
     l3_point_q <= l2_point;
     l3_common_q <= l2_common;
   end
 
   // L3 POINT COSTS
-  // G(n) = c v^2 - 2 u v, the cost F(n) less b^2, with |v| = 2i + 1. The linear term is
-  // kept in one's complement with its carry apart, so each sum below stays one adder tree.
+  // G(n) = c v^2 - 2 u v, the cost F(n) less b^2, with |v| = 2i + 1. For v > 0 both linear
+  // terms are inverted and their two carries added apart, so each sum below stays one adder
+  // tree.
   logic signed [COST_W-1:0] l3_square[2][NUM_POINTS];
-  logic signed [COST_W-1:0] l3_linear[2][NUM_POINTS];
-  logic l3_carry[2][NUM_POINTS];
+  logic signed [COST_W-1:0] l3_low[2][NUM_POINTS];  // 2u or 6u
+  logic signed [COST_W-1:0] l3_high[2][NUM_POINTS];  // 8u times 0 .. 3
+  logic signed [COST_W-1:0] l3_carry[2][NUM_POINTS];
   logic signed [COST_W-1:0] l3_cost[2][NUM_POINTS];
   logic [3:0] l3_half_points;
 
@@ -335,15 +330,25 @@ module asd_pe_leafset
         logic [3:0] index;
         logic negative;
         logic [2:0] half;
-        logic signed [COST_W-1:0] linear_term;
+        logic signed [COST_W-1:0] low;
+        logic signed [COST_W-1:0] high;
+        logic signed [COST_W-1:0] invert;
         index = l3_point_q[a][p];
         negative = index < l3_half_points;
         half = 3'(negative ? l3_half_points - 4'd1 - index : index - l3_half_points);
-        linear_term = COST_W'(l3_u_odd_q[a][half]) <<< 1;
+        low = half[0] ? COST_W'(l3_u_triple_q[a]) : COST_W'(l3_u_q[a]);
+        case (half[2:1])
+          2'd0: high = '0;
+          2'd1: high = COST_W'(l3_u_q[a]);
+          2'd2: high = COST_W'(l3_u_q[a]) <<< 1;
+          default: high = COST_W'(l3_u_triple_q[a]);
+        endcase
+        invert = negative ? '0 : '1;
         l3_square[a][p] = COST_W'(l3_square_c_q[half]);
-        l3_linear[a][p] = negative ? linear_term : ~linear_term;
-        l3_carry[a][p] = !negative;
-        l3_cost[a][p] = l3_square[a][p] + l3_linear[a][p] + COST_W'(l3_carry[a][p]);
+        l3_low[a][p] = (low <<< 1) ^ invert;
+        l3_high[a][p] = (high <<< 3) ^ invert;
+        l3_carry[a][p] = negative ? '0 : COST_W'(2);
+        l3_cost[a][p] = l3_square[a][p] + l3_low[a][p] + l3_high[a][p] + l3_carry[a][p];
       end
     end
   end
@@ -368,7 +373,7 @@ module asd_pe_leafset
   always_comb begin
     for (int a = 0; a < 2; a++) begin
       l3_partial[a] = l3_common_q - l3_ml_scaled + TOTAL_W'(l3_square[a][0]) +
-          TOTAL_W'(l3_linear[a][0]) + TOTAL_W'(l3_carry[a][0]);
+          TOTAL_W'(l3_low[a][0]) + TOTAL_W'(l3_high[a][0]) + TOTAL_W'(l3_carry[a][0]);
     end
   end
 
