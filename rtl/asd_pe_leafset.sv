@@ -120,6 +120,15 @@ module asd_pe_leafset
     return above[middle] ? high : low;
   endfunction
 
+  // Carry-save step, sum in [0] and carry in [1]
+  function automatic logic [1:0][TOTAL_W-1:0] compress(
+      logic [TOTAL_W-1:0] first, logic [TOTAL_W-1:0] second, logic [TOTAL_W-1:0] third);
+    logic [1:0][TOTAL_W-1:0] result;
+    result[0] = first ^ second ^ third;
+    result[1] = ((first & second) | (first & third) | (second & third)) << 1;
+    return result;
+  endfunction
+
   function automatic logic signed [RADIUS_W-1:0] minimum3(logic signed [REL_W-1:0] first,
                                                           logic signed [REL_W-1:0] second,
                                                           logic signed [REL_W-1:0] third);
@@ -319,7 +328,8 @@ module asd_pe_leafset
   logic signed [COST_W-1:0] l3_low[2][NUM_POINTS];  // 2u or 6u
   logic signed [COST_W-1:0] l3_high[2][NUM_POINTS];  // 8u times 0 .. 3
   logic signed [COST_W-1:0] l3_carry[2][NUM_POINTS];
-  logic signed [COST_W-1:0] l3_cost[2][NUM_POINTS];
+  logic signed [COST_W-1:0] l3_best_cost;  // imaginary axis
+  logic [TOTAL_W-1:0] l3_flip_cost[2][4][2];  // carry-save
   logic [3:0] l3_half_points;
 
   assign l3_half_points = 4'(axis_points(l3_set_q.level_mods[0]) >> 1);
@@ -348,7 +358,22 @@ module asd_pe_leafset
         l3_low[a][p] = (low <<< 1) ^ invert;
         l3_high[a][p] = (high <<< 3) ^ invert;
         l3_carry[a][p] = negative ? '0 : COST_W'(2);
-        l3_cost[a][p] = l3_square[a][p] + l3_low[a][p] + l3_high[a][p] + l3_carry[a][p];
+      end
+    end
+  end
+
+  // The flip costs go to L4 in carry-save form, where the sum with the partial term
+  // resolves them. They are widened first, so the modulo of both halves is that of the sum.
+  assign l3_best_cost = l3_square[1][0] + l3_low[1][0] + l3_high[1][0] + l3_carry[1][0];
+
+  always_comb begin
+    for (int a = 0; a < 2; a++) begin
+      for (int j = 0; j < 4; j++) begin
+        logic [1:0][TOTAL_W-1:0] first;
+        first = compress(TOTAL_W'(l3_square[a][j+1]), TOTAL_W'(l3_low[a][j+1]),
+                         TOTAL_W'(l3_high[a][j+1]));
+        {l3_flip_cost[a][j][1], l3_flip_cost[a][j][0]} =
+            compress(first[0], first[1], TOTAL_W'(l3_carry[a][j+1]));
       end
     end
   end
@@ -391,7 +416,7 @@ module asd_pe_leafset
   logic [MAX_LAYERS-1:0][1:0][3:0] l4_labels_q;
   logic signed [TOTAL_W-1:0] l4_partial_q[2];
   logic signed [COST_W-1:0] l4_best_cost_q;  // imaginary axis
-  logic signed [COST_W-1:0] l4_flip_cost_q[2][4];
+  logic [TOTAL_W-1:0] l4_flip_cost_q[2][4][2];
   logic signed [RADIUS_W-1:0] l4_radius_less_ml_q;
   logic signed [MET_W-1:0] l4_lambda_ml_q;
   logic signed [RADIUS_W-1:0] l4_max_less_ml_q;
@@ -412,12 +437,8 @@ module asd_pe_leafset
     l4_clip_q <= l3_set_q.clip;
     l4_labels_q <= l3_labels;
     l4_partial_q <= l3_partial;
-    l4_best_cost_q <= l3_cost[1][0];
-    for (int a = 0; a < 2; a++) begin
-      for (int j = 0; j < 4; j++) begin
-        l4_flip_cost_q[a][j] <= l3_cost[a][j+1];
-      end
-    end
+    l4_best_cost_q <= l3_best_cost;
+    l4_flip_cost_q <= l3_flip_cost;
     l4_radius_less_ml_q <= l3_radius_less_ml;
     l4_lambda_ml_q <= l3_lambda_ml;
     l4_max_less_ml_q <= l3_max_less_ml;
@@ -441,7 +462,8 @@ module asd_pe_leafset
   always_comb begin
     for (int a = 0; a < 2; a++) begin
       for (int j = 0; j < 4; j++) begin
-        l4_flip_relative[4*a+j] = l4_partial_q[1-a] + TOTAL_W'(l4_flip_cost_q[a][j]);
+        l4_flip_relative[4*a+j] = l4_partial_q[1-a] + $signed(l4_flip_cost_q[a][j][0]) +
+            $signed(l4_flip_cost_q[a][j][1]);
       end
     end
   end
