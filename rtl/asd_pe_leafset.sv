@@ -213,13 +213,17 @@ module asd_pe_leafset
   end
 
   // L2 BOUNDARY TESTS
-  // Negative h is tested as u + c*|h| >= 0, so only the positive multiples are held.
+  // The sign of u settles every h whose c*h has the other sign (or is zero), so one side of
+  // h needs a compare. Both signs share one compare against c*k for k = 1 .. 14: with u or
+  // ~u in x as the signs of u and c say, u >= c*h is x >= c*k flipped by those signs.
   logic [1:0][NUM_H-1:0] l2_above;
   logic signed [MULTIPLE_W-1:0] l2_multiple[MAX_H];  // c*(k+1)
   logic l2_positive;
+  logic l2_c_negative;
   mod_e l2_mod;
 
   assign l2_positive = l2_odd_q[0] > 0;
+  assign l2_c_negative = l2_odd_q[0][MULTIPLE_W-1];
   assign l2_mod = l2_set_q.level_mods[0];
 
   always_comb begin
@@ -239,14 +243,18 @@ module asd_pe_leafset
 
   always_comb begin
     for (int a = 0; a < 2; a++) begin
-      for (int h = -MAX_H; h <= MAX_H; h++) begin
-        if (h > 0) begin
-          l2_above[a][h+MAX_H] = TEST_W'(l2_u_q[a]) >= TEST_W'(l2_multiple[h-1]);
-        end else if (h < 0) begin
-          l2_above[a][h+MAX_H] = TEST_W'(l2_u_q[a]) + TEST_W'(l2_multiple[-h-1]) >= 0;
-        end else begin
-          l2_above[a][h+MAX_H] = l2_u_q[a] >= 0;
-        end
+      logic u_negative;
+      logic flip;
+      logic signed [U_W-1:0] x;
+      u_negative = l2_u_q[a][U_W-1];
+      flip = u_negative ^ l2_c_negative;
+      x = l2_u_q[a] ^ {U_W{flip}};
+      l2_above[a][MAX_H] = !u_negative;
+      for (int k = 1; k <= MAX_H; k++) begin
+        logic test;
+        test = (TEST_W'(x) >= TEST_W'(l2_multiple[k-1])) ^ flip;
+        l2_above[a][MAX_H+k] = flip ? !u_negative : test;
+        l2_above[a][MAX_H-k] = flip ? test : !u_negative;
       end
     end
   end
