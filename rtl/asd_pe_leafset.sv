@@ -482,10 +482,9 @@ module asd_pe_leafset
   logic signed [REL_W-1:0] l4_best;
   logic signed [REL_W-1:0] l4_best_less_ml;
   logic signed [REL_W-1:0] l4_best_less_ml_clip;
-  logic signed [REL_W-1:0] l4_ml_less_best;
   logic signed [REL_W-1:0] l4_max_less_ml;
-  logic signed [REL_W-1:0] l4_max_less_ml_clip;
-  logic signed [REL_W-1:0] l4_ml_less_max;
+  logic signed [RADIUS_W-1:0] l4_max_less_ml_clip;
+  logic l4_best_lower;  // best offset below the PED_MAX offset
   logic signed [REL_W-1:0] l4_clip;
   logic signed [MET_W-1:0] l4_lambda;
   logic signed [REL_W-1:0] l4_radius;
@@ -495,12 +494,9 @@ module asd_pe_leafset
   assign l4_best = REL_W'(l4_best_absolute >>> 8);
   assign l4_best_less_ml = REL_W'(l4_best_relative >>> 8);
   assign l4_best_less_ml_clip = REL_W'(l4_best_relative_clip >>> 8);
-  // The floor of (255 - x) / 256 is minus the floor of x / 256, so lambda_ML less the best
-  // metric is the negated offset.
-  assign l4_ml_less_best = -l4_best_less_ml;
   assign l4_max_less_ml = REL_W'(l4_max_less_ml_q);
-  assign l4_max_less_ml_clip = l4_max_less_ml + REL_W'({1'b0, l4_clip_q});
-  assign l4_ml_less_max = -l4_max_less_ml;
+  assign l4_max_less_ml_clip = l4_max_less_ml_q + RADIUS_W'({1'b0, l4_clip_q});
+  assign l4_best_lower = l4_best_less_ml < l4_max_less_ml;
   assign l4_clip = REL_W'({1'b0, l4_clip_q});
   assign l4_lambda = (l4_best > $signed(
       REL_W'({1'b0, PED_MAX})
@@ -516,10 +512,12 @@ module asd_pe_leafset
     l4_resolved.clip = l4_clip_q;
     l4_resolved.new_ml = (l4_max_less_ml < 0) || (l4_best_less_ml < 0);
     l4_resolved.lambda_ml = l4_resolved.new_ml ? l4_lambda : l4_lambda_ml_q;
-    l4_resolved.shift = (l4_ml_less_best > l4_ml_less_max) ? RADIUS_W'(l4_ml_less_best) :
-        RADIUS_W'(l4_ml_less_max);
-    l4_resolved.replace_threshold = (l4_best_less_ml_clip < l4_max_less_ml_clip) ?
-        RADIUS_W'(l4_best_less_ml_clip) : RADIUS_W'(l4_max_less_ml_clip);
+    // The floor of (255 - x) / 256 is minus the floor of x / 256, so lambda_ML less the best
+    // metric is the negated offset. Both clip terms add the same clip, so the offsets
+    // without it order them.
+    l4_resolved.shift = l4_best_lower ? -RADIUS_W'(l4_best_less_ml) : -RADIUS_W'(l4_max_less_ml);
+    l4_resolved.replace_threshold = l4_best_lower ? RADIUS_W'(l4_best_less_ml_clip) :
+        l4_max_less_ml_clip;
     l4_resolved.keep_cap = PED_W'(minimum3(l4_max_less_ml, l4_best_less_ml, l4_clip));
     for (int k = 0; k < 8; k++) begin
       logic signed [REL_W-1:0] flip_less_ml;
