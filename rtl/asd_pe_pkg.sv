@@ -13,6 +13,7 @@ package asd_pe_pkg;
   localparam int BIAS_SUM_W = 31;
   localparam int MET_W = 32;  // signed metrics, LSB 2^-16
   localparam int RADIUS_W = MET_W + 2;
+  localparam int BOUND_W = MET_W + 4;  // radius plus the bias terms of a pruning bound
   localparam int NODE_W = BUDGET_W;
   localparam int LEVEL_W = 2;
   localparam int CTX_LOCAL_W = 2;
@@ -64,17 +65,13 @@ package asd_pe_pkg;
     MOVE_STOP    = 3'd5
   } move_e;
 
-  // Leaf handed to the side pipeline
-  typedef struct packed {
-    logic [CTX_LOCAL_W-1:0] ctx;
-    logic [PED_W-1:0] ped;
-    logic [BIAS_SUM_W-1:0] bias_sum;
-    logic signed [MET_W-1:0] radius;
-    logic [MAX_LAYERS-1:0][1:0][3:0] labels;
-    logic [MAX_BITS-1:0] label_bits;
-    logic [MAX_BITS-1:0] used;
-    logic [PED_W-1:0] clip;
-  } leaf_t;
+  // Completion path of a context after a visit
+  typedef enum logic [1:0] {
+    PATH_NONE    = 2'd0,  // the walk's own move applies
+    PATH_BIT     = 2'd1,  // flip child of the next open bit
+    PATH_DESCEND = 2'd2,  // first child below the node just visited
+    PATH_END     = 2'd3   // back to the walk, or stop
+  } path_e;
 
   // Level-1 visit handed to the leaf-set side pipeline (the root visit with
   // one layer, with PED and bias sum zero)
@@ -134,7 +131,7 @@ package asd_pe_pkg;
     yt_t [MAX_LAYERS-1:0] y;
     rs_tri_t r;
     logic [MAX_LAYERS-1:0][BIAS_W-1:0] bias;
-    logic [PED_W-1:0] widen;
+    logic [MAX_LAYERS:0][BIAS_SUM_W-1:0] bias_below;  // W(i), largest bias of the levels below i
     visit_job_t visit;
   } loop_job_t;
 
@@ -255,6 +252,45 @@ package asd_pe_pkg;
       4'd8: return 4'd9;
       default: return 4'd0;
     endcase
+  endfunction
+
+  // Flip child of one axis, the first point of the zig-zag sequence from the
+  // sliced point whose label bit differs. Gray bit k toggles from index n - 1
+  // to n exactly where n mod 2^(k+1) = 2^k, so the nearest differing point on
+  // each side follows from the toggle next to the sliced point, and the
+  // nearer one wins, the preferred side on a tie.
+  function automatic label_t flip_label(label_t start, logic prefer_up, mod_e mod,
+                                        logic [1:0] label_bit);
+    logic [1:0] position;
+    logic signed [6:0] origin;
+    logic signed [6:0] period;
+    logic signed [6:0] half;
+    logic signed [6:0] base;
+    logic signed [6:0] offset;
+    logic signed [6:0] up_point;
+    logic signed [6:0] toggle;
+    logic signed [6:0] down_point;
+    logic signed [6:0] up_gap;
+    logic signed [6:0] down_gap;
+    logic up_ok;
+    logic down_ok;
+    position = 2'(mod) - label_bit;
+    origin = 7'(to_index(start));
+    period = 7'(2) << position;
+    half = 7'(1) << position;
+    base = origin & ~(period - 7'(1));
+    offset = origin & (period - 7'(1));
+    up_point = (offset < half) ? (base | half) : (base + period + half);
+    toggle = (offset >= half) ? (base | half) : (base - period + half);
+    down_point = toggle - 7'(1);
+    up_ok = (up_point < (7'(2) << 2'(mod)));
+    down_ok = (toggle >= 7'(1));
+    up_gap = up_point - origin;
+    down_gap = origin - down_point;
+    if (up_ok && (!down_ok || up_gap < down_gap || (up_gap == down_gap && prefer_up))) begin
+      return to_gray(up_point[3:0]);
+    end
+    return to_gray(down_point[3:0]);
   endfunction
 
   // Squared magnitude of an odd point, v^2
