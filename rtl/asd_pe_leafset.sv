@@ -155,7 +155,7 @@ module asd_pe_leafset
     end
   end
 
-  // Data registers of L1 to L4 load on every cycle and are qualified by the valid bits.
+  // Data registers load on every cycle and are qualified by the valid bits.
   always_ff @(posedge clk) begin
     l1_set_q <= leafset;
   end
@@ -370,8 +370,8 @@ module asd_pe_leafset
     end
   end
 
-  // The flip costs go to L4 in carry-save form, where the sum with the partial term
-  // resolves them. They are widened first, so the modulo of both halves is that of the sum.
+  // The flip costs go to L4 in carry-save form and are resolved by the sum with the partial
+  // term. Both halves are widened to the sum width first, so they wrap as the sum does.
   assign l3_best_cost = l3_square[1][0] + l3_low[1][0] + l3_high[1][0] + l3_carry[1][0];
 
   always_comb begin
