@@ -26,6 +26,9 @@ module asd_pe_leafset
   localparam int NUM_ODD = 7;  // odd multiples c, 3c .. 13c
   localparam int NUM_H = 2 * MAX_H + 1;  // tests u >= c*h for h = -14 .. 14
   localparam int MULTIPLE_W = C0_W + 4;
+  localparam int NUM_HALF = 8;  // |v| = 1, 3 .. 15
+  localparam int SQUARE_C_W = C0_W + 8;  // c v^2
+  localparam int U_TRIPLE_W = U_W + 2;
   localparam int TEST_W = U_W + 1;
   localparam int SQUARE_W = 2 * B_W - 1;
   localparam int OFFSET_W = BIAS_SUM_W + 2;  // PED less bias sum
@@ -38,7 +41,6 @@ module asd_pe_leafset
   // Fields carried past L1
   typedef struct packed {
     logic [CTX_LOCAL_W-1:0] ctx;
-    logic signed [C0_W-1:0] c0;
     logic signed [MET_W-1:0] radius;
     logic [MAX_LAYERS-1:0][1:0][3:0] labels;
     mod_e [MAX_LAYERS-1:0] level_mods;
@@ -118,6 +120,15 @@ module asd_pe_leafset
     return above[middle] ? high : low;
   endfunction
 
+  // Carry-save step, sum in [0] and carry in [1]
+  function automatic logic [1:0][TOTAL_W-1:0] compress(
+      logic [TOTAL_W-1:0] first, logic [TOTAL_W-1:0] second, logic [TOTAL_W-1:0] third);
+    logic [1:0][TOTAL_W-1:0] result;
+    result[0] = first ^ second ^ third;
+    result[1] = ((first & second) | (first & third) | (second & third)) << 1;
+    return result;
+  endfunction
+
   function automatic logic signed [RADIUS_W-1:0] minimum3(logic signed [REL_W-1:0] first,
                                                           logic signed [REL_W-1:0] second,
                                                           logic signed [REL_W-1:0] third);
@@ -144,10 +155,9 @@ module asd_pe_leafset
     end
   end
 
+  // Data registers load on every cycle and are qualified by the valid bits.
   always_ff @(posedge clk) begin
-    if (leafset_valid) begin
-      l1_set_q <= leafset;
-    end
+    l1_set_q <= leafset;
   end
 
   // L1 PRODUCTS
@@ -190,29 +200,30 @@ module asd_pe_leafset
   end
 
   always_ff @(posedge clk) begin
-    if (l1_valid_q) begin
-      l2_set_q.ctx <= l1_set_q.ctx;
-      l2_set_q.c0 <= l1_set_q.c0;
-      l2_set_q.radius <= l1_set_q.radius;
-      l2_set_q.labels <= l1_set_q.labels;
-      l2_set_q.level_mods <= l1_set_q.level_mods;
-      l2_set_q.used <= l1_set_q.used;
-      l2_set_q.clip <= l1_set_q.clip;
-      l2_u_q <= l1_u;
-      l2_square_q <= l1_square;
-      l2_odd_q <= l1_odd;
-      l2_offset_q <= l1_offset;
-    end
+    l2_set_q.ctx <= l1_set_q.ctx;
+    l2_set_q.radius <= l1_set_q.radius;
+    l2_set_q.labels <= l1_set_q.labels;
+    l2_set_q.level_mods <= l1_set_q.level_mods;
+    l2_set_q.used <= l1_set_q.used;
+    l2_set_q.clip <= l1_set_q.clip;
+    l2_u_q <= l1_u;
+    l2_square_q <= l1_square;
+    l2_odd_q <= l1_odd;
+    l2_offset_q <= l1_offset;
   end
 
   // L2 BOUNDARY TESTS
-  // Negative h is tested as u + c*|h| >= 0, so only the positive multiples are held.
+  // The sign of u settles every h whose c*h has the other sign (or is zero), so one side of
+  // h needs a compare. Both signs share one compare against c*k for k = 1 .. 14: with u or
+  // ~u in x as the signs of u and c say, u >= c*h is x >= c*k flipped by those signs.
   logic [1:0][NUM_H-1:0] l2_above;
   logic signed [MULTIPLE_W-1:0] l2_multiple[MAX_H];  // c*(k+1)
   logic l2_positive;
+  logic l2_c_negative;
   mod_e l2_mod;
 
-  assign l2_positive = l2_set_q.c0 > 0;
+  assign l2_positive = l2_odd_q[0] > 0;
+  assign l2_c_negative = l2_odd_q[0][MULTIPLE_W-1];
   assign l2_mod = l2_set_q.level_mods[0];
 
   always_comb begin
@@ -232,14 +243,18 @@ module asd_pe_leafset
 
   always_comb begin
     for (int a = 0; a < 2; a++) begin
-      for (int h = -MAX_H; h <= MAX_H; h++) begin
-        if (h > 0) begin
-          l2_above[a][h+MAX_H] = TEST_W'(l2_u_q[a]) >= TEST_W'(l2_multiple[h-1]);
-        end else if (h < 0) begin
-          l2_above[a][h+MAX_H] = TEST_W'(l2_u_q[a]) + TEST_W'(l2_multiple[-h-1]) >= 0;
-        end else begin
-          l2_above[a][h+MAX_H] = l2_u_q[a] >= 0;
-        end
+      logic u_negative;
+      logic flip;
+      logic signed [U_W-1:0] x;
+      u_negative = l2_u_q[a][U_W-1];
+      flip = u_negative ^ l2_c_negative;
+      x = l2_u_q[a] ^ {U_W{flip}};
+      l2_above[a][MAX_H] = !u_negative;
+      for (int k = 1; k <= MAX_H; k++) begin
+        logic test;
+        test = (TEST_W'(x) >= TEST_W'(l2_multiple[k-1])) ^ flip;
+        l2_above[a][MAX_H+k] = flip ? !u_negative : test;
+        l2_above[a][MAX_H-k] = flip ? test : !u_negative;
       end
     end
   end
@@ -267,9 +282,32 @@ module asd_pe_leafset
   assign l2_common = TOTAL_W'(l2_square_q[0]) + TOTAL_W'(l2_square_q[1]) +
       (TOTAL_W'(l2_offset_q) <<< 8) + TOTAL_W'(128);
 
+  // L2 COST TABLE
+  // c v^2 for |v| = 2i + 1 is shared by every point of both axes. The linear term takes
+  // u |v| as (u or 3u) + 4 (0, u, 2u or 3u), so each axis needs only 3u.
+  logic signed [SQUARE_C_W-1:0] l2_square_c[NUM_HALF];
+  logic signed [U_TRIPLE_W-1:0] l2_u_triple[2];
+
+  assign l2_square_c[0] = SQUARE_C_W'(l2_odd_q[0]);
+  assign l2_square_c[1] = SQUARE_C_W'(l2_odd_q[4]);
+  assign l2_square_c[2] = (SQUARE_C_W'(l2_odd_q[1]) <<< 3) + SQUARE_C_W'(l2_odd_q[0]);
+  assign l2_square_c[3] = (SQUARE_C_W'(l2_odd_q[1]) <<< 4) + SQUARE_C_W'(l2_odd_q[0]);
+  assign l2_square_c[4] = (SQUARE_C_W'(l2_odd_q[2]) <<< 4) + SQUARE_C_W'(l2_odd_q[0]);
+  assign l2_square_c[5] = (SQUARE_C_W'(l2_odd_q[0]) <<< 7) - SQUARE_C_W'(l2_odd_q[3]);
+  assign l2_square_c[6] = (SQUARE_C_W'(l2_odd_q[2]) <<< 5) + SQUARE_C_W'(l2_odd_q[4]);
+  assign l2_square_c[7] = (SQUARE_C_W'(l2_odd_q[3]) <<< 5) + SQUARE_C_W'(l2_odd_q[0]);
+
+  always_comb begin
+    for (int a = 0; a < 2; a++) begin
+      l2_u_triple[a] = (U_TRIPLE_W'(l2_u_q[a]) <<< 1) + U_TRIPLE_W'(l2_u_q[a]);
+    end
+  end
+
   logic l3_valid_q;
   carried_t l3_set_q;
+  logic signed [SQUARE_C_W-1:0] l3_square_c_q[NUM_HALF];
   logic signed [U_W-1:0] l3_u_q[2];
+  logic signed [U_TRIPLE_W-1:0] l3_u_triple_q[2];
   logic [1:0][NUM_POINTS-1:0][3:0] l3_point_q;
   logic signed [TOTAL_W-1:0] l3_common_q;
 
@@ -282,18 +320,24 @@ module asd_pe_leafset
   end
 
   always_ff @(posedge clk) begin
-    if (l2_valid_q) begin
-      l3_set_q <= l2_set_q;
-      l3_u_q <= l2_u_q;
-      l3_point_q <= l2_point;
-      l3_common_q <= l2_common;
-    end
+    l3_set_q <= l2_set_q;
+    l3_square_c_q <= l2_square_c;
+    l3_u_q <= l2_u_q;
+    l3_u_triple_q <= l2_u_triple;
+    l3_point_q <= l2_point;
+    l3_common_q <= l2_common;
   end
 
   // L3 POINT COSTS
-  // G(n) = c v^2 - 2 u v, the cost F(n) less b^2. With |v| = 2i + 1, v^2 = 8 T(i) + 1 for
-  // the triangular number T(i), so both products take a 3-bit or 5-bit factor.
-  logic signed [COST_W-1:0] l3_cost[2][NUM_POINTS];
+  // G(n) = c v^2 - 2 u v, the cost F(n) less b^2, with |v| = 2i + 1. For v > 0 both linear
+  // terms are inverted and their two carries added apart, so each sum below stays one adder
+  // tree.
+  logic signed [COST_W-1:0] l3_square[2][NUM_POINTS];
+  logic signed [COST_W-1:0] l3_low[2][NUM_POINTS];  // 2u or 6u
+  logic signed [COST_W-1:0] l3_high[2][NUM_POINTS];  // 8u times 0 .. 3
+  logic signed [COST_W-1:0] l3_carry[2][NUM_POINTS];
+  logic signed [COST_W-1:0] l3_best_cost;  // imaginary axis
+  logic [TOTAL_W-1:0] l3_flip_cost[2][4][2];  // carry-save
   logic [3:0] l3_half_points;
 
   assign l3_half_points = 4'(axis_points(l3_set_q.level_mods[0]) >> 1);
@@ -304,45 +348,51 @@ module asd_pe_leafset
         logic [3:0] index;
         logic negative;
         logic [2:0] half;
-        logic [4:0] triangle;
-        logic signed [C0_W+5:0] c_triangle;
-        logic signed [U_W+3:0] u_half;
-        logic signed [U_W+4:0] u_odd;
+        logic signed [COST_W-1:0] low;
+        logic signed [COST_W-1:0] high;
+        logic signed [COST_W-1:0] invert;
         index = l3_point_q[a][p];
         negative = index < l3_half_points;
         half = 3'(negative ? l3_half_points - 4'd1 - index : index - l3_half_points);
-        case (half)
-          3'd0: triangle = 5'd0;
-          3'd1: triangle = 5'd1;
-          3'd2: triangle = 5'd3;
-          3'd3: triangle = 5'd6;
-          3'd4: triangle = 5'd10;
-          3'd5: triangle = 5'd15;
-          3'd6: triangle = 5'd21;
-          default: triangle = 5'd28;
+        low = half[0] ? COST_W'(l3_u_triple_q[a]) : COST_W'(l3_u_q[a]);
+        case (half[2:1])
+          2'd0: high = '0;
+          2'd1: high = COST_W'(l3_u_q[a]);
+          2'd2: high = COST_W'(l3_u_q[a]) <<< 1;
+          default: high = COST_W'(l3_u_triple_q[a]);
         endcase
-        c_triangle = l3_set_q.c0 * $signed({1'b0, triangle});
-        u_half = l3_u_q[a] * $signed({1'b0, half});
-        u_odd = (U_W + 5)'(l3_u_q[a]) + (U_W + 5)'(u_half <<< 1);
-        if (negative) begin
-          l3_cost[a][p] = COST_W'(l3_set_q.c0) + (COST_W'(c_triangle) <<< 3) +
-              (COST_W'(u_odd) <<< 1);
-        end else begin
-          l3_cost[a][p] = COST_W'(l3_set_q.c0) + (COST_W'(c_triangle) <<< 3) -
-              (COST_W'(u_odd) <<< 1);
-        end
+        invert = negative ? '0 : '1;
+        l3_square[a][p] = COST_W'(l3_square_c_q[half]);
+        l3_low[a][p] = (low <<< 1) ^ invert;
+        l3_high[a][p] = (high <<< 3) ^ invert;
+        l3_carry[a][p] = negative ? '0 : COST_W'(2);
+      end
+    end
+  end
+
+  // The flip costs go to L4 in carry-save form and are resolved by the sum with the partial
+  // term. Both halves are widened to the sum width first, so they wrap as the sum does.
+  assign l3_best_cost = l3_square[1][0] + l3_low[1][0] + l3_high[1][0] + l3_carry[1][0];
+
+  always_comb begin
+    for (int a = 0; a < 2; a++) begin
+      for (int j = 0; j < 4; j++) begin
+        logic [1:0][TOTAL_W-1:0] first;
+        first = compress(TOTAL_W'(l3_square[a][j+1]), TOTAL_W'(l3_low[a][j+1]),
+                         TOTAL_W'(l3_high[a][j+1]));
+        {l3_flip_cost[a][j][1], l3_flip_cost[a][j][0]} =
+            compress(first[0], first[1], TOTAL_W'(l3_carry[a][j+1]));
       end
     end
   end
 
   // L3 TERMS AGAINST LAMBDA_ML
-  // The sums of L4 carry lambda_ML at the LSB 2^-24, so each value relative to it has the
-  // same floor as the metric.
+  // The sums carry lambda_ML at the LSB 2^-24, so each value relative to it has the same
+  // floor as the metric. Each axis gets b^2 + 256 (PED - bias sum) + 128 less lambda_ML
+  // with the cost of its own best point added.
   logic signed [MET_W-1:0] l3_lambda_ml;
   logic signed [TOTAL_W-1:0] l3_ml_scaled;
-  logic signed [TOTAL_W-1:0] l3_relative;
-  logic signed [TOTAL_W-1:0] l3_relative_clip;
-  logic signed [TOTAL_W-1:0] l3_negated;
+  logic signed [TOTAL_W-1:0] l3_partial[2];
   logic signed [RADIUS_W-1:0] l3_radius_less_ml;
   logic signed [RADIUS_W-1:0] l3_max_less_ml;
   logic [MAX_LAYERS-1:0][1:0][3:0] l3_labels;
@@ -350,11 +400,15 @@ module asd_pe_leafset
   assign state_ctx = l3_set_q.ctx;
   assign l3_lambda_ml = state_lambda_ml;
   assign l3_ml_scaled = TOTAL_W'(l3_lambda_ml) <<< 8;
-  assign l3_relative = l3_common_q - l3_ml_scaled;
-  assign l3_relative_clip = l3_relative + (TOTAL_W'({1'b0, l3_set_q.clip}) <<< 8);
-  assign l3_negated = l3_ml_scaled + TOTAL_W'(255) - l3_common_q;
   assign l3_radius_less_ml = RADIUS_W'(l3_set_q.radius) - RADIUS_W'(l3_lambda_ml);
   assign l3_max_less_ml = PED_LIMIT - RADIUS_W'(l3_lambda_ml);
+
+  always_comb begin
+    for (int a = 0; a < 2; a++) begin
+      l3_partial[a] = l3_common_q - l3_ml_scaled + TOTAL_W'(l3_square[a][0]) +
+          TOTAL_W'(l3_low[a][0]) + TOTAL_W'(l3_high[a][0]) + TOTAL_W'(l3_carry[a][0]);
+    end
+  end
 
   always_comb begin
     l3_labels = l3_set_q.labels;
@@ -368,11 +422,9 @@ module asd_pe_leafset
   logic [MAX_BITS-1:0] l4_used_q;
   logic [PED_W-1:0] l4_clip_q;
   logic [MAX_LAYERS-1:0][1:0][3:0] l4_labels_q;
-  logic signed [COST_W-1:0] l4_cost_q[2][NUM_POINTS];
-  logic signed [TOTAL_W-1:0] l4_common_q;
-  logic signed [TOTAL_W-1:0] l4_relative_q;
-  logic signed [TOTAL_W-1:0] l4_relative_clip_q;
-  logic signed [TOTAL_W-1:0] l4_negated_q;
+  logic signed [TOTAL_W-1:0] l4_partial_q[2];
+  logic signed [COST_W-1:0] l4_best_cost_q;  // imaginary axis
+  logic [TOTAL_W-1:0] l4_flip_cost_q[2][4][2];
   logic signed [RADIUS_W-1:0] l4_radius_less_ml_q;
   logic signed [MET_W-1:0] l4_lambda_ml_q;
   logic signed [RADIUS_W-1:0] l4_max_less_ml_q;
@@ -387,22 +439,18 @@ module asd_pe_leafset
   end
 
   always_ff @(posedge clk) begin
-    if (l3_valid_q) begin
-      l4_ctx_q <= l3_set_q.ctx;
-      l4_level_mods_q <= l3_set_q.level_mods;
-      l4_used_q <= l3_set_q.used;
-      l4_clip_q <= l3_set_q.clip;
-      l4_labels_q <= l3_labels;
-      l4_cost_q <= l3_cost;
-      l4_common_q <= l3_common_q;
-      l4_relative_q <= l3_relative;
-      l4_relative_clip_q <= l3_relative_clip;
-      l4_negated_q <= l3_negated;
-      l4_radius_less_ml_q <= l3_radius_less_ml;
-      l4_lambda_ml_q <= l3_lambda_ml;
-      l4_max_less_ml_q <= l3_max_less_ml;
-      l4_radius_covers_q <= RADIUS_W'(l3_set_q.radius) >= PED_LIMIT;
-    end
+    l4_ctx_q <= l3_set_q.ctx;
+    l4_level_mods_q <= l3_set_q.level_mods;
+    l4_used_q <= l3_set_q.used;
+    l4_clip_q <= l3_set_q.clip;
+    l4_labels_q <= l3_labels;
+    l4_partial_q <= l3_partial;
+    l4_best_cost_q <= l3_best_cost;
+    l4_flip_cost_q <= l3_flip_cost;
+    l4_radius_less_ml_q <= l3_radius_less_ml;
+    l4_lambda_ml_q <= l3_lambda_ml;
+    l4_max_less_ml_q <= l3_max_less_ml;
+    l4_radius_covers_q <= RADIUS_W'(l3_set_q.radius) >= PED_LIMIT;
   end
 
   // L4 METRIC SUMS
@@ -411,20 +459,19 @@ module asd_pe_leafset
   logic signed [TOTAL_W-1:0] l4_best_absolute;
   logic signed [TOTAL_W-1:0] l4_best_relative;
   logic signed [TOTAL_W-1:0] l4_best_relative_clip;
-  logic signed [TOTAL_W-1:0] l4_best_negated;
   logic signed [TOTAL_W-1:0] l4_flip_relative[8];
 
-  assign l4_best_absolute = l4_common_q + TOTAL_W'(l4_cost_q[0][0]) + TOTAL_W'(l4_cost_q[1][0]);
-  assign l4_best_relative = l4_relative_q + TOTAL_W'(l4_cost_q[0][0]) + TOTAL_W'(l4_cost_q[1][0]);
-  assign l4_best_relative_clip = l4_relative_clip_q + TOTAL_W'(l4_cost_q[0][0]) +
-      TOTAL_W'(l4_cost_q[1][0]);
-  assign l4_best_negated = l4_negated_q - TOTAL_W'(l4_cost_q[0][0]) - TOTAL_W'(l4_cost_q[1][0]);
+  assign l4_best_relative = l4_partial_q[0] + TOTAL_W'(l4_best_cost_q);
+  assign l4_best_absolute = l4_partial_q[0] + TOTAL_W'(l4_best_cost_q) +
+      (TOTAL_W'(l4_lambda_ml_q) <<< 8);
+  assign l4_best_relative_clip = l4_partial_q[0] + TOTAL_W'(l4_best_cost_q) +
+      (TOTAL_W'({1'b0, l4_clip_q}) <<< 8);
 
   always_comb begin
     for (int a = 0; a < 2; a++) begin
       for (int j = 0; j < 4; j++) begin
-        l4_flip_relative[4*a+j] = l4_relative_q + TOTAL_W'(l4_cost_q[a][j+1]) +
-            TOTAL_W'(l4_cost_q[1-a][0]);
+        l4_flip_relative[4*a+j] = l4_partial_q[1-a] + $signed(l4_flip_cost_q[a][j][0]) +
+            $signed(l4_flip_cost_q[a][j][1]);
       end
     end
   end
@@ -435,10 +482,9 @@ module asd_pe_leafset
   logic signed [REL_W-1:0] l4_best;
   logic signed [REL_W-1:0] l4_best_less_ml;
   logic signed [REL_W-1:0] l4_best_less_ml_clip;
-  logic signed [REL_W-1:0] l4_ml_less_best;
   logic signed [REL_W-1:0] l4_max_less_ml;
-  logic signed [REL_W-1:0] l4_max_less_ml_clip;
-  logic signed [REL_W-1:0] l4_ml_less_max;
+  logic signed [RADIUS_W-1:0] l4_max_less_ml_clip;
+  logic l4_best_lower;  // best offset below the PED_MAX offset
   logic signed [REL_W-1:0] l4_clip;
   logic signed [MET_W-1:0] l4_lambda;
   logic signed [REL_W-1:0] l4_radius;
@@ -448,10 +494,9 @@ module asd_pe_leafset
   assign l4_best = REL_W'(l4_best_absolute >>> 8);
   assign l4_best_less_ml = REL_W'(l4_best_relative >>> 8);
   assign l4_best_less_ml_clip = REL_W'(l4_best_relative_clip >>> 8);
-  assign l4_ml_less_best = REL_W'(l4_best_negated >>> 8);
   assign l4_max_less_ml = REL_W'(l4_max_less_ml_q);
-  assign l4_max_less_ml_clip = l4_max_less_ml + REL_W'({1'b0, l4_clip_q});
-  assign l4_ml_less_max = -l4_max_less_ml;
+  assign l4_max_less_ml_clip = l4_max_less_ml_q + RADIUS_W'({1'b0, l4_clip_q});
+  assign l4_best_lower = l4_best_less_ml < l4_max_less_ml;
   assign l4_clip = REL_W'({1'b0, l4_clip_q});
   assign l4_lambda = (l4_best > $signed(
       REL_W'({1'b0, PED_MAX})
@@ -467,10 +512,12 @@ module asd_pe_leafset
     l4_resolved.clip = l4_clip_q;
     l4_resolved.new_ml = (l4_max_less_ml < 0) || (l4_best_less_ml < 0);
     l4_resolved.lambda_ml = l4_resolved.new_ml ? l4_lambda : l4_lambda_ml_q;
-    l4_resolved.shift = (l4_ml_less_best > l4_ml_less_max) ? RADIUS_W'(l4_ml_less_best) :
-        RADIUS_W'(l4_ml_less_max);
-    l4_resolved.replace_threshold = (l4_best_less_ml_clip < l4_max_less_ml_clip) ?
-        RADIUS_W'(l4_best_less_ml_clip) : RADIUS_W'(l4_max_less_ml_clip);
+    // The floor of (255 - x) / 256 is minus the floor of x / 256, so lambda_ML less the best
+    // metric is the negated offset. Both clip terms add the same clip, so the offsets
+    // without it order them.
+    l4_resolved.shift = l4_best_lower ? -RADIUS_W'(l4_best_less_ml) : -RADIUS_W'(l4_max_less_ml);
+    l4_resolved.replace_threshold = l4_best_lower ? RADIUS_W'(l4_best_less_ml_clip) :
+        l4_max_less_ml_clip;
     l4_resolved.keep_cap = PED_W'(minimum3(l4_max_less_ml, l4_best_less_ml, l4_clip));
     for (int k = 0; k < 8; k++) begin
       logic signed [REL_W-1:0] flip_less_ml;
@@ -493,9 +540,7 @@ module asd_pe_leafset
   end
 
   always_ff @(posedge clk) begin
-    if (l4_valid_q) begin
-      resolved <= l4_resolved;
-    end
+    resolved <= l4_resolved;
   end
 
 endmodule
