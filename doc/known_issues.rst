@@ -14,7 +14,6 @@ Missed targets
 - The LLR accuracy figure from ``dv/model/accuracy.py`` is 0.807 of bits within 2 LSB of clipped max-log, pooled over 15 to 35 dB at 4 layers, 8 ports and 256-QAM with the default registers, below the requirement's 0.95. It is 0.417 at 15 dB, 0.644 at 20 dB, 0.976 at 25 dB, 0.999 at 30 dB and 1.0 at 35 dB. At 15 and 20 dB an exact single-tree search within the default clip needs thousands of node visits per RE (4,500 on average at 20 dB), against the 84 that the array sustains at P = 3.625, so most bits of the upper levels leave at the search clip while their max-log LLR lies below it. The default budget policy cannot move nodes between REs that are all this hard. K-best with K = 4 as the default gives 0.835 (and a 16-QAM hard-decision gap of 0.41 dB). The hard-decision gaps are 0.04 dB (4x4 16-QAM) and 0.0 dB (4-layer 256-QAM). A sliced depth-first search was measured in the reference model only (``make accuracy`` with the model's search changed, default counts). At level 1 each visit also gives the best leaf below it and, for every bit of level 0, the best leaf with that bit flipped, by decision-plane tests with the exact bias. After the first descent every upper-level bit gets a counter-hypothesis path completed greedily below its flip, paid from the RE's own budget, and the pruning test takes each path's own bias. It reaches 0.958 pooled (0.859 at 15 dB, 0.938 at 20 dB, 0.996 at 25 dB), with hard-decision gaps of -0.006 dB (16-QAM) and 0.0 dB (256-QAM), the same 84 visits per RE at 15 dB and no deadline miss. Its leaf-set datapath (two 18 x 25 multipliers, 30 comparators of 42 bits, 10 squares and two more side-pipeline stages, which lengthen the search's fixed latency by two cycles) is estimated from part sizes at 45,000 to 75,000 more cells per PE, so it is not in the design or the model, and without the leaf set the best scheme found reaches 0.921.
 - The channel fetch unit carries 0.5 beat per cycle only while each burst is outstanding for at most 256 cycles. With 256 cycles from the address handshake to the first beat, the largest latency of the testbench memory, eight 16-beat bursts carry 0.47 beat per cycle (printed by ``unit-chan-fetch``). That is below the QR's rate of one group per 8 cycles but above the 0.28 beat per cycle that a per-symbol reload of 819 groups needs.
 - ``asd_pe`` synthesizes to 118,908 cells and 4 RAM macros (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``), above the 80,000 cells that the architecture allows one PE. The same target gave 109,098 cells before the job store became a register file and the leaf pipeline moved to metric offsets. The largest part is the leaf pipeline with the soft-output state of the four contexts (32 counter-hypothesis metrics each and a 32-lane update), followed by the partial-sum products, the slicers and the loop registers. The last ``make synth`` run predates the register-file job store and the metric offsets. It gave the PE 109,094 cells, and the array at ``NUM_PE`` = 24 with its 24 PEs 2,657,697 cells (39,441 of them in the collector and its glue).
-- ``asd_egress`` failed its layout in clock tree synthesis with a 0 ns minimum input delay (``make pnr-unit UNIT=asd_egress``): the hold repair reached its buffer limit after 5,056 buffers with -0.394 ns left at the RAM write data inputs, which are driven straight from the ports. The layout SDC now gives the ports a 0.40 ns minimum input delay, below the clock insertion delay of the launching units, and with it the unit of this release passed clock tree synthesis, but its layout had not finished detailed route when this was written, so no layout of ``asd_egress`` has passed yet.
 
 Not built or not run
 --------------------
@@ -22,6 +21,7 @@ Not built or not run
 - The wrap of ``tim_now`` at 2^32 cycles is not simulated. The timing arithmetic is modulo 2^32 by construction, and no test runs long enough to cross it.
 - The top test of ``make gate`` has not been run with the netlist of ``asd_qr``. Its reset check passes, but the Verilator build of the one-PE top level with the flattened QR netlist grew past 5.6 GB within a minute on a machine shared with a layout and was stopped, so ``make gate`` still fails on that step. On the RTL of this release the top test with the other ten netlists has not finished a run either (it passed on the RTL of commit e479424).
 - The ``make synth`` figures of ``asd_pe``, ``asd_pe_array``, ``asd_timing``, ``asd_re_ingest``, ``asd_egress`` and of the whole design were measured before the changes of this release to those units (PE metric offsets and job register file, registered collection grants and cut, timing split and W_MAX, refused-strobe beats, writer's tag in the reorder buffer). ``make synth`` has not been run since, and only ``make syn-unit`` figures of the changed units are current. Its PE constraints still give the flush inputs of ``asd_pe`` 0.9 ns of input delay, although they now come from flops of the array.
+- ``asd_egress`` has no finished layout (``make pnr-unit UNIT=asd_egress``). With the layout SDC the unit of this release passed clock tree synthesis and global route, where the flow's own report gave +0.594 ns of setup and +0.019 ns of hold slack over both corners, but its first iteration of detailed route took 58 minutes and left 15,291 violations at a peak of 15.4 GB, and the run was stopped 126 minutes in. The earlier run with a 0 ns minimum input delay stopped in clock tree synthesis with -0.394 ns of hold left at the RAM write data inputs.
 - ``asd_pe`` is not laid out (``make pnr``). It is past 40,000 cells, and its sub-units get layout runs once its search has been reworked for the LLR accuracy target.
 - ``asd_pe_array`` is not laid out at ``NUM_PE`` = 24, because with port shells for the PEs it is past the 40,000 cells of a layout here. ``syn/pnr.list`` runs it at ``NUM_PE`` = 4 instead (``asd_pe_array_pe4``).
 - ``asd_llr`` is not laid out. It is past 40,000 cells and has no lane parameter or lane module to lay out at a reduced size.

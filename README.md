@@ -327,26 +327,44 @@ macros.
 | Run | Cells | RAM macros | Cell area (um2) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted nets | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `asd_regs` | 9,312 | 0 | 1,165 | 45.6% | +1.220 ns | +0.068 ns | +1.686 ns | +0.019 ns | 0 | 0 | PASS |
-| `asd_egress` | | 33 | | | | | | | | | FAIL, stopped in clock tree synthesis |
+| `asd_egress` | | 33 | | | | | | | | | not finished, stopped in detailed route |
 
-`asd_egress` stops in clock tree synthesis (`make pnr-unit UNIT=asd_egress`).
-The flow's hold repair found 4,459 endpoints with hold violations, reached its
-buffer limit after 5,056 hold buffers and left -0.394 ns of hold slack at the
-write data inputs of the RAM macros. We repeated the flow's clock tree
-command by hand on the placed database to read the paths. Before repair the
-worst hold path runs from the input port `llr_egr_word[225]` to
+`asd_egress` was laid out on the RTL of this release with the layout SDC
+(`make pnr-unit UNIT=asd_egress`), and the run was stopped in detailed route
+after 126 minutes, so `make pnr-report` has no figures for it. Synthesis gave
+31,444 cells besides the 33 RAM macros. The hold repair after clock tree
+synthesis found 855 endpoints with hold violations and fixed them with 2,128
+buffers. After global route the flow's own report gave +0.594 ns of setup
+slack and +0.019 ns of hold slack, each the worst over both corners, and no
+routing overflow. The steps took these times:
+
+| Step | Time | Peak memory |
+|---|---|---|
+| Synthesis | 2.6 min | 0.38 GB |
+| Floorplan and macro placement | 5.5 min | 0.50 GB |
+| Placement | 15.1 min | 1.0 GB |
+| Clock tree synthesis and hold repair | 4.3 min | 0.84 GB |
+| Global route | 20.1 min | 1.5 GB |
+| Detailed route, stopped | 78.8 min | 15.4 GB |
+
+The first iteration of detailed route took 58 minutes and left 15,291
+violations, and the run was stopped four minutes into the second. The
+router used 15.4 GB for this unit of 31,000 cells, far more than the 4.4 GB
+of `asd_regs`. Its four threads shared the eight cores with other builds at
+a load of 12 to 20, so the times are long. The unit needs a run of more than
+two hours on this machine.
+
+The earlier run of `asd_egress`, with a 0 ns minimum input delay, stopped in
+clock tree synthesis. Its hold repair reached the buffer limit after 5,056
+buffers and left -0.394 ns at the write data inputs of the RAM macros. The
+worst path before repair ran from the input port `llr_egr_word[225]` to
 `wdata_in[33]` of the macro in `g_bank[1].u_ram` row 1, column 3, with
--0.439 ns at WC. The macro clock pin has a clock insertion delay of
-0.462 ns, and the port is launched at the ideal edge with its 0 ns minimum
-input delay. The removal checks from `rst_n` fail in the same way (-0.370 ns
-at `u_fifo.write_ptr_q[1]`, with 0.416 ns of insertion delay). These are
-paths from the unit's ports, so the cause is how the port delays meet a
-propagated clock, not the RTL. The run was made with a 0 ns minimum input
-delay. With the 0.40 ns of the layout SDC now, the `asd_egress` of this
-release (with the writer's tag) passed clock tree synthesis, where the hold
-repair fixed 855 endpoints with 2,128 buffers, and it was in detailed route
-when this was written. `asd_regs` was also laid out with the 0 ns minimum
-input delay, which only makes its hold figures more pessimistic.
+-0.439 ns at WC, because the port was launched at the ideal edge and the
+macro clock pin had 0.462 ns of insertion delay. The removal checks from
+`rst_n` failed in the same way (-0.370 ns at `u_fifo.write_ptr_q[1]`). This
+is why the layout SDC now has the 0.40 ns minimum input delay. `asd_regs`
+was laid out with the 0 ns minimum input delay, which only makes its hold
+figures more pessimistic.
 
 `asd_re_ingest`, run with the 0 ns minimum input delay, found 3,660
 endpoints with hold violations in its clock tree step and left -0.262 ns of
