@@ -25,9 +25,10 @@ Not built or not run
 - ``asd_pe`` is not laid out (``make pnr``). It is past 40,000 cells, and its sub-units get layout runs once its search has been reworked for the LLR accuracy target.
 - ``asd_pe_array`` is not laid out at ``NUM_PE`` = 24, because with port shells for the PEs it is past the 40,000 cells of a layout here. ``syn/pnr.list`` runs it at ``NUM_PE`` = 4 instead (``asd_pe_array_pe4``).
 - ``asd_llr`` is not laid out. It is past 40,000 cells and has no lane parameter or lane module to lay out at a reduced size.
+- ``asd_rotate_mac``, the products and sums of the rotation unit, is not laid out. Its synthesis in ``make pnr-unit UNIT=asd_rotate_mac`` gave 58,909 cells, past the 40,000 of a layout here, so the run was stopped and the line taken out of ``syn/pnr.list``.
 - The column sort of the QR engine (``asd_qr_sort``, about 48,000 cells) and the top level of ``asd_qr`` (input buffer, masking, start schedule, row feed and output stage, about 69,000 cells) are not laid out. The sort is past 40,000 cells with no parameter to reduce it, and the top level is not a module of its own.
 - The layout runs of the QR array cover the cells of levels 1 to 3 only. The level-0 cells, with their own gain constant and a Q cell that turns one constant, are not.
-- Of the lines of ``syn/pnr.list``, only ``asd_regs`` has finished its layout (with the earlier 0 ns minimum input delay). ``asd_re_ingest`` left -0.262 ns of hold at ``abort_q`` with that delay and was stopped. ``asd_re_ingest``, ``asd_chan_store``, ``asd_qr_diag``, ``asd_qr_rot``, ``asd_qr_rot_q``, ``asd_qr_noise``, ``asd_rotate_group``, ``asd_rotate_mac``, ``asd_chan_fetch``, ``asd_dispatch``, ``asd_timing`` and ``asd_pe_array_pe4`` have not been laid out with the layout SDC of this release.
+- Of the lines of ``syn/pnr.list``, ``asd_re_ingest``, ``asd_chan_store``, ``asd_qr_diag``, ``asd_qr_rot``, ``asd_qr_rot_q``, ``asd_chan_fetch``, ``asd_timing`` and ``asd_pe_array_pe4`` have not been laid out with the layout SDC of this release, and ``asd_dispatch`` and ``asd_rotate_group`` are not laid out while their RTL is being changed. ``asd_re_ingest`` left -0.262 ns of hold at ``abort_q`` with the earlier 0 ns minimum input delay and was stopped. ``asd_regs`` passed with that earlier delay.
 
 Weaknesses
 ----------

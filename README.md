@@ -320,14 +320,20 @@ route at a peak of 4.4 GB, on four cores of a shared machine
 
 The table holds the runs of `make pnr` that have ended, with the figures
 that `make pnr-report` printed. Slack is the worst at each corner, and the
-total negative slack of `asd_regs` is zero at both. Cells are counted after
-layout, with buffers and tie cells and without fill, tap cells and RAM
+total negative slack of every passing run is zero at both. Cells are counted
+after layout, with buffers and tie cells and without fill, tap cells and RAM
 macros.
 
 | Run | Cells | RAM macros | Cell area (um2) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted nets | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `asd_regs` | 9,312 | 0 | 1,165 | 45.6% | +1.220 ns | +0.068 ns | +1.686 ns | +0.019 ns | 0 | 0 | PASS |
 | `asd_egress` | | 33 | | | | | | | | | not finished, stopped in detailed route |
+| `asd_qr_noise` | 2,714 | 0 | 305 | 40.3% | +1.016 ns | +0.107 ns | +1.618 ns | +0.053 ns | 0 | 0 | PASS |
+
+`asd_qr_noise`, the noise table of the QR front end, was laid out with the
+layout SDC in 12.9 minutes, 7.8 of them in detailed route, at a peak of
+2.5 GB (`make pnr-unit UNIT=asd_qr_noise`). It has no reset, so it has no
+recovery or removal check.
 
 `asd_egress` was laid out on the RTL of this release with the layout SDC
 (`make pnr-unit UNIT=asd_egress`), and the run was stopped in detailed route
@@ -369,17 +375,18 @@ figures more pessimistic.
 `asd_re_ingest`, run with the 0 ns minimum input delay, found 3,660
 endpoints with hold violations in its clock tree step and left -0.262 ns of
 hold slack at `abort_q` after repair. It was stopped and has not been run
-with the layout SDC of this release. The other lines of `syn/pnr.list` have
-not been run yet:
+with the layout SDC of this release. Nor have these lines of
+`syn/pnr.list`:
 
-- whole unit: `asd_chan_store`
+- whole units: `asd_re_ingest`, `asd_chan_store`, `asd_chan_fetch` and
+  `asd_timing`
 - cells of the QR array at levels 1 to 3: the diagonal cell (`asd_qr_diag`),
   the 24-bit R rotation cell (`asd_qr_rot`) and the 18-bit Q cell
-  (`asd_qr_rot_q`), and the noise table of the QR front end (`asd_qr_noise`)
-- cells of the rotation unit: `asd_rotate_group` and `asd_rotate_mac`
-- whole units: `asd_chan_fetch`, `asd_dispatch` and `asd_timing`
+  (`asd_qr_rot_q`)
 - the collector of `asd_pe_array` at `NUM_PE` = 4 with port shells for
   the PEs (`asd_pe_array_pe4`)
+- `asd_dispatch` and the group cell of the rotation unit
+  (`asd_rotate_group`), whose RTL is being changed
 
 These units are not laid out:
 
@@ -388,6 +395,7 @@ These units are not laid out:
 | `asd_pe` | Its search is to be reworked for the LLR accuracy target first. |
 | `asd_pe_array` at `NUM_PE` = 24 | Past 40,000 cells with port shells for the PEs (see the unit synthesis table). It runs at `NUM_PE` = 4 instead. |
 | `asd_llr` | Past 40,000 cells, and it has no lane parameter or lane module to lay out at a reduced size. |
+| `asd_rotate_mac` (products and sums of the rotation unit) | Its synthesis in `make pnr-unit UNIT=asd_rotate_mac` gave 58,909 cells, past 40,000, so the run was stopped and the line taken out of `syn/pnr.list`. |
 | `asd_qr_sort` (column sort of the QR engine) | About 48,000 cells in the hierarchical run of `make synth-unit UNIT=asd_qr`, and it has no parameter to reduce it. |
 | Top level of `asd_qr` (input buffer, masking, start schedule, row feed and output stage) | Not a module of its own. It comes to about 69,000 cells in the same run. |
 | Level-0 cells of the QR array | The runs take the cells of levels 1 to 3. At level 0 the gain constant differs and the Q cells turn one constant. |
