@@ -14,7 +14,6 @@ Missed targets
 - The LLR accuracy figure, measured with ``make accuracy`` on the model's leaf-set search, is 0.937 of bits within 2 LSB of clipped max-log, pooled over 15 to 35 dB at 4 layers, 8 ports and 256-QAM with the default registers, below the requirement's 0.95. It is 0.785 at 15 dB, 0.904 at 20 dB, 0.996 at 25 dB, 0.999 at 30 dB and 1.000 at 35 dB. At 15 and 20 dB every RE uses its whole allowance of 84 visits (mean and 99th percentile), so the figure there is set by the budget. The mean falls to 33.6 visits per RE at 30 dB and 33.0 at 35 dB. The hard-decision gaps are -0.008 dB (4x4 16-QAM) and 0.000 dB (4-layer 256-QAM), and no RE of these runs missed its deadline. The search in the design is the second scheme measured against this target. Variants of its completion step were then measured in a copy of the model on the same symbols, none of them reaching 0.95: completion in decreasing bit order 0.942, completion of levels 2 and up only 0.939, both together 0.943, two greedy branches below each flip 0.935, and the last three together 0.946 (0.813 at 15 dB, 0.919 at 20 dB). The loss is mostly at 15 dB, where completion already takes 30 to 38 of the 84 visits of every RE, so closing the gap needs more visits per RE at low SNR or a cheaper depth-first walk, not a different completion.
 - The channel fetch unit carries 0.5 beat per cycle only while each burst is outstanding for at most 256 cycles. With 256 cycles from the address handshake to the first beat, the largest latency of the testbench memory, eight 16-beat bursts carry 0.47 beat per cycle (printed by ``unit-chan-fetch``). That is below the QR's rate of one group per 8 cycles but above the 0.28 beat per cycle that a per-symbol reload of 819 groups needs.
 - ``asd_pe`` synthesizes to 118,908 cells and 4 RAM macros (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``), above the 80,000 cells that the architecture allows one PE. The same target gave 109,098 cells before the job store became a register file and the leaf pipeline moved to metric offsets. The largest part is the leaf pipeline with the soft-output state of the four contexts (32 counter-hypothesis metrics each and a 32-lane update), followed by the partial-sum products, the slicers and the loop registers. The last ``make synth`` run predates the register-file job store and the metric offsets. It gave the PE 109,094 cells, and the array at ``NUM_PE`` = 24 with its 24 PEs 2,657,697 cells (39,441 of them in the collector and its glue).
-- ``asd_egress`` failed its layout in clock tree synthesis with a 0 ns minimum input delay (``make pnr-unit UNIT=asd_egress``): the hold repair reached its buffer limit after 5,056 buffers with -0.394 ns left at the RAM write data inputs, which are driven straight from the ports. The layout SDC now gives the ports a 0.40 ns minimum input delay, below the clock insertion delay of the launching units, and with it the unit of this release passed clock tree synthesis, but its layout had not finished detailed route when this was written, so no layout of ``asd_egress`` has passed yet.
 
 - ``top_pool_15db``: with the default budget registers at 15 dB every RE uses its whole allowance of 84 visits, so no RE leaves nodes for the surplus pool and no budget is raised from it, against the test's 500. The test stops at this check before its simulation, and ``top_default_15db`` compares words, cycles and counters at this operating point
 - ``top_pool_20db``: as ``top_pool_15db`` at 20 dB, where every RE also uses its whole allowance
@@ -25,12 +24,14 @@ Not built or not run
 - The wrap of ``tim_now`` at 2^32 cycles is not simulated. The timing arithmetic is modulo 2^32 by construction, and no test runs long enough to cross it.
 - The top test of ``make gate`` has not been run with the netlist of ``asd_qr``. Its reset check passes, but the Verilator build of the one-PE top level with the flattened QR netlist grew past 5.6 GB within a minute on a machine shared with a layout and was stopped, so ``make gate`` still fails on that step. On the RTL of this release the top test with the other ten netlists has not finished a run either (it passed on the RTL of commit e479424).
 - The ``make synth`` figures of ``asd_pe``, ``asd_pe_array``, ``asd_timing``, ``asd_re_ingest``, ``asd_egress`` and of the whole design were measured before the changes of this release to those units (PE metric offsets and job register file, registered collection grants and cut, timing split and W_MAX, refused-strobe beats, writer's tag in the reorder buffer). ``make synth`` has not been run since, and only ``make syn-unit`` figures of the changed units are current. Its PE constraints still give the flush inputs of ``asd_pe`` 0.9 ns of input delay, although they now come from flops of the array.
+- ``asd_egress`` has no finished layout (``make pnr-unit UNIT=asd_egress``). With the layout SDC the unit of this release passed clock tree synthesis and global route, where the flow's own report gave +0.594 ns of setup and +0.019 ns of hold slack over both corners, but its first iteration of detailed route took 58 minutes and left 15,291 violations at a peak of 15.4 GB, and the run was stopped 126 minutes in. The earlier run with a 0 ns minimum input delay stopped in clock tree synthesis with -0.394 ns of hold left at the RAM write data inputs.
 - ``asd_pe`` is not laid out (``make pnr``). It is past 40,000 cells, and its sub-units get layout runs once its search has been reworked for the LLR accuracy target.
 - ``asd_pe_array`` is not laid out at ``NUM_PE`` = 24, because with port shells for the PEs it is past the 40,000 cells of a layout here. ``syn/pnr.list`` runs it at ``NUM_PE`` = 4 instead (``asd_pe_array_pe4``).
 - ``asd_llr`` is not laid out. It is past 40,000 cells and has no lane parameter or lane module to lay out at a reduced size.
+- ``asd_rotate_mac``, the products and sums of the rotation unit, is not laid out. Its synthesis in ``make pnr-unit UNIT=asd_rotate_mac`` gave 58,909 cells, past the 40,000 of a layout here, so the run was stopped and the line taken out of ``syn/pnr.list``.
 - The column sort of the QR engine (``asd_qr_sort``, about 48,000 cells) and the top level of ``asd_qr`` (input buffer, masking, start schedule, row feed and output stage, about 69,000 cells) are not laid out. The sort is past 40,000 cells with no parameter to reduce it, and the top level is not a module of its own.
 - The layout runs of the QR array cover the cells of levels 1 to 3 only. The level-0 cells, with their own gain constant and a Q cell that turns one constant, are not.
-- Of the lines of ``syn/pnr.list``, only ``asd_regs`` has finished its layout (with the earlier 0 ns minimum input delay). ``asd_re_ingest`` left -0.262 ns of hold at ``abort_q`` with that delay and was stopped. ``asd_re_ingest``, ``asd_chan_store``, ``asd_qr_diag``, ``asd_qr_rot``, ``asd_qr_rot_q``, ``asd_qr_noise``, ``asd_rotate_group``, ``asd_rotate_mac``, ``asd_chan_fetch``, ``asd_dispatch``, ``asd_timing`` and ``asd_pe_array_pe4`` have not been laid out with the layout SDC of this release.
+- Of the lines of ``syn/pnr.list``, ``asd_re_ingest``, ``asd_chan_store``, ``asd_qr_diag``, ``asd_qr_rot``, ``asd_qr_rot_q``, ``asd_chan_fetch``, ``asd_timing`` and ``asd_pe_array_pe4`` have not been laid out with the layout SDC of this release, and ``asd_dispatch`` and ``asd_rotate_group`` are not laid out while their RTL is being changed. ``asd_re_ingest`` left -0.262 ns of hold at ``abort_q`` with the earlier 0 ns minimum input delay and was stopped. ``asd_regs`` passed with that earlier delay.
 
 Weaknesses
 ----------
