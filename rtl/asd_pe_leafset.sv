@@ -123,10 +123,10 @@ module asd_pe_leafset
   // Carry-save step, sum in [0] and carry in [1]
   function automatic logic [1:0][TOTAL_W-1:0] compress(
       logic [TOTAL_W-1:0] first, logic [TOTAL_W-1:0] second, logic [TOTAL_W-1:0] third);
-    logic [1:0][TOTAL_W-1:0] result;
-    result[0] = first ^ second ^ third;
-    result[1] = ((first & second) | (first & third) | (second & third)) << 1;
-    return result;
+    logic [1:0][TOTAL_W-1:0] pair;
+    pair[0] = first ^ second ^ third;
+    pair[1] = ((first & second) | (first & third) | (second & third)) << 1;
+    return pair;
   endfunction
 
   function automatic logic signed [RADIUS_W-1:0] minimum3(logic signed [REL_W-1:0] first,
