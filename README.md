@@ -122,7 +122,7 @@ OpenROAD flow in `$FLOW_HOME` and run outside CI, as does `make pnr`
 
 | Figure | Target | Measured | How |
 |---|---|---|---|
-| Top-level tests, every word, cycle and `tuser` as the model gives | all pass | 58 of 58 pass | `make coverage` |
+| Top-level tests, every word, cycle and `tuser` as the model gives | all pass | 62 of 65 pass, 3 known failures of test stimulus (see known issues) | `make coverage` |
 | Throughput at 4 layers, 8 ports, 256-QAM, 20 symbols at NR strobe spacing, four per SNR point from 15 to 35 dB | 91.7 M RE/s, zero deadline misses | no deadline miss, no flush, no erasure at P = 3.625 | `make coverage` (`top_throughput`) |
 | 4x4 16-QAM hard decision, gap to exhaustive ML at VER 1e-2 | <= 0.5 dB | -0.01 dB | `make accuracy` |
 | 4-layer 256-QAM hard decision, gap to a floating-point sphere decoder | <= 1.0 dB | 0.00 dB | `make accuracy` |
