@@ -156,7 +156,8 @@ architecture, in cells besides the RAM macros.
 | `asd_qr_rot` (24-bit R rotation cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.64 ns | 28,364 | |
 | `asd_rotate` | +0.83 ns | 79,665 | 100,000 |
 | `asd_dispatch` | +0.34 ns | 31,489 and 48 RAM macros | |
-| `asd_pe` (one PE, with K-best) | +0.54 ns | 118,908 and 4 RAM macros (missed) | 80,000 |
+| `asd_pe` (one PE, with K-best and the first version of the leaf set) | +0.23 ns | 191,576 and 4 RAM macros (missed) | 160,000 |
+| `asd_pe_leaf` (leaf set, merge and soft-output state, `FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1`) | +0.87 ns | 119,401, of which 54,034 in `asd_pe_leafset` | |
 | `asd_pe_array` at `NUM_PE` = 24 with port shells for the PEs (`syn/shell/asd_pe_array.f`) | +1.72 ns | 121,423, of which about 22,500 outside the 24 shells | |
 | `asd_llr` | +0.68 ns | 77,206 | 80,000 |
 | `asd_egress` | +1.18 ns | 32,057 and 33 RAM macros | 40,000 |
@@ -250,15 +251,25 @@ The whole-design row adds up every unit times its instance count.
 | `asd_top` (units as black boxes) | 1 | 6 | 1 | 0 | +0.224 ns | 0.2 | 0.1 | 0.0 | 0.30 GB |
 | Whole design | | 3,950,210 | 516,421 | 283 | +0.034 ns | 76.1 | 19.8 | 24.6 | 4.37 GB |
 
-This table was measured on the RTL of commit e479424, and `make synth` has
-not been run since. After it, `asd_pe` moved its lambda_bar metrics to
-offsets from lambda_ML and its job store to a register file, `asd_pe_array`
-got registered collection grants and a registered cut, `asd_timing` was
-split and refuses windows past W_MAX, `asd_re_ingest` drops the beats of
-refused strobes, and the reorder buffer of `asd_egress` keeps the writer's
-tag. Their `make syn-unit` figures are in the unit table above (the PE's
-worst path now lies in its leaf update, +0.54 ns), so the whole-design sum
-and the worst paths below are those of the earlier RTL.
+This table was measured on the RTL of commit e479424. Since then the PE got
+the leaf-set search, and most units changed in smaller ways. On the RTL of
+this release `make synth-unit` has been run again for the units below, with
+`JOBS=2` on a shared machine. `asd_pe`, `asd_pe_array` and `asd_top` were
+still running when this was written, so the whole-design sum and the worst
+paths below are those of the earlier RTL.
+
+| Unit | Cells | RAM macros | Worst setup slack |
+|---|---|---|---|
+| `asd_regs` | 7,645 | 0 | +1.428 ns |
+| `asd_timing` | 39,018 | 0 | +0.703 ns |
+| `asd_dispatch` | 31,441 | 48 | +0.335 ns |
+| `asd_chan_fetch` | 33,160 | 4 | +0.538 ns |
+| `asd_chan_store` | 27,556 | 54 | +0.382 ns |
+| `asd_re_ingest` | 20,477 | 48 | +0.419 ns |
+| `asd_egress` | 31,411 | 33 | +1.177 ns |
+| `asd_llr` | 77,206 | 0 | +0.677 ns |
+| `asd_rotate` | 79,665 | 0 | +0.832 ns |
+| `asd_qr` (hierarchical) | 949,973 | 0 | +1.045 ns |
 
 On that RTL the worst path of the design was inside `asd_pe`. It ran from
 the flush inputs, which the constraints give 0.9 ns of input delay, through
