@@ -128,7 +128,7 @@ OpenROAD flow in `$FLOW_HOME` and run outside CI, as does `make pnr`
 | 4-layer 256-QAM hard decision, gap to a floating-point sphere decoder | <= 1.0 dB | 0.00 dB | `make accuracy` |
 | Default-budget LLRs within 2 LSB of clipped max-log, 15 to 35 dB pooled | >= 95% of bits | 93.7% (missed) | `make accuracy` |
 | Channel fetch rate with bursts outstanding 256 cycles | 0.5 beat per cycle | 0.500 (0.469 with 256 cycles to the first beat) | `make unit-chan_fetch` |
-| Line and branch coverage of `rtl/` over the whole suite | 90% each | 95.5% of 1,920 lines, 98.1% of 932 branches | `make coverage` |
+| Line and branch coverage of `rtl/` over the whole suite | 90% each | 95.9% of 2,211 lines, 97.6% of 1,030 branches | `make coverage` |
 | Cover points of the test plan | every one hit | 8 of 8 | `make coverage` |
 | Dispatcher and egress proofs | every property | all pass, to 16 (dispatcher) and 20 (egress) cycles from reset, three properties of the dispatcher and four of the egress without a bound | `make formal` |
 | Whole QR engine at 3.0 ns, ASAP7 slow corner, floorplan stage | at most 1,000,000 cells, positive setup slack | 958,421 cells, no RAM macro, +1.05 ns | `make synth-unit UNIT=asd_qr` |
