@@ -471,7 +471,7 @@ tag.
        ones, so results of odd seq reach the egress on nearly every cycle
        for at least 30 words
      - 12
-     - passes
+     - fails, known issue (the stimulus forms no burst with the current search)
    * - ``top_late_burst``
      - late samples make an erasure at every rotation slot for 600 REs
      - 12
@@ -543,17 +543,17 @@ tag.
      - K-best with K = 8 and allowance, FLOOR and CAP at 24 = 8 (L - 1),
        1,638 REs at 20 dB, no erasure
      - 55
-     - open
+     - passes
    * - ``top_floor_boundary``
      - FLOOR = 3 at 4 layers and FLOOR = 1 at 2 layers accepted, with every
        budget at one path, FLOOR = 2 and FLOOR = 0 ignored between them
      - 53
-     - open
+     - passes
    * - ``top_zero_column_unregularized``
      - ``regularize`` clear and a fixed channel with a zero column that
        sorts to level 0, the eight LLR bytes of that layer are zero
      - 54
-     - open
+     - passes
    * - ``top_pool_15db``, ``top_pool_20db``
      - two symbols at 15 dB or at 20 dB with the default budget registers,
        at least 500 REs with a budget from the pool and 500 that use up
