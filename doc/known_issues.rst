@@ -13,7 +13,7 @@ Missed targets
 - ``accuracy``: 0.937 of the default-budget LLR bits are within 2 LSB of clipped max-log, pooled over 15 to 35 dB, below the required 0.95 (the cause is given below)
 - The LLR accuracy figure, measured with ``make accuracy`` on the model's leaf-set search, is 0.937 of bits within 2 LSB of clipped max-log, pooled over 15 to 35 dB at 4 layers, 8 ports and 256-QAM with the default registers, below the requirement's 0.95. It is 0.785 at 15 dB, 0.904 at 20 dB, 0.996 at 25 dB, 0.999 at 30 dB and 1.000 at 35 dB. At 15 and 20 dB every RE uses its whole allowance of 84 visits (mean and 99th percentile), so the figure there is set by the budget. The mean falls to 33.6 visits per RE at 30 dB and 33.0 at 35 dB. The hard-decision gaps are -0.008 dB (4x4 16-QAM) and 0.000 dB (4-layer 256-QAM), and no RE of these runs missed its deadline. The search in the design is the second scheme measured against this target. Variants of its completion step were then measured in a copy of the model on the same symbols, none of them reaching 0.95: completion in decreasing bit order 0.942, completion of levels 2 and up only 0.939, both together 0.943, two greedy branches below each flip 0.935, and the last three together 0.946 (0.813 at 15 dB, 0.919 at 20 dB). The loss is mostly at 15 dB, where completion already takes 30 to 38 of the 84 visits of every RE, so closing the gap needs more visits per RE at low SNR or a cheaper depth-first walk, not a different completion.
 - The channel fetch unit carries 0.5 beat per cycle only while each burst is outstanding for at most 256 cycles. With 256 cycles from the address handshake to the first beat, the largest latency of the testbench memory, eight 16-beat bursts carry 0.47 beat per cycle (printed by ``unit-chan-fetch``). That is below the QR's rate of one group per 8 cycles but above the 0.28 beat per cycle that a per-symbol reload of 819 groups needs.
-- ``asd_pe`` synthesizes to 191,576 cells and 4 RAM macros with +0.232 ns of setup slack (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``), above the 160,000 cells that the architecture allows one PE with the leaf set. That run had the first version of the leaf set. Its arithmetic (``asd_pe_leafset``) was then redesigned from 73,999 to 54,034 cells, with +0.872 ns (``make syn-unit UNIT=asd_pe_leaf FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1``, 119,401 cells with the merge and the soft-output state), which puts the PE near 172,000 cells, still above the budget. The PE has not been synthesized whole with the redesigned leaf set. What is left in the leaf set is mostly its pipeline registers (about 3,400 flops), the two products R_00 b and the two squares b^2, the multiples of c and eleven 54-bit sums. Further cuts need a binary search for the best point and one subtraction per flip point that gives both the choice and the cost. Without the leaf set the PE was 118,908 cells against the earlier budget of 80,000.
+- ``asd_pe`` synthesizes to 169,819 cells and 4 RAM macros with +0.197 ns of setup slack (``make synth-unit UNIT=asd_pe``), above the 160,000 cells that the architecture allows one PE with the leaf set. The first version of the leaf set gave 191,576 cells and +0.232 ns (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``). Its arithmetic (``asd_pe_leafset``) was then redesigned from 73,999 to 54,034 cells, with +0.872 ns for the leaf set, the merge and the soft-output state together (``make syn-unit UNIT=asd_pe_leaf FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1``, 119,401 cells). What is left in the leaf set is mostly its pipeline registers (about 3,400 flops), the two products R_00 b and the two squares b^2, the multiples of c and eleven 54-bit sums. Further cuts need a binary search for the best point and one subtraction per flip point that gives both the choice and the cost. Without the leaf set the PE was 118,908 cells against the earlier budget of 80,000.
 
 - ``top_rob_parity_burst``: the stimulus no longer forms the burst that the test intends (the longest run of LLR words of one parity is 1 against 30), so the test stops before its simulation. Its easy REs at 35 dB now take 27 to 33 visits each, most of them completion paths, instead of one path of four, so with the test's allowance of 22 they leave nothing for the pool and the odd REs get no falling budgets. About 30 variants of the stimulus (allowances from 16 to 96, share shifts from 2 to 6, windows from 64 to 255, noisy REs from -20 to 0 dB, two and three layers) gave runs of 1 to 18 in the model. This test passed before the search changed, and the reorder-buffer parity burst is now driven by no test
 - ``top_pool_15db``: with the default budget registers at 15 dB every RE uses its whole allowance of 84 visits, so no RE leaves nodes for the surplus pool and no budget is raised from it, against the test's 500. The test stops at this check before its simulation, and ``top_default_15db`` compares words, cycles and counters at this operating point
@@ -24,7 +24,7 @@ Not built or not run
 
 - The wrap of ``tim_now`` at 2^32 cycles is not simulated. The timing arithmetic is modulo 2^32 by construction, and no test runs long enough to cross it.
 - The top test of ``make gate`` has not been run with the netlist of ``asd_qr``. Its reset check passes, but the Verilator build of the one-PE top level with the flattened QR netlist grew past 5.6 GB within a minute on a machine shared with a layout and was stopped, so ``make gate`` still fails on that step. On the RTL of this release the top test with the other ten netlists has not finished a run either (it passed on the RTL of commit e479424).
-- ``make synth`` has been run again on the RTL of this release for every unit except ``asd_pe``, ``asd_pe_array`` and ``asd_top``, which were still running when this was written, so the whole-design sum and the worst paths between units in the README are those of the earlier RTL. Its PE constraints still give the flush inputs of ``asd_pe`` 0.9 ns of input delay, although they now come from flops of the array.
+- ``make synth`` has been run again on the RTL of this release for every unit except ``asd_pe_array`` and ``asd_top``, which were still running when this was written, so the whole-design sum and the worst paths between units in the README are those of the earlier RTL. Its PE constraints still give the flush inputs of ``asd_pe`` 0.9 ns of input delay, although they now come from flops of the array.
 - ``asd_egress`` has no finished layout (``make pnr-unit UNIT=asd_egress``). With the layout SDC the unit of this release passed clock tree synthesis and global route, where the flow's own report gave +0.594 ns of setup and +0.019 ns of hold slack over both corners, but its first iteration of detailed route took 58 minutes and left 15,291 violations at a peak of 15.4 GB, and the run was stopped 126 minutes in. The earlier run with a 0 ns minimum input delay stopped in clock tree synthesis with -0.394 ns of hold left at the RAM write data inputs.
 - ``asd_pe`` is not laid out (``make pnr``). It is past 40,000 cells, and so is each of its parts that is a module of its own with the leaf set: ``asd_pe_leafset`` has 54,034 cells and the merge with the soft-output state of ``asd_pe_leaf`` 65,367, so ``syn/pnr.list`` has no line of the PE.
 - ``asd_pe_array`` is not laid out at ``NUM_PE`` = 24, because with port shells for the PEs it is past the 40,000 cells of a layout here. ``syn/pnr.list`` runs it at ``NUM_PE`` = 4 instead (``asd_pe_array_pe4``).
@@ -55,7 +55,7 @@ Weaknesses
 - The channel fetch, channel store and rotation unit tests are driven by testbench models of the memory, the QR, the timing unit and the RE buffer written by the designer of the units. Only the rotation arithmetic is checked against the reference model (``gen_vectors.py rotate``), and the fetch and store rules are checked against cycle models in the testbenches, written from the channel specification.
 - The whole QR engine synthesizes to 958,421 cells and no RAM macro with 1.05 ns of setup slack (``make synth-unit UNIT=asd_qr``), 4% inside its budget of 1,000,000 cells. This is the count of the hierarchical netlist, because a flat run did not finish on this machine, and constants do not cross its kept module boundaries. The 24 Q cells of levels 1 to 3 take 413,000 of the cells (17,205 each), the six R cells 186,000, the eight Q cells of level 0 98,000, the four diagonal cells 74,000, the input buffer and the rest of the top 69,000, the column sort 48,000 and the deskew and metadata FIFOs 47,000. Each micro-rotation is mapped as an adder and a subtractor with a multiplexer, and a single adder with a conditional inversion came out larger with the flow's Kogge-Stone adders. The worst path runs from the input register through the masking into the partial sums of the column sort. The figure was measured before the signed-digit recoding of the gain constants moved from the two cells into the package. That move leaves the word-level netlist of both cells unchanged (compared after Yosys ``proc``, ``opt`` and ``wreduce``), but the engine has not been synthesized again since.
 - The QR column sort keys use the top 10 bits of each H component. For weak channels (entries near 2^-7 of full scale) several columns can share a key and then keep their index order instead of their norm order.
-- ``asd_pe`` meets 3.0 ns at the slow corner with 0.232 ns of setup slack at the floorplan stage (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``, with the first version of the leaf set). The leaf set and the merge keep every lambda_bar as its offset from lambda_ML, so the differences of a result need only the saturation. The last ``make synth`` run predates the leaf set and still reports 0.034 ns for the PE.
+- ``asd_pe`` meets 3.0 ns at the slow corner with 0.197 ns of setup slack at the floorplan stage (``make synth-unit UNIT=asd_pe``), on a path from the start port into the job store. The leaf set and the merge keep every lambda_bar as its offset from lambda_ML, so the differences of a result need only the saturation. The last ``make synth`` run predates the leaf set and still reports 0.034 ns for the PE.
 - The job store of a PE is a register file of four entries, written by a start and read in S1 by the issue phase, so its flops toggle only on a write. Each of its bits needs a hold multiplexer and each of its outputs a 4:1 read multiplexer, which the ring it replaced did without. A RAM behind ``asd_ram_1r1w`` would not help, because the wrapper builds memories of fewer than 4,096 bits from flops.
 - ``unit-pe-array`` drives the array through stand-in PEs in its testbench that follow the PE's collection rule, not through ``asd_pe``.
 - ``make elab`` keeps the hierarchy at NUM_PE=24 and leaves ``asd_pe`` as a black box there. A combinational loop through module ports is found by the flat NUM_PE=1 run only, and at full size by the Verilator lint alone.

@@ -156,7 +156,7 @@ architecture, in cells besides the RAM macros.
 | `asd_qr_rot` (24-bit R rotation cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.64 ns | 28,364 | |
 | `asd_rotate` | +0.83 ns | 79,665 | 100,000 |
 | `asd_dispatch` | +0.34 ns | 31,489 and 48 RAM macros | |
-| `asd_pe` (one PE, with K-best and the first version of the leaf set) | +0.23 ns | 191,576 and 4 RAM macros (missed) | 160,000 |
+| `asd_pe` (one PE, with K-best and the leaf set, `make synth-unit UNIT=asd_pe`) | +0.20 ns | 169,819 and 4 RAM macros (missed) | 160,000 |
 | `asd_pe_leaf` (leaf set, merge and soft-output state, `FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1`) | +0.87 ns | 119,401, of which 54,034 in `asd_pe_leafset` | |
 | `asd_pe_array` at `NUM_PE` = 24 with port shells for the PEs (`syn/shell/asd_pe_array.f`) | +1.72 ns | 121,423, of which about 22,500 outside the 24 shells | |
 | `asd_llr` | +0.68 ns | 77,206 | 80,000 |
@@ -254,9 +254,9 @@ The whole-design row adds up every unit times its instance count.
 This table was measured on the RTL of commit e479424. Since then the PE got
 the leaf-set search, and most units changed in smaller ways. On the RTL of
 this release `make synth-unit` has been run again for the units below, with
-`JOBS=2` on a shared machine. `asd_pe`, `asd_pe_array` and `asd_top` were
-still running when this was written, so the whole-design sum and the worst
-paths below are those of the earlier RTL.
+`JOBS=2` on a shared machine. `asd_pe_array` and `asd_top` were still
+running when this was written, so the whole-design sum and the worst paths
+below are those of the earlier RTL.
 
 | Unit | Cells | RAM macros | Worst setup slack |
 |---|---|---|---|
@@ -270,6 +270,7 @@ paths below are those of the earlier RTL.
 | `asd_llr` | 77,206 | 0 | +0.677 ns |
 | `asd_rotate` | 79,665 | 0 | +0.832 ns |
 | `asd_qr` (hierarchical) | 949,973 | 0 | +1.045 ns |
+| `asd_pe` | 169,819 | 4 | +0.197 ns |
 
 On that RTL the worst path of the design was inside `asd_pe`. It ran from
 the flush inputs, which the constraints give 0.9 ns of input delay, through
