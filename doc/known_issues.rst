@@ -24,7 +24,7 @@ Not built or not run
 
 - The wrap of ``tim_now`` at 2^32 cycles is not simulated. The timing arithmetic is modulo 2^32 by construction, and no test runs long enough to cross it.
 - The top test of ``make gate`` has not been run with the netlist of ``asd_qr``. Its reset check passes, but the Verilator build of the one-PE top level with the flattened QR netlist grew past 5.6 GB within a minute on a machine shared with a layout and was stopped, so ``make gate`` still fails on that step. On the RTL of this release the top test with the other ten netlists has not finished a run either (it passed on the RTL of commit e479424).
-- ``make synth`` has been run again on the RTL of this release for every unit except ``asd_pe_array`` and ``asd_top``, which were still running when this was written, so the whole-design sum and the worst paths between units in the README are those of the earlier RTL. Its PE constraints still give the flush inputs of ``asd_pe`` 0.9 ns of input delay, although they now come from flops of the array.
+- ``make synth`` gives the PE constraints of every unit, so the flush and start inputs of ``asd_pe`` have 0.9 ns of input delay, although they come from flops of the array. The worst path of the design (+0.197 ns) starts at such an input.
 - ``asd_egress`` has no finished layout (``make pnr-unit UNIT=asd_egress``). With the layout SDC the unit of this release passed clock tree synthesis and global route, where the flow's own report gave +0.594 ns of setup and +0.019 ns of hold slack over both corners, but its first iteration of detailed route took 58 minutes and left 15,291 violations at a peak of 15.4 GB, and the run was stopped 126 minutes in. The earlier run with a 0 ns minimum input delay stopped in clock tree synthesis with -0.394 ns of hold left at the RAM write data inputs.
 - ``asd_pe`` is not laid out (``make pnr``). It is past 40,000 cells, and so is each of its parts that is a module of its own with the leaf set: ``asd_pe_leafset`` has 54,034 cells and the merge with the soft-output state of ``asd_pe_leaf`` 65,367, so ``syn/pnr.list`` has no line of the PE.
 - ``asd_pe_array`` is not laid out at ``NUM_PE`` = 24, because with port shells for the PEs it is past the 40,000 cells of a layout here. ``syn/pnr.list`` runs it at ``NUM_PE`` = 4 instead (``asd_pe_array_pe4``).
@@ -53,7 +53,7 @@ Weaknesses
 - The channel fetch unit keeps a whole 16-beat noise burst in flops (4,096 bits) and a 128-beat buffer in a two-port RAM, so that noise bursts have full length and eight bursts can be in flight with ``rready`` held high.
 - The channel store keeps Q^H as four 819-word RAMs per bank, one per sorted level, so that a group is read in one cycle. That takes 16 tiles of the 256-word macro per bank where one 3,276-word RAM would take 13.
 - The channel fetch, channel store and rotation unit tests are driven by testbench models of the memory, the QR, the timing unit and the RE buffer written by the designer of the units. Only the rotation arithmetic is checked against the reference model (``gen_vectors.py rotate``), and the fetch and store rules are checked against cycle models in the testbenches, written from the channel specification.
-- The whole QR engine synthesizes to 958,421 cells and no RAM macro with 1.05 ns of setup slack (``make synth-unit UNIT=asd_qr``), 4% inside its budget of 1,000,000 cells. This is the count of the hierarchical netlist, because a flat run did not finish on this machine, and constants do not cross its kept module boundaries. The 24 Q cells of levels 1 to 3 take 413,000 of the cells (17,205 each), the six R cells 186,000, the eight Q cells of level 0 98,000, the four diagonal cells 74,000, the input buffer and the rest of the top 69,000, the column sort 48,000 and the deskew and metadata FIFOs 47,000. Each micro-rotation is mapped as an adder and a subtractor with a multiplexer, and a single adder with a conditional inversion came out larger with the flow's Kogge-Stone adders. The worst path runs from the input register through the masking into the partial sums of the column sort. The figure was measured before the signed-digit recoding of the gain constants moved from the two cells into the package. That move leaves the word-level netlist of both cells unchanged (compared after Yosys ``proc``, ``opt`` and ``wreduce``), but the engine has not been synthesized again since.
+- The whole QR engine synthesizes to 949,973 cells and no RAM macro with 1.05 ns of setup slack (``make synth-unit UNIT=asd_qr``, 958,421 before the signed-digit recoding moved into the package), 5% inside its budget of 1,000,000 cells. This is the count of the hierarchical netlist, because a flat run did not finish on this machine, and constants do not cross its kept module boundaries. The 24 Q cells of levels 1 to 3 take 413,000 of the cells (17,205 each), the six R cells 186,000, the eight Q cells of level 0 98,000, the four diagonal cells 74,000, the input buffer and the rest of the top 69,000, the column sort 48,000 and the deskew and metadata FIFOs 47,000. Each micro-rotation is mapped as an adder and a subtractor with a multiplexer, and a single adder with a conditional inversion came out larger with the flow's Kogge-Stone adders. The worst path runs from the input register through the masking into the partial sums of the column sort. The part figures above come from the run before the signed-digit recoding of the gain constants moved from the two cells into the package, and the whole engine now comes to 949,973 cells.
 - The QR column sort keys use the top 10 bits of each H component. For weak channels (entries near 2^-7 of full scale) several columns can share a key and then keep their index order instead of their norm order.
 - ``asd_pe`` meets 3.0 ns at the slow corner with 0.197 ns of setup slack at the floorplan stage (``make synth-unit UNIT=asd_pe``), on a path from the start port into the job store. The leaf set and the merge keep every lambda_bar as its offset from lambda_ML, so the differences of a result need only the saturation. The last ``make synth`` run predates the leaf set and still reports 0.034 ns for the PE.
 - The job store of a PE is a register file of four entries, written by a start and read in S1 by the issue phase, so its flops toggle only on a write. Each of its bits needs a hold multiplexer and each of its outputs a 4:1 read multiplexer, which the ring it replaced did without. A RAM behind ``asd_ram_1r1w`` would not help, because the wrapper builds memories of fewer than 4,096 bits from flops.
@@ -72,7 +72,7 @@ Weaknesses
 - The RE buffer keeps its entry records in RAM, one copy beside the samples in each bank and one in a hold copy of 1,024 words of 7 bits, so ``asd_re_ingest`` takes 48 RAM macros (``make syn-unit UNIT=asd_re_ingest FILES=rtl/asd_re_ingest.f``). Sixteen of them hold only records, which use 7 of each macro's 64 bits.
 - The miss of a reorder-buffer read whose current record's source writes the entry again on the read cycle is made 48 times by the egress unit test (``read_cycle_rewrite``), but the behavioural RAM returns a random word for that read, which nearly always misses as well. The unit test would therefore not notice if the rule were taken out, and only the egress proof checks it.
 - The egress checker's ``a_word_not_lost`` and ``a_read_takes_port`` restate the RTL's bank enables, so they fail only if those enables change. A lost or misplaced word is caught end to end by ``a_word_data_kept`` and ``a_word_on_its_slot``, which compare the output with the checker's own record of every write.
-- The full design has 3,950,210 cells and 283 RAM macros (``make synth``), 2.66 million of them in the 24 PEs and 0.96 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` lays out units and cells of up to about 40,000 cells instead.
+- The full design has 5,431,951 cells and 283 RAM macros (``make synth``), 4.08 million of them in the 24 PEs and 0.95 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` lays out units and cells of up to about 40,000 cells instead.
 - ``.ci/run`` has been timed on a clean clone limited to two cores of this 8-core machine (``taskset -c 0,1``, so ``JOBS`` is 2), not on a real 2-core machine, and other jobs ran on the remaining six cores meanwhile. At commit 859a834 it took 41 minutes (2,441 s): lint 73 s, coverage 1,645 s, elab 69 s, formal 244 s and mutants 410 s. The same run at commit e955367, before the build changes, took 77 minutes (4,649 s): lint 81 s, coverage 3,258 s, elab 79 s, formal 258 s and mutants 973 s. Most of the time is the coverage run, in which the model's top-level case writer runs for about 740 s, the top-level simulations take about 590 s of CPU time and the accuracy test about 180 s, and the builds most of the rest. The dispatcher's bounded proof alone takes about 250 s of the formal run. The RE ingest unit test was moved to -O1 after that run and has not been timed in a full run. Eight top-level tests were added after it (about 7 minutes of CPU time), and a clean run on all eight cores took 15 minutes (924 s). Eleven more top-level tests and two model self-tests were added since, and the last clean run, on eight cores shared with a layout and the gate-level synthesis, took 32 minutes. It has not been timed on two cores since.
 - The array registers the flush and abort pulses once per group, but Yosys merges the four copies into one set of 16 flops, so in ``make syn-unit UNIT=asd_pe_array FILES=syn/shell/asd_pe_array.f`` a single copy drives all 24 PEs and the four group buffers. A ``keep`` attribute on the registers did not stop the merge. That run's worst setup path is no longer on the flush inputs but from ``pe_llr_result_ready`` into the output buffer, with 1.72 ns of slack (1.27 ns before the change, from the dispatch and flush inputs into the PEs).
 - ``a_ready_registered`` in the array's checker compares every ``result_ready`` at the clock edge with the round-robin pick over the previous cycle's candidates. It cannot see a combinational path that gives the same value, so that ``result_ready`` is driven straight from the grant flops is shown by reading the RTL only.

@@ -131,10 +131,10 @@ OpenROAD flow in `$FLOW_HOME` and run outside CI, as does `make pnr`
 | Line and branch coverage of `rtl/` over the whole suite | 90% each | 95.9% of 2,211 lines, 97.6% of 1,030 branches | `make coverage` |
 | Cover points of the test plan | every one hit | 8 of 8 | `make coverage` |
 | Dispatcher and egress proofs | every property | all pass, to 16 (dispatcher) and 20 (egress) cycles from reset, three properties of the dispatcher and four of the egress without a bound | `make formal` |
-| Whole QR engine at 3.0 ns, ASAP7 slow corner, floorplan stage | at most 1,000,000 cells, positive setup slack | 958,421 cells, no RAM macro, +1.05 ns | `make synth-unit UNIT=asd_qr` |
+| Whole QR engine at 3.0 ns, ASAP7 slow corner, floorplan stage | at most 1,000,000 cells, positive setup slack | 949,973 cells, no RAM macro, +1.05 ns | `make synth-unit UNIT=asd_qr` |
 | One-line RTL faults killed by their tests | every one, at most two waived | 28 of 30 killed, 2 waived | `make mutants` |
-| Full design at `NUM_PE` = 24, worst setup slack at 3.0 ns, slow corner, floorplan stage | no negative slack | +0.034 ns (in `asd_pe`, from its flush inputs), +0.224 ns on the worst path between units, on the RTL before this release's PE, collection, timing and egress changes | `make synth` |
-| Full design at `NUM_PE` = 24, size | | 3,950,210 cells and 283 RAM macros, on the same earlier RTL | `make synth` |
+| Full design at `NUM_PE` = 24, worst setup slack at 3.0 ns, slow corner, floorplan stage | no negative slack | +0.197 ns (in `asd_pe`, from its start port), +0.906 ns on the worst path between units | `make synth` |
+| Full design at `NUM_PE` = 24, size | | 5,431,951 cells and 283 RAM macros | `make synth` |
 
 The accuracy figures are computed on the bit-exact reference model with the
 default registers (LLR scale 4.0, search clip 8.0). The model matches the
@@ -163,7 +163,7 @@ architecture, in cells besides the RAM macros.
 | `asd_egress` | +1.18 ns | 32,057 and 33 RAM macros | 40,000 |
 
 The whole QR engine (`asd_qr`) is synthesized hierarchically with
-`make synth-unit UNIT=asd_qr` (see below). It comes to 958,421 cells with
+`make synth-unit UNIT=asd_qr` (see below). It comes to 949,973 cells with
 +1.05 ns of setup slack, within its budget of 1,000,000 cells. Before the
 gain constants of its rotation and diagonal cells were written in canonical
 signed digits, the same target gave 1,061,307 cells and +1.10 ns. The full
@@ -226,9 +226,7 @@ boundary, so the count is somewhat above what a flat run would give, for
 example in the level-0 phase rotator, whose inputs are constant, and in the
 deskew FIFOs, which store the zero upper entries of their level.
 
-Every line has been run (`make synth-unit`, then `make synth-report`). The
-changed units were run side by side with `JOBS=2`, and the other rows come
-from earlier runs of the same RTL, so the times are only a guide. Times are
+Every line has been run (`make synth-unit`, then `make synth-report`). Times are
 in minutes for synthesis, the floorplan step and the timing model, and the
 peak memory is that of the largest step. The cell counts exclude the RAM
 macros, and the cell area is that of the standard cells after synthesis.
@@ -236,49 +234,30 @@ The whole-design row adds up every unit times its instance count.
 
 | Unit | Instances | Cells | Cell area (um2) | RAM macros | Worst setup slack | Synthesis | Floorplan | Model | Peak memory |
 |---|---|---|---|---|---|---|---|---|---|
-| `asd_regs` | 1 | 7,645 | 1,046 | 0 | +1.428 ns | 0.6 | 0.3 | 0.2 | 0.24 GB |
-| `asd_timing` | 1 | 38,700 | 5,192 | 0 | +0.717 ns | 2.8 | 0.6 | 0.1 | 0.37 GB |
-| `asd_dispatch` | 1 | 30,920 | 4,012 | 48 | +0.287 ns | 2.7 | 0.7 | 14.0 | 0.35 GB |
-| `asd_chan_fetch` | 1 | 33,160 | 4,818 | 4 | +0.538 ns | 4.2 | 1.5 | 4.1 | 0.35 GB |
-| `asd_chan_store` | 1 | 27,556 | 3,491 | 54 | +0.382 ns | 1.1 | 0.7 | 0.4 | 0.35 GB |
-| `asd_re_ingest` | 1 | 20,408 | 2,423 | 48 | +0.404 ns | 2.7 | 0.2 | 0.4 | 0.31 GB |
-| `asd_egress` | 1 | 19,067 | 2,656 | 33 | +1.177 ns | 0.8 | 0.3 | 0.3 | 0.30 GB |
-| `asd_llr` | 1 | 77,206 | 9,128 | 0 | +0.677 ns | 8.8 | 1.2 | 0.3 | 0.51 GB |
-| `asd_rotate` | 1 | 79,424 | 10,878 | 0 | +0.796 ns | 6.9 | 0.8 | 0.3 | 0.51 GB |
-| `asd_pe` | 24 | 109,094 | 14,451 | 4 | +0.034 ns | 6.4 | 1.8 | 1.2 | 0.73 GB |
-| `asd_pe_array` (PEs as black boxes) | 1 | 39,441 | 5,172 | 0 | +0.034 ns | 1.5 | 0.5 | 0.9 | 0.44 GB |
-| `asd_qr` | 1 | 958,421 | 120,781 | 0 | +1.045 ns | 37.4 | 11.1 | 2.2 | 4.37 GB |
-| `asd_top` (units as black boxes) | 1 | 6 | 1 | 0 | +0.224 ns | 0.2 | 0.1 | 0.0 | 0.30 GB |
-| Whole design | | 3,950,210 | 516,421 | 283 | +0.034 ns | 76.1 | 19.8 | 24.6 | 4.37 GB |
+| `asd_regs` | 1 | 7,645 | 1,046 | 0 | +1.428 ns | 0.8 | 0.3 | 0.2 | 0.24 GB |
+| `asd_timing` | 1 | 39,018 | 5,208 | 0 | +0.703 ns | 10.6 | 7.1 | 1.3 | 0.37 GB |
+| `asd_dispatch` | 1 | 31,441 | 4,077 | 48 | +0.335 ns | 13.7 | 1.9 | 14.6 | 0.36 GB |
+| `asd_chan_fetch` | 1 | 33,160 | 4,818 | 4 | +0.538 ns | 1.9 | 0.6 | 2.9 | 0.35 GB |
+| `asd_chan_store` | 1 | 27,556 | 3,491 | 54 | +0.382 ns | 1.5 | 0.7 | 0.3 | 0.35 GB |
+| `asd_re_ingest` | 1 | 20,477 | 2,436 | 48 | +0.419 ns | 4.6 | 0.5 | 1.0 | 0.31 GB |
+| `asd_egress` | 1 | 31,411 | 4,122 | 33 | +1.177 ns | 2.7 | 0.9 | 1.4 | 0.36 GB |
+| `asd_llr` | 1 | 77,206 | 9,128 | 0 | +0.677 ns | 10.3 | 1.3 | 0.4 | 0.51 GB |
+| `asd_rotate` | 1 | 79,665 | 10,918 | 0 | +0.832 ns | 24.5 | 2.4 | 0.8 | 0.51 GB |
+| `asd_pe` | 24 | 169,819 | 21,768 | 4 | +0.197 ns | 26.5 | 4.3 | 2.0 | 1.09 GB |
+| `asd_pe_array` (PEs as black boxes) | 1 | 58,737 | 8,671 | 0 | +0.197 ns | 3.7 | 2.4 | 0.5 | 0.53 GB |
+| `asd_qr` | 1 | 949,973 | 119,897 | 0 | +1.045 ns | 87.1 | 20.5 | 2.6 | 4.35 GB |
+| `asd_top` (units as black boxes) | 1 | 6 | 1 | 0 | +0.906 ns | 0.3 | 0.2 | 0.0 | 0.30 GB |
+| Whole design | | 5,431,951 | 696,237 | 283 | +0.197 ns | 188.2 | 43.0 | 28.1 | 4.35 GB |
 
-This table was measured on the RTL of commit e479424. Since then the PE got
-the leaf-set search, and most units changed in smaller ways. On the RTL of
-this release `make synth-unit` has been run again for the units below, with
-`JOBS=2` on a shared machine. `asd_pe_array` and `asd_top` were still
-running when this was written, so the whole-design sum and the worst paths
-below are those of the earlier RTL.
-
-| Unit | Cells | RAM macros | Worst setup slack |
-|---|---|---|---|
-| `asd_regs` | 7,645 | 0 | +1.428 ns |
-| `asd_timing` | 39,018 | 0 | +0.703 ns |
-| `asd_dispatch` | 31,441 | 48 | +0.335 ns |
-| `asd_chan_fetch` | 33,160 | 4 | +0.538 ns |
-| `asd_chan_store` | 27,556 | 54 | +0.382 ns |
-| `asd_re_ingest` | 20,477 | 48 | +0.419 ns |
-| `asd_egress` | 31,411 | 33 | +1.177 ns |
-| `asd_llr` | 77,206 | 0 | +0.677 ns |
-| `asd_rotate` | 79,665 | 0 | +0.832 ns |
-| `asd_qr` (hierarchical) | 949,973 | 0 | +1.045 ns |
-| `asd_pe` | 169,819 | 4 | +0.197 ns |
-
-On that RTL the worst path of the design was inside `asd_pe`. It ran from
-the flush inputs, which the constraints give 0.9 ns of input delay, through
-the context kill and the round robin of the result register to the result
-multiplexer and the difference subtractors. The worst path between units,
-in the `asd_top` run, went from `asd_timing` into the PE array with
-+0.224 ns. `asd_qr` is synthesized with its large modules kept and equal
-copies merged.
+This table was measured on the RTL of this release, with `JOBS=2` on a
+machine shared with tests and layouts, so the times are only a guide. The
+synthesized `asd_pe_leafset` differs from the released one only in the name
+of one function variable. The worst path of the design is inside `asd_pe`,
+from its start port (0.9 ns of input delay) into the job store, and the
+array's worst path is that same path through the PE's model. The worst path
+between units, in the `asd_top` run, goes from `asd_timing` into
+`asd_dispatch` with +0.906 ns. `asd_qr` is synthesized with its large modules
+kept and equal copies merged.
 
 The black-box path was checked with `syn/units_check.list`, in which
 `asd_timing` reads its twelve `asd_timing_slot` instances through their
