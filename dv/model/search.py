@@ -305,14 +305,17 @@ class Search:
         leaf[0] = leaves.best
         counter = self.counter
 
-        for b in self.differing_bits(leaf):
-            counter[b] = self.lambda_ml if metric < self.lambda_ml else min(counter[b], metric)
-        if metric < self.lambda_ml:
+        differs = self.differing_bits(leaf)
+        new_ml = metric < self.lambda_ml
+        for b in differs:
+            counter[b] = self.lambda_ml if new_ml else min(counter[b], metric)
+        if new_ml:
             self.lambda_ml = metric
             self.x_ml = leaf
 
-        # Flip leaves after the branch, with x_ML as it is now
-        same = set(self.level_bits[0]) - set(self.differing_bits(leaf))
+        # Flip leaves after the branch, with x_ML as it is now: a new x_ML is the
+        # leaf itself, a kept one still differs from it exactly where it did
+        same = set(self.level_bits[0]) if new_ml else set(self.level_bits[0]) - set(differs)
         for b in self.level_bits[0]:
             flip = leaves.flips[b]
             if b in same and flip <= radius:
