@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 import json
+import math
 import re
 import sys
 from pathlib import Path
 
-NUMBER = r"-?[0-9.]+(?:[eE][+-]?[0-9]+)?"
+NUMBER = r"-?[0-9]+(?:\.[0-9]+)?(?:[eE][+-]?[0-9]+)?"
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 # Physical-only cells and the RAM macros are left out of the cell count and area.
@@ -31,6 +32,7 @@ def read_runs(list_path):
 def read_checks(path):
     checks = {"slack": {}, "paths": [], "nets": None, "unrouted": None}
     recovery_removal = None
+    corner = "|".join(CORNERS)
     for line in path.read_text().splitlines():
         text = line.strip()
         if not text:
@@ -39,14 +41,15 @@ def read_checks(path):
         if match:
             recovery_removal = match.group(1) == "1"
             continue
-        match = re.fullmatch(rf"corner (\S+) (setup|hold) worst ({NUMBER}) total ({NUMBER})", text)
+        match = re.fullmatch(rf"corner ({corner}) (setup|hold) worst ({NUMBER}) total ({NUMBER})",
+                             text)
         if match:
             key = (match.group(1), match.group(2))
             if key in checks["slack"]:
                 raise ReportError(f"two lines for {key[0]} {key[1]} in {path.name}")
             checks["slack"][key] = (float(match.group(3)), float(match.group(4)))
             continue
-        match = re.fullmatch(rf"path (\S+) (setup|hold) ({NUMBER}) (\S+) (\S+) (\S+)", text)
+        match = re.fullmatch(rf"path ({corner}) (setup|hold) ({NUMBER}) (\S+) (\S+) (\S+)", text)
         if match:
             checks["paths"].append({
                 "corner": match.group(1), "check": match.group(2), "slack": float(match.group(3)),
@@ -55,6 +58,8 @@ def read_checks(path):
             continue
         match = re.fullmatch(r"nets ([0-9]+) unrouted ([0-9]+)", text)
         if match:
+            if checks["nets"] is not None:
+                raise ReportError(f"two net counts in {path.name}")
             checks["nets"] = int(match.group(1))
             checks["unrouted"] = int(match.group(2))
             continue
@@ -68,6 +73,8 @@ def read_checks(path):
                 raise ReportError(f"no {check} slack at {corner} in {path.name}")
     if checks["nets"] is None:
         raise ReportError(f"no net count in {path.name}")
+    if checks["nets"] == 0:
+        raise ReportError(f"no signal nets in {path.name}")
     return checks
 
 
@@ -140,18 +147,27 @@ def run_figures(home, run, module):
         if not path.exists():
             raise ReportError(f"{path} missing")
 
-    metrics = json.loads(paths["metrics"].read_text())
+    try:
+        metrics = json.loads(paths["metrics"].read_text())
+    except ValueError as error:
+        raise ReportError(f"{paths['metrics'].name} is not JSON: {error}")
     names = {"utilization": "finish__design__instance__utilization",
              "macros": "finish__design__instance__count__macros"}
+    values = {}
     for key, name in names.items():
         if name not in metrics:
             raise ReportError(f"no {name} in {paths['metrics'].name}")
+        try:
+            values[key] = float(metrics[name])
+        except (TypeError, ValueError):
+            raise ReportError(f"{name} in {paths['metrics'].name} is not a number: "
+                              f"'{metrics[name]}'")
 
     usage = read_cell_usage(paths["final"])
     uncounted = [usage.get(name, (0, 0.0)) for name in UNCOUNTED_CELLS]
     cells = usage["Total"][0] - sum(count for count, _ in uncounted)
     area = usage["Total"][1] - sum(area for _, area in uncounted)
-    macros = int(metrics[names["macros"]])
+    macros = int(values["macros"])
     if usage.get("Macro", (0, 0.0))[0] != macros:
         raise ReportError(f"{paths['final'].name} and {paths['metrics'].name} differ in the "
                           f"number of macros")
@@ -159,7 +175,7 @@ def run_figures(home, run, module):
     drc = read_drc(paths["drc"], paths["route"])
 
     figures = {"cells": cells, "macros": macros, "area": area,
-               "utilization": 100.0 * float(metrics[names["utilization"]]), "drc": drc,
+               "utilization": 100.0 * values["utilization"], "drc": drc,
                "unrouted": checks["unrouted"], "nets": checks["nets"],
                "slack": checks["slack"], "paths": checks["paths"]}
     failures = []
@@ -167,8 +183,10 @@ def run_figures(home, run, module):
         failures.append(f"{drc} DRC violations")
     if checks["unrouted"]:
         failures.append(f"{checks['unrouted']} unrouted nets")
+    # The slack is printed to 0.1 ps, so a slack just below zero reads as -0.0 and is kept
+    # negative by its sign.
     for (corner, check), (worst, _) in checks["slack"].items():
-        if worst < 0:
+        if math.copysign(1.0, worst) < 0:
             failures.append(f"negative {check} slack at {corner}")
     figures["failures"] = failures
     return figures

@@ -1,0 +1,324 @@
+#!/usr/bin/env python3
+import contextlib
+import io
+import re
+import sys
+import tempfile
+import traceback
+from pathlib import Path
+
+import pnr_report
+
+RUN = "unit_a"
+MODULE = "asd_unit"
+
+# SYNTHETIC RUN
+# The reports below follow the layout of a finished run of the flow. The figures are chosen
+# for the test, and the expected row is worked out from them by hand.
+METRICS = """{
+  "finish__design__instance__count__macros": 2,
+  "finish__design__instance__area__macros": 900,
+  "finish__design__instance__utilization": 0.402847,
+  "finish__design__instance__utilization__stdcell": 0.25
+}
+"""
+
+FINAL_LOG = """read_db 6_1_fill.odb
+Report metrics stage 6, finish...
+
+==========================================================================
+finish report_cell_usage
+--------------------------------------------------------------------------
+Cell type report:                       Count       Area
+  Fill cell                              3725     463.63
+  Tap cell                                258       7.52
+  Tie cell                                  4       0.17
+  Macro                                     2     900.00
+  Timing Repair Buffer                    103       7.84
+  Sequential cell                          61      22.23
+  Multi-Input combinational cell         2417     267.53
+  Total                                  6570    1668.92
+Report metrics stage 6, finish...
+
+==========================================================================
+finish report_design_area
+--------------------------------------------------------------------------
+Design area 1213 um^2 40% utilization.
+Elapsed time: 0:23.49[h:]min:sec. CPU time: user 24.73 sys 1.38 (111%). Peak memory: 422784KB.
+"""
+
+CHECKS = """recovery_removal_checks 1
+corner WC setup worst 1015.7 total 0.0
+corner WC hold worst 107.3 total 0.0
+corner BC setup worst 1617.9 total 0.0
+corner BC hold worst 52.7 total 0.0
+nets 2724 unrouted 0
+"""
+
+ROUTE_LOG = """[INFO DRT-0195] Start 0th optimization iteration.
+    Completing 100% with 468 violations.
+[INFO DRT-0199]   Number of violations = 754.
+[INFO DRT-0195] Start 1st optimization iteration.
+    Completing 100% with 69 violations.
+[INFO DRT-0199]   Number of violations = {count}.
+[INFO DRT-0198] Complete detail routing.
+"""
+
+VIOLATION = """violation type: Metal Spacing
+\tsrcs: net:data_q[3] net:data_q[4]
+\tbbox = (10.1200, 4.3200) - (10.1440, 4.3560) on Layer M2
+"""
+
+VIOLATION_COMMENT = """violation type: Cut Spacing
+\tsrcs: inst:u_buf_12 obstruction: 
+\tcomment: prl
+\tbbox = (3.0000, 7.5600) - (3.0180, 7.5960) on Layer V1
+"""
+
+LAYOUT = {
+    "metrics": "logs/asap7/{module}/base/6_report.json",
+    "final": "logs/asap7/{module}/base/6_report.log",
+    "checks": "reports/asap7/{module}/base/6_checks.rpt",
+    "drc": "reports/asap7/{module}/base/5_route_drc.rpt",
+    "route": "logs/asap7/{module}/base/5_2_route.log",
+}
+
+EXPECTED_ROW = [RUN, "2,585", "2", "298", "40.3", "+1.016/+0.000", "+0.107/+0.000",
+                "+1.618/+0.000", "+0.053/+0.000", "0", "0", "PASS"]
+
+
+def complete_run():
+    return {"metrics": METRICS, "final": FINAL_LOG, "checks": CHECKS, "drc": "",
+            "route": ROUTE_LOG.format(count=0)}
+
+
+def write_run(home, run, module, files):
+    work = home / run
+    work.mkdir(parents=True)
+    for key, text in files.items():
+        if text is None:
+            continue
+        path = work / LAYOUT[key].format(module=module)
+        path.parent.mkdir(parents=True, exist_ok=True)
+        path.write_text(text)
+
+
+def report(runs, select=None):
+    with tempfile.TemporaryDirectory() as folder:
+        home = Path(folder) / "pnr"
+        home.mkdir()
+        lines = ["# <run> <module> <file list>"]
+        for run, files in runs:
+            lines.append(f"{run} {MODULE} rtl/{run}.f")
+            if files is not None:
+                write_run(home, run, MODULE, files)
+        run_list = Path(folder) / "pnr.list"
+        run_list.write_text("\n".join(lines) + "\n")
+        arguments = ["pnr_report.py", str(home), str(run_list)] + ([select] if select else [])
+        # The script is called in this process to keep the test short. A crash is returned as
+        # its own status and fails every check.
+        output = io.StringIO()
+        saved = sys.argv
+        sys.argv = arguments
+        try:
+            with contextlib.redirect_stdout(output):
+                status = pnr_report.main()
+        except Exception:
+            status = "crash"
+            output.write(traceback.format_exc())
+        finally:
+            sys.argv = saved
+    return status, output.getvalue()
+
+
+def table_row(output, run):
+    for line in output.splitlines():
+        cells = re.split(r"\s{2,}", line.strip())
+        if cells[0] == run and len(cells) == len(EXPECTED_ROW):
+            return cells
+    return None
+
+
+class Checks:
+    def __init__(self):
+        self.count = 0
+        self.failures = 0
+
+    def check(self, condition, message, output=""):
+        self.count += 1
+        if not condition:
+            self.failures += 1
+            print(f"FAIL pnr-report self-test: {message}")
+            for line in output.splitlines()[-6:]:
+                print(f"    {line}")
+
+    def finish(self):
+        if self.failures or self.count == 0:
+            print(f"pnr-report self-test: {self.failures} of {self.count} checks failed")
+            return 1
+        print(f"TEST PASSED ({self.count} checks)")
+        return 0
+
+
+def edit(key, old, new, count=1):
+    def change(files):
+        if files[key].count(old) != count:
+            raise RuntimeError(f"'{old}' is not in the synthetic {key} report {count} times")
+        files[key] = files[key].replace(old, new)
+    return change
+
+
+def remove(key):
+    def change(files):
+        files[key] = None
+    return change
+
+
+def replace(key, text):
+    def change(files):
+        files[key] = text
+    return change
+
+
+def expect_fail(checks, name, change, reason, row=None):
+    files = complete_run()
+    change(files)
+    status, output = report([(RUN, files)])
+    checks.check(status == 1, f"{name}: exit status {status}, expected 1", output)
+    found = table_row(output, RUN)
+    checks.check(found is not None and found[-1] == "FAIL", f"{name}: row is not FAIL", output)
+    checks.check(re.search(rf"^{RUN}: .*{reason}", output, re.MULTILINE) is not None,
+                 f"{name}: no '{reason}' in the output", output)
+    checks.check("pnr-report: 1 runs, 1 failed" in output, f"{name}: no failed count", output)
+    if row:
+        for index, value in row.items():
+            checks.check(found is not None and found[index] == value,
+                         f"{name}: column {index} is {found and found[index]}, expected {value}",
+                         output)
+
+
+def main():
+    checks = Checks()
+
+    # COMPLETE RUNS
+    status, output = report([(RUN, complete_run())])
+    checks.check(status == 0, f"complete run: exit status {status}, expected 0", output)
+    checks.check(table_row(output, RUN) == EXPECTED_ROW,
+                 f"complete run: row {table_row(output, RUN)}", output)
+    checks.check("pnr-report: 1 runs, 0 failed" in output, "complete run: no count", output)
+
+    files = complete_run()
+    files["metrics"] = METRICS.replace('count__macros": 2', 'count__macros": 0')
+    files["final"] = FINAL_LOG.replace("  Macro                                     2     900.00\n",
+                                       "").replace("6570    1668.92", "6568     768.92")
+    status, output = report([(RUN, files)], select=RUN)
+    expected = EXPECTED_ROW[:2] + ["0"] + EXPECTED_ROW[3:]
+    checks.check(status == 0 and table_row(output, RUN) == expected,
+                 f"run without macros: exit status {status}, row {table_row(output, RUN)}",
+                 output)
+
+    status, output = report([(RUN, complete_run()), ("unit_b", None)])
+    checks.check(status == 1, "a run that is missing beside a complete one passes", output)
+    checks.check(table_row(output, RUN) == EXPECTED_ROW, "complete run beside a missing one",
+                 output)
+    checks.check(re.search(r"^unit_b: not run", output, re.MULTILINE) is not None,
+                 "missing run not named", output)
+    checks.check("pnr-report: 2 runs, 1 failed" in output, "two runs: no count", output)
+
+    # MISSING REPORTS
+    for key in LAYOUT:
+        expect_fail(checks, f"no {key} report", remove(key), "missing")
+    status, output = report([(RUN, None)])
+    checks.check(status == 1 and re.search(rf"^{RUN}: not run", output, re.MULTILINE),
+                 "missing run folder", output)
+
+    # REMOVED SECTIONS
+    section = FINAL_LOG[FINAL_LOG.index("Cell type report:"):FINAL_LOG.index("  Total")]
+    expect_fail(checks, "no cell type report", edit("final", section, ""), "0 cell type reports")
+    expect_fail(checks, "cell type report cut before its total",
+                replace("final", FINAL_LOG[:FINAL_LOG.index("  Total")]), "no total")
+    expect_fail(checks, "two cell type reports", edit("final", section, section * 2),
+                "2 cell type reports")
+    expect_fail(checks, "no recovery and removal line",
+                edit("checks", "recovery_removal_checks 1\n", ""), "recovery and removal")
+    expect_fail(checks, "recovery and removal disabled",
+                edit("checks", "recovery_removal_checks 1", "recovery_removal_checks 0"),
+                "recovery and removal")
+    for line in CHECKS.splitlines():
+        match = re.match(r"corner (\S+) (\S+) ", line)
+        if match:
+            expect_fail(checks, f"no {match.group(1)} {match.group(2)} line",
+                        edit("checks", line + "\n", ""),
+                        f"no {match.group(2)} slack at {match.group(1)}")
+    expect_fail(checks, "no net count", edit("checks", "nets 2724 unrouted 0\n", ""),
+                "no net count")
+    expect_fail(checks, "no signal nets", edit("checks", "nets 2724", "nets 0"),
+                "no signal nets")
+    for name in ("finish__design__instance__utilization\"",
+                 "finish__design__instance__count__macros\""):
+        key = name.rstrip('"')
+        expect_fail(checks, f"no {key}", edit("metrics", name, 'x' + name), f"no {key}")
+    expect_fail(checks, "no violation count in the route log",
+                edit("route", "[INFO DRT-0199]", "[INFO DRT-0000]", count=2),
+                "no violation count")
+
+    # UNPARSED LINES
+    expect_fail(checks, "stray line in the checks report",
+                edit("checks", "nets 2724", "worst slack 12.0\nnets 2724"), "unparsed line")
+    expect_fail(checks, "unknown corner", edit("checks", "nets 2724",
+                "corner TC setup worst 800.0 total 0.0\nnets 2724"), "unparsed line")
+    expect_fail(checks, "slack that is not a number",
+                edit("checks", "worst 107.3", "worst 107.3.1"), "unparsed line")
+    expect_fail(checks, "slack given as inf", edit("checks", "worst 52.7", "worst inf"),
+                "unparsed line")
+    expect_fail(checks, "stray line in the cell type report",
+                edit("final", "  Tie cell", "  Tie cell (new)  four\n  Tie cell"),
+                "unparsed line in the cell type report")
+    expect_fail(checks, "stray line in the DRC report",
+                replace("drc", VIOLATION + "\tcongestion: 4\n"), "unparsed line in 5_route_drc")
+    expect_fail(checks, "metrics that are not JSON", edit("metrics", "}\n", ""), "not JSON")
+    expect_fail(checks, "utilization that is not a number",
+                edit("metrics", "utilization\": 0.402847", "utilization\": \"N/A\""),
+                "not a number")
+
+    # INCONSISTENT REPORTS
+    expect_fail(checks, "cell types that do not add up",
+                edit("final", "6570    1668.92", "6571    1668.92"), "add up to 6570, not 6571")
+    expect_fail(checks, "macro count that differs from the metrics",
+                edit("metrics", 'count__macros": 2', 'count__macros": 3'), "number of macros")
+    expect_fail(checks, "two lines for one corner",
+                edit("checks", "nets 2724", "corner WC hold worst 107.3 total 0.0\nnets 2724"),
+                "two lines for WC hold")
+    nets = "nets 2724 unrouted 0"
+    expect_fail(checks, "two net counts", edit("checks", nets, f"{nets}\n{nets}"),
+                "two net counts")
+    expect_fail(checks, "empty DRC report beside a count of 3",
+                edit("route", "= 0.", "= 3."), "lists 0 violations and 5_2_route.log 3")
+    expect_fail(checks, "DRC report of 2 beside a count of 0",
+                replace("drc", VIOLATION + VIOLATION_COMMENT),
+                "lists 2 violations and 5_2_route.log 0")
+
+    # FAILING RUNS
+    expect_fail(checks, "DRC violations", lambda files: files.update(
+        drc=VIOLATION + VIOLATION_COMMENT + VIOLATION, route=ROUTE_LOG.format(count=3)),
+        "3 DRC violations", row={9: "3", 10: "0"})
+    expect_fail(checks, "unrouted net", edit("checks", "unrouted 0", "unrouted 1"),
+                "1 unrouted nets", row={9: "0", 10: "1"})
+    columns = {("WC", "setup"): 5, ("WC", "hold"): 6, ("BC", "setup"): 7, ("BC", "hold"): 8}
+    for (corner, check), column in columns.items():
+        line = next(line for line in CHECKS.splitlines()
+                    if line.startswith(f"corner {corner} {check} "))
+        failing = (f"corner {corner} {check} worst -12.6 total -40.0\n"
+                   f"path {corner} {check} -12.6 {check} data_q[3]$_DFF_P_/Q out_data[3]")
+        expect_fail(checks, f"negative {check} slack at {corner}", edit("checks", line, failing),
+                    f"negative {check} slack at {corner}", row={column: "-0.013/-0.040"})
+    expect_fail(checks, "slack that rounds to -0.0",
+                edit("checks", "corner BC hold worst 52.7 total 0.0",
+                     "corner BC hold worst -0.0 total -0.0"),
+                "negative hold slack at BC", row={8: "-0.000/-0.000"})
+
+    return checks.finish()
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -275,8 +275,10 @@ its cells where those are modules of their own. Every line of `syn/pnr.list` is 
 and the flow's final report:
 
 - The runs read the same `syn/config.mk` and `syn/constraints.sdc` as
-  synthesis, with `SYN_STAGE=pnr`. The clock and the port delays are those
-  of synthesis, and both corners (WC and BC) are timed.
+  synthesis, with `SYN_STAGE=pnr`. The clock period is 3.0 ns. Every port
+  but the clock has a minimum and a maximum delay. The maximum is 0.9 ns at
+  inputs and outputs, and the minimum at outputs is 0 ns. Setup and hold are
+  timed at both corners (WC and BC).
 - The fakeram macros are placed by the flow with a 2 um halo.
 - The reset is timed from placement on. The false path on `rst_n` is kept
   for the floorplan-stage runs of `make syn-unit` and `make synth` only, and
@@ -304,7 +306,15 @@ violation, and no setup or hold slack is negative at either corner.
 one line. `make pnr-report` reads the flow's reports of every run and prints
 cells, area, utilization, worst and total setup and hold slack per corner,
 DRC violations, unrouted nets and the result. It fails on a missing report
-or section, an unparsed line or a failing run.
+or section, an unparsed line or a failing run. The router's DRC report is
+empty on a clean run, so its count must match the last count in the router's
+log. A slack that rounds to -0.0 ps counts as negative.
+
+The script has a self-test of its own (`syn-pnr-report` in `dv/tests.list`,
+run by `make test`). It writes the reports of a passing run to a temporary
+folder and then breaks them one at a time: a missing report, a removed
+section, an unparsed line, DRC violations, an unrouted net and a negative
+setup or hold slack at each corner. It needs no flow tools.
 
 A run writes to `build/pnr/<run>`, and a layout takes its time mostly in
 detailed route. `asd_regs` took 77 minutes in all, 62 of them in detailed
