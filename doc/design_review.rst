@@ -136,7 +136,7 @@ case, with its status in the test plan.
      - major
      - The partial-sum update is speculative, the radius is selected from
        the path mask, and the leaf update has its own side pipeline.
-     - ``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``
+     - ``make synth-unit UNIT=asd_pe`` (+0.197 ns)
    * - 12
      - The reorder buffer's one-port banks had two fixed-time users, the
        egress read and an erasure write. At P = 3.63 and W = 800 they collide
@@ -146,7 +146,8 @@ case, with its status in the test plan.
        small write buffer per bank was the first fix, but a burst of words
        of one parity overflows any buffer of useful depth (the egress part
        of the results section derives the bound).
-     - ``top_late_burst``, ``top_rob_parity_burst``, ``unit-egress``
+     - ``top_late_burst``, ``unit-egress``, ``top_rob_parity_burst``
+       (fails, its stimulus no longer forms the burst)
    * - 13
      - In per-slot mode an ignored or aborted symbol 0 discarded the slot's
        load. Symbol 1 was not a reload strobe and reused the previous slot's
@@ -234,7 +235,7 @@ case, with its status in the test plan.
        and requires a zero sample on a miss. The ingest RTL registers the hit
        and selects a zero sample on a miss, so the RAM output of that read is
        never used.
-     - none yet, listed in the known issues
+     - ``top_ingest_error_mix_3`` (once, listed in the known issues)
    * - 22
      - The QR text says the gain of 14 iterations differs from K by less
        than 2^-28. The difference is 3.8e-9, just above 2^-28 (3.7e-9). Only

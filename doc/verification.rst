@@ -186,7 +186,7 @@ Test plan
 
 The self-tests of the bus-functional models, the port checker and the case
 file helpers pass. Every top-level test below whose status says so passes
-against ``asd_top`` with every word on the model's cycle (``make test``).
+against ``asd_top`` with every word on the model's cycle (``make coverage``).
 The others are listed in the known issues.
 
 Bus-functional model self-test
@@ -679,7 +679,8 @@ tag.
      - passes
 
 Finding 11 (the PE loop timing) is covered by synthesis and timing of one
-PE, not by simulation. Finding 4 also has the dispatcher's unit test.
+PE, not by simulation (``make synth-unit UNIT=asd_pe``, +0.197 ns at the
+floorplan stage). Finding 4 also has the dispatcher's unit test.
 
 The MMSE bias case has one layer over two ports, h = (1, 0), 16-QAM,
 sigma^2 = 0.1 and every sample on the point (3 + 3j)/sqrt(10) without
@@ -728,7 +729,7 @@ by the LLR scale. A bit counts when its LLR byte is within 2 LSB
 of that value. The figure is reported for each SNR and pooled over every
 bit of the five points, and the requirement applies to the pooled figure.
 
-.. list-table:: Accuracy figures
+.. list-table:: Accuracy figures (``make accuracy``)
    :header-rows: 1
 
    * - Figure
@@ -737,15 +738,15 @@ bit of the five points, and the requirement applies to the pooled figure.
    * - 4x4 16-QAM hard decision, gap to floating-point exhaustive ML at a
        vector error rate of 1e-2 (20,000 vectors per point)
      - 0.5 dB or less
-     - 0.04 dB
+     - -0.008 dB
    * - 4-layer 256-QAM hard decision, gap to an unconstrained
        floating-point sphere decoder
      - 1.0 dB or less
-     - 0.00 dB
+     - 0.000 dB
    * - default-budget LLRs within 2 LSB of clipped floating-point max-log,
        pooled over 15 to 35 dB
      - 95 percent of bits
-     - 80.7 percent (missed)
+     - 93.7 percent (missed)
 
 .. list-table:: LLR figure per SNR (``make accuracy``)
    :header-rows: 1
@@ -753,11 +754,11 @@ bit of the five points, and the requirement applies to the pooled figure.
    * - SNR
      - Bits within 2 LSB
    * - 15 dB
-     - 41.7 percent
+     - 78.5 percent
    * - 20 dB
-     - 64.4 percent
+     - 90.4 percent
    * - 25 dB
-     - 97.6 percent
+     - 99.6 percent
    * - 30 dB
      - 99.9 percent
    * - 35 dB
@@ -910,20 +911,21 @@ written to ``build/coverage/missed.txt``.
      - Measured
    * - lines of ``rtl/``
      - 90 percent
-     - 95.5 percent of 1,920
+     - 95.9 percent of 2,211
    * - branches of ``rtl/``
      - 90 percent
-     - 98.1 percent of 932
+     - 97.6 percent of 1,030
    * - cover points of the port checker
      - every one hit
      - 8 of 8
 
-Every test of the suite passed in that run (87 passed, ``accuracy``
-reported as known), and ``top_reset_fetch`` hits the cover point of a reset
-with channel bursts outstanding. The RAM wrappers have the lowest line figures (24 and 30 percent),
-because they choose their macro with constant functions that run at
-elaboration, which Verilator counts as lines that never execute. They stay
-in the measure.
+In that run 95 tests passed and none failed, and ``accuracy``,
+``top_pool_15db``, ``top_pool_20db`` and ``top_rob_parity_burst`` were
+reported as known failures. ``top_reset_fetch`` hits the cover point of a
+reset with channel bursts outstanding. The RAM wrappers have the lowest
+line figures (24 and 30 percent), because they choose their macro with
+constant functions that run at elaboration, which Verilator counts as lines
+that never execute. They stay in the measure.
 
 Instrumentation costs little in the top-level simulations. ``top_normal``
 simulated in 26 seconds with coverage and 29 seconds without it, on the
@@ -1046,12 +1048,14 @@ in a pass. A time-out, an undecided proof or a missing tool is a failure.
 The other properties hold to the bound only. abc pdr did not close them
 within the task's 300-second limit, so they are left out of the
 ``unbounded`` task. The dispatcher's bounded proof takes most of the time
-of ``make formal``, 1,440 seconds with two jobs on a loaded 8-core machine.
-The egress harness turns its RAM models into registers before the proof
-(``memory_map``), because the solver took far longer on the reorder buffer's
-RAMs as arrays. Its bounded proof took 53 seconds before the tags were
-added and 64 seconds with them (``make formal-egress-prove``), or 231
-seconds while the machine was heavily loaded. The four other runs take under a minute each.
+of ``make formal``. It took 1,440 seconds with two jobs on a heavily loaded
+8-core machine, and the whole target took 244 s in the timed two-core CI
+run of the known issues. The egress harness turns its RAM models into
+registers before the proof (``memory_map``), because the solver took far
+longer on the reorder buffer's RAMs as arrays. Its bounded proof took 53
+seconds before the tags were added and 64 seconds with them (``make
+formal-egress-prove``), or 231 seconds while the machine was heavily
+loaded. The four other runs take under a minute each.
 
 Mutants
 -------

@@ -437,28 +437,19 @@ flight.
    * - output cycle g + 146
      - every group
 
-Synthesis runs through ``make syn-unit`` (ASAP7, slow corner, 3.0 ns, 0.9 ns
-input and output delays). The whole engine is synthesized with ``make
-syn-unit UNIT=asd_qr FILES=rtl/asd_qr.f JOBS=2``, but that run has not
-completed yet, so the engine has no measured cell count against its budget
-of 1,000,000 cells. The sort and noise units are unchanged by the CORDIC
-arithmetic above and keep their figures from runs on their own. The
-diagonal cell and the rotation cell with its default parameters (the
-24-bit R cell of levels 1 and 2) were run alone with ``make syn-unit
-UNIT=asd_qr_diag FILES=rtl/asd_qr_level.f`` and ``UNIT=asd_qr_rot``.
+Synthesis runs at the ASAP7 slow corner with a 3.0 ns clock and 0.9 ns
+input and output delays. The whole engine is synthesized hierarchically
+with ``make synth-unit UNIT=asd_qr``, and its cell count and slack, like
+those of the diagonal cell and the 24-bit R cell of levels 1 and 2 run
+alone, are in the measured results of the README. The sort and noise units
+were run on their own with ``make syn-unit``.
 
-.. list-table:: Synthesis at the slow corner
+.. list-table:: Synthesis of the sort and noise units at the slow corner
    :header-rows: 1
 
    * - Unit
      - Cells
      - Worst setup slack
-   * - ``asd_qr_diag``
-     - 21,600
-     - +0.493 ns
-   * - ``asd_qr_rot`` (24 bits, 16 iterations)
-     - 32,604
-     - +0.609 ns
    * - ``asd_qr_sort``
      - 46,570
      - +0.579 ns

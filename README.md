@@ -83,9 +83,10 @@ make lint coverage elab formal mutants
 This is the command that CI runs through `.ci/run`. It needs Verilator 5,
 slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, Verible and
 Python 3 with NumPy, and uses ccache when it is installed. On a clean clone
-limited to two cores (`taskset -c 0,1`), `.ci/run` took 41 minutes with 47
-top-level tests. With the 65 of now it took 36 minutes (2,133 s) on eight
-cores that synthesis runs shared, and it has not been timed on two cores.
+limited to two cores (`taskset -c 0,1`), `.ci/run` took 41 minutes with 39
+top-level tests. With the 65 of now, and 99 tests in all, it took 36 minutes
+(2,133 s) on eight cores that synthesis runs shared, and it has not been
+timed on two cores.
 
 - `make lint` runs Verilator `-Wall` and slang on each shipped build.
 - `make coverage` runs every line of `dv/tests.list` once with coverage
@@ -124,8 +125,8 @@ OpenROAD flow in `$FLOW_HOME` and run outside CI, as does `make pnr`
 |---|---|---|---|
 | Top-level tests, every word, cycle and `tuser` as the model gives | all pass | 62 of 65 pass, 3 known failures of test stimulus (see known issues) | `make coverage` |
 | Throughput at 4 layers, 8 ports, 256-QAM, 20 symbols at NR strobe spacing, four per SNR point from 15 to 35 dB | 91.7 M RE/s, zero deadline misses | no deadline miss, no flush, no erasure at P = 3.625 | `make coverage` (`top_throughput`) |
-| 4x4 16-QAM hard decision, gap to exhaustive ML at VER 1e-2 | <= 0.5 dB | -0.01 dB | `make accuracy` |
-| 4-layer 256-QAM hard decision, gap to a floating-point sphere decoder | <= 1.0 dB | 0.00 dB | `make accuracy` |
+| 4x4 16-QAM hard decision, gap to exhaustive ML at VER 1e-2 | <= 0.5 dB | -0.008 dB | `make accuracy` |
+| 4-layer 256-QAM hard decision, gap to a floating-point sphere decoder | <= 1.0 dB | 0.000 dB | `make accuracy` |
 | Default-budget LLRs within 2 LSB of clipped max-log, 15 to 35 dB pooled | >= 95% of bits | 93.7% (missed) | `make accuracy` |
 | Channel fetch rate with bursts outstanding 256 cycles | 0.5 beat per cycle | 0.500 (0.469 with 256 cycles to the first beat) | `make unit-chan_fetch` |
 | Line and branch coverage of `rtl/` over the whole suite | 90% each | 95.9% of 2,211 lines, 97.6% of 1,030 branches | `make coverage` |
@@ -143,7 +144,10 @@ are not simulated in RTL.
 
 Unit synthesis at 3.0 ns on the ASAP7 slow corner (`make syn-unit`,
 floorplan stage, before placement). The budgets are those of the
-architecture, in cells besides the RAM macros.
+architecture, in cells besides the RAM macros. The rows of `asd_timing`,
+`asd_re_ingest` and `asd_egress` were measured before the last change to
+their RTL. The full-size table below gives every unit on the RTL of this
+release (`make synth-unit`).
 
 | Unit | Worst setup slack | Cells | Budget |
 |---|---|---|---|
