@@ -114,10 +114,11 @@ default).
 
 Other targets: `make accuracy` (the requirements' accuracy figures),
 `make syn-unit UNIT=<module> FILES=<file list> [HIERARCHICAL=1]` (ASAP7
-synthesis of one unit to the floorplan stage at 3.0 ns, slow corner) and `make synth` (the full
-design at `NUM_PE` = 24, described below). The synthesis targets need the
-OpenROAD flow in `$FLOW_HOME` and run outside CI, as does `make pnr`
-(place and route, described below).
+synthesis of one unit to the floorplan stage at 3.0 ns, slow corner),
+`make synth-unit UNIT=<module>` (one line of the full-size run) and
+`make synth` (the full design at `NUM_PE` = 24, described below). The
+synthesis targets need the OpenROAD flow in `$FLOW_HOME` and run outside CI,
+as does `make pnr` (place and route, described below).
 
 ## Measured results
 
