@@ -84,9 +84,9 @@ This is the command that CI runs through `.ci/run`. It needs Verilator 5,
 slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, Verible and
 Python 3 with NumPy, and uses ccache when it is installed. On a clean clone
 limited to two cores (`taskset -c 0,1`), `.ci/run` took 41 minutes with 39
-top-level tests. With the 65 of now, and 99 tests in all, it took 36 minutes
-(2,133 s) on eight cores that synthesis runs shared, and it has not been
-timed on two cores.
+top-level tests. The last clean run, with 65 top-level tests and 99 tests in
+all, took 36 minutes (2,133 s) on eight cores that synthesis runs shared,
+and the suite has not been timed on two cores since.
 
 - `make lint` runs Verilator `-Wall` and slang on each shipped build.
 - `make coverage` runs every line of `dv/tests.list` once with coverage
