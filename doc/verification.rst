@@ -228,14 +228,14 @@ failure. Then 30 violations are planted, one for each assertion but
 ``a_lost_word_not_taken`` and ``a_r_ready_low_in_reset``, and each must fire
 within ten cycles of its start. ``rready`` is raised in the reset that
 plants ``a_quiet_in_reset``, where ``a_r_ready_low_in_reset`` may fire but
-is not required to. A violation that cannot be made without breaking a second rule (an
-APB access with a wait state, a stalled read beat) may also fire that rule
-and no other. A second checker instance expects two more words than are sent
-and must report exactly one as missing, and a third marks a word that is
-sent and taken as lost at a reset and must report ``a_lost_word_not_taken``
-for it. In this test the checker records its failures instead of stopping
-(parameter ``COUNT_ONLY``). The expected files are in
-``dv/tests/cases/topchk/``.
+is not required to. A violation that cannot be made without breaking a
+second rule (an APB access with a wait state, a stalled read beat) may also
+fire that rule and no other. A second checker instance expects two more
+words than are sent and must report exactly one as missing, and a third
+marks a word that is sent and taken as lost at a reset and must report
+``a_lost_word_not_taken`` for it. In this test the checker records its
+failures instead of stopping (parameter ``COUNT_ONLY``). The expected files
+are in ``dv/tests/cases/topchk/``.
 
 Case files
 ~~~~~~~~~~
