@@ -930,8 +930,8 @@ constant functions that run at elaboration, which Verilator counts as lines
 that never execute. They stay in the measure.
 
 Instrumentation costs little in the top-level simulations. ``top_normal``
-simulated in 26 seconds with coverage and 29 seconds without it, on the
-same loaded machine. The unit tests take about twice as long, most of it in
+simulated in 26 seconds with coverage (``make coverage``) and 29 seconds
+without it (``make test``), on the same loaded machine. The unit tests take about twice as long, most of it in
 building the instrumented model.
 
 Formal proofs
