@@ -267,9 +267,10 @@ kept and equal copies merged.
 The black-box path was checked with `syn/units_check.list`, in which
 `asd_timing` reads its twelve `asd_timing_slot` instances through their
 model (`make synth-unit` and `make synth-report` with
-`SYNTH_UNITS=syn/units_check.list` and a separate `SYNTH_HOME`). That run
-gives 39,468 cells in all and a worst setup slack of +0.883 ns, against
-36,978 cells and +0.692 ns for `asd_timing` synthesized flat.
+`SYNTH_UNITS=syn/units_check.list` and a separate `SYNTH_HOME`). On an
+earlier version of the timing unit that run gave 39,468 cells in all and a
+worst setup slack of +0.883 ns, against 36,978 cells and +0.692 ns for the
+same `asd_timing` synthesized flat.
 
 ## Place and route
 
