@@ -26,10 +26,10 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
 .PHONY: help lint elab test coverage mutants accuracy formal format format-check syn-unit synth \
-  synth-unit synth-report gate gate-netlist pnr pnr-unit pnr-report
+  synth-unit synth-report gate gate-netlist pnr pnr-unit pnr-retime pnr-report
 
 help:
-	@echo "targets: lint elab test coverage formal mutants unit-<name> accuracy format format-check syn-unit UNIT=<module> FILES=<list> [HIERARCHICAL=1] synth synth-unit UNIT=<module> synth-report gate [GATE_ONLY=<modules>] gate-netlist UNIT=<module> pnr pnr-unit UNIT=<run> pnr-report"
+	@echo "targets: lint elab test coverage formal mutants unit-<name> accuracy format format-check syn-unit UNIT=<module> FILES=<list> [HIERARCHICAL=1] synth synth-unit UNIT=<module> synth-report gate [GATE_ONLY=<modules>] gate-netlist UNIT=<module> pnr pnr-unit UNIT=<run> pnr-retime UNIT=<run> pnr-report"
 
 # LINT
 # Each line of the units list is '<top> <file list> [PARAMETER=value ...]'.
@@ -326,6 +326,25 @@ pnr-unit:
 	  SYN_TOP_PARAMS="$$(tr '=' ' ' <<< "$$params")" SYN_STAGE=pnr NUM_CORES=$(PNR_CORES) \
 	  $$work/logs/asap7/$$module/base/6_report.log > $$work/flow.log 2>&1 \
 	  || { tail -30 $$work/flow.log; echo "pnr-unit $$run: flow FAIL"; exit 1; }; \
+	$(PYTHON) syn/pnr_report.py $(PNR_HOME) $(PNR_RUNS) $$run
+
+# A finished run is timed again with the SDC of the repository. The flow's own checks are kept
+# beside the new ones as 6_checks_flow.rpt.
+pnr-retime:
+	@test -n "$$FLOW_HOME" -a -d "$$FLOW_HOME" || { echo "pnr-retime: FLOW_HOME is not set FAIL"; exit 1; }
+	@line=$$(awk -v run="$(UNIT)" '$$1 == run' $(PNR_RUNS)); \
+	test -n "$$line" || { echo "pnr-retime: '$(UNIT)' is not a line of $(PNR_RUNS) FAIL"; exit 1; }; \
+	read -r run module files params <<< "$$line"; \
+	work=$(PNR_HOME)/$$run; reports=$$work/reports/asap7/$$module/base; \
+	test -f $$work/results/asap7/$$module/base/6_final.spef || { echo "pnr-retime $$run: no finished layout FAIL"; exit 1; }; \
+	test -f $$reports/6_checks_flow.rpt || cp $$reports/6_checks.rpt $$reports/6_checks_flow.rpt; \
+	rm -f $$reports/6_checks.rpt; \
+	verilog=$$(grep -v -E '^\s*(#|$$|\+define|rtl/chk/|dv/bind/|rtl/sim_models/)' $$files | sed 's#^#$(CURDIR)/#' | tr '\n' ' '); \
+	$(MAKE) --no-print-directory -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$$work SYN_UNIT=$$module SYN_DIR=$(CURDIR)/syn SYN_VERILOG_FILES="$$verilog" \
+	  SYN_TOP_PARAMS="$$(tr '=' ' ' <<< "$$params")" SYN_STAGE=pnr NUM_CORES=1 \
+	  RUN_SCRIPT=$(CURDIR)/syn/pnr_retime.tcl RUN_LOG_NAME_STEM=6_retime run > $$work/retime.log 2>&1 \
+	  || { tail -30 $$work/retime.log; echo "pnr-retime $$run: FAIL"; exit 1; }; \
 	$(PYTHON) syn/pnr_report.py $(PNR_HOME) $(PNR_RUNS) $$run
 
 pnr-report:

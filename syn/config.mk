@@ -15,6 +15,8 @@ endif
 export SYN_STAGE ?= floorplan
 ifeq ($(SYN_STAGE),pnr)
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_checks.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(SYN_DIR)/pnr_cts.tcl
 endif
 
 export SYNTH_HDL_FRONTEND = slang

@@ -6,14 +6,8 @@ set output_delay_min 0
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# A layout propagates the clock, so a flop of the unit captures about 0.42 to 0.46 ns after the
-# ideal edge at the slow corner. Its inputs come from flops of the neighbouring units, which sit
-# on the same clock tree and launch no earlier than that tree's insertion delay. The minimum
-# input delay of a layout is therefore 0.40 ns, just below the insertion delay measured here,
-# so that hold at the ports is checked against a balanced tree instead of an ideal launch.
-if {[info exists ::env(SYN_STAGE)] && $::env(SYN_STAGE) eq "pnr"} {
-  set input_delay_min 400
-}
+# A layout refers the minimum port delays to its own clock tree once the tree is built, in the
+# step after clock tree synthesis. Until then the ideal edge serves, and no hold is repaired.
 
 # PORT DELAYS
 set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
