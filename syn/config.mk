@@ -4,6 +4,8 @@ export DESIGN_NICKNAME = $(SYN_UNIT)
 export VERILOG_FILES = $(SYN_VERILOG_FILES)
 export VERILOG_DEFINES = -DASD_SYN_FAKERAM
 export SDC_FILE = $(SYN_DIR)/constraints.sdc
+# Share of the clock period given to the logic outside a unit, at every port but the clock
+export PORT_DELAY_SHARE = 0.3
 ifneq ($(SYN_TOP_PARAMS),)
 export VERILOG_TOP_PARAMS = $(SYN_TOP_PARAMS)
 endif

@@ -1,13 +1,13 @@
 set clock_period 3000
-set input_delay_max [expr {$clock_period * 0.3}]
+set input_delay_max [expr {$clock_period * $::env(PORT_DELAY_SHARE)}]
 set input_delay_min 0
-set output_delay_max [expr {$clock_period * 0.3}]
+set output_delay_max [expr {$clock_period * $::env(PORT_DELAY_SHARE)}]
 set output_delay_min 0
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# A layout refers the minimum port delays to its own clock tree once the tree is built, in the
-# step after clock tree synthesis. Until then the ideal edge serves, and no hold is repaired.
+# A layout refers the port delays to its own clock tree once the tree is built, in the step
+# after clock tree synthesis. Until then the ideal edge serves, and no hold is repaired.
 
 # PORT DELAYS
 set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]

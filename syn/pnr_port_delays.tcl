@@ -1,8 +1,10 @@
-# PORT HOLD REFERENCE
+# PORT DELAYS ON THE TREE
 # Every unit sits behind one balanced clock tree, so the neighbouring flops that drive the inputs
 # and capture the outputs are clocked with the unit's own flops, not on the ideal edge. Once the
-# tree is built, the minimum input delay is referred to the unit's earliest clock pin and the
-# minimum output delay to its latest, so that the skew inside the unit is counted against hold.
+# tree is built, the port delays are referred to the unit's earliest clock pin at the inputs and
+# to its latest at the outputs. The maximum delays grow by the skew between the two, so that
+# setup is judged against the latest launch and the earliest capture, and hold against the
+# earliest launch and the latest capture.
 proc asd_refer_port_delays {} {
   set early ""
   set late ""
@@ -25,11 +27,15 @@ proc asd_refer_port_delays {} {
     error "no clocked register pin to refer the port delays to"
   }
 
+  set skew [expr {$late_arrival - $early_arrival}]
+  set delay_max [expr {[get_property [get_clocks clk] period] * $::env(PORT_DELAY_SHARE) + $skew}]
   set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
-  unset_input_delay -min -clock clk $inputs
-  unset_output_delay -min -clock clk [all_outputs]
+  unset_input_delay -clock clk $inputs
+  unset_output_delay -clock clk [all_outputs]
   set_input_delay -min 0 -clock clk -reference_pin $early $inputs
+  set_input_delay -max $delay_max -clock clk -reference_pin $early $inputs
   set_output_delay -min 0 -clock clk -reference_pin $late [all_outputs]
-  puts [format "port hold reference: inputs %s %.1f ps, outputs %s %.1f ps" \
-    [get_full_name $early] $early_arrival [get_full_name $late] $late_arrival]
+  set_output_delay -max $delay_max -clock clk -reference_pin $late [all_outputs]
+  puts [format "port delays: inputs on %s at %.1f ps, outputs on %s at %.1f ps, maximum %.1f ps" \
+    [get_full_name $early] $early_arrival [get_full_name $late] $late_arrival $delay_max]
 }
