@@ -15,7 +15,6 @@ Missed targets
 - The channel fetch unit carries 0.5 beat per cycle only while each burst is outstanding for at most 256 cycles. With 256 cycles from the address handshake to the first beat, the largest latency of the testbench memory, eight 16-beat bursts carry 0.47 beat per cycle (printed by ``unit-chan-fetch``). That is below the QR's rate of one group per 8 cycles but above the 0.28 beat per cycle that a per-symbol reload of 819 groups needs.
 - ``asd_pe`` synthesizes to 169,819 cells and 4 RAM macros with +0.197 ns of setup slack (``make synth-unit UNIT=asd_pe``), above the 160,000 cells that the architecture allows one PE with the leaf set. The first version of the leaf set gave 191,576 cells and +0.232 ns (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``). Its arithmetic (``asd_pe_leafset``) was then redesigned from 73,999 to 54,034 cells, with +0.872 ns for the leaf set, the merge and the soft-output state together (``make syn-unit UNIT=asd_pe_leaf FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1``, 119,401 cells). What is left in the leaf set is mostly its pipeline registers (about 3,400 flops), the two products R_00 b and the two squares b^2, the multiples of c and eleven 54-bit sums. Further cuts need a binary search for the best point and one subtraction per flip point that gives both the choice and the cost. Without the leaf set the PE was 118,908 cells against the earlier budget of 80,000.
 
-- ``top_rob_parity_burst``: the stimulus no longer forms the burst that the test intends (the longest run of LLR words of one parity is 1 against 30), so the test stops before its simulation. Its easy REs at 35 dB now take 27 to 33 visits each, most of them completion paths, instead of one path of four, so with the test's allowance of 22 they leave nothing for the pool and the odd REs get no falling budgets. About 30 variants of the stimulus (allowances from 16 to 96, share shifts from 2 to 6, windows from 64 to 255, noisy REs from -20 to 0 dB, two and three layers) gave runs of 1 to 18 in the model. This test passed before the search changed, and the reorder-buffer parity burst is now driven by no test
 - ``top_pool_15db``: with the default budget registers at 15 dB every RE uses its whole allowance of 84 visits, so no RE leaves nodes for the surplus pool and no budget is raised from it, against the test's 500. The test stops at this check before its simulation, and ``top_default_15db`` compares words, cycles and counters at this operating point
 - ``top_pool_20db``: as ``top_pool_15db`` at 20 dB, where every RE also uses its whole allowance
 

@@ -467,11 +467,12 @@ tag.
      -
      - passes
    * - ``top_rob_parity_burst``
-     - P = 2.0, easy REs fill the budget pool and then alternate with hard
-       ones, so results of odd seq reach the egress on nearly every cycle
-       for at least 30 words
+     - P = 2.0, a one-layer symbol fills the budget pool and a four-layer
+       symbol of easy even and hard odd REs then draws on it, so the budgets
+       of the hard REs fall by about one node per RE and their words reach
+       the reorder buffer on consecutive cycles, at least 30 of them
      - 12
-     - fails, known issue (the stimulus forms no burst with the current search)
+     - passes
    * - ``top_late_burst``
      - late samples make an erasure at every rotation slot for 600 REs
      - 12
