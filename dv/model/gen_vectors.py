@@ -263,10 +263,153 @@ def search_case(rng, index):
     return search_start(rng, job)
 
 
-def generate_search(rng, count, out):
-    out.write("# written by dv/model/gen_vectors.py search: pe_start_t result_t cycles\n")
-    for index in range(count):
-        start = search_case(rng, index)
+# SEARCH CORNER CASES
+# Field values at the ends of their formats, exact ties and saturation, for
+# ``--case corner``. c0 is always formed from R_00 and beta_0 as the rotation
+# unit forms it, so the jobs stay legal.
+
+Y_MIN, Y_MAX = -(1 << 17), (1 << 17) - 1
+BIAS_MAX = (1 << 20) - 1
+CLIP_MAX = (1 << 26) - 1
+
+
+def pick(rng, ends, low, high):
+    """One of the given end values, or a random value in [low, high]."""
+    choice = int(rng.integers(0, len(ends) + 1))
+    return int(ends[choice]) if choice < len(ends) else int(rng.integers(low, high + 1))
+
+
+def corner_job(rng, layers=None):
+    job = PACKAGE["job_t"].zero()
+    job.update(seq=int(rng.integers(0, 65536)), tag=int(rng.integers(0, 4)), k=int(rng.integers(0, 4096)),
+               layers=layers or int(rng.integers(1, 5)), inv_noise=int(rng.integers(0, 65536)))
+    job["level_mods"] = random_mods(rng)
+    job["perm"] = [int(p) for p in rng.permutation(4)]
+    return job
+
+
+def legal_c0(job):
+    for level in range(job["layers"], 4):
+        job["bias"][level] = 0
+    job["c0"] = rotate.leaf_coefficient(job["r"], job["bias"])
+    return job
+
+
+def wide_job(rng):
+    job = corner_job(rng)
+    if rng.random() < 0.5:
+        job["level_mods"] = [3] * 4
+    ends = [Y_MIN, Y_MAX, Y_MIN + 1, -Y_MAX // 2]
+    for level in range(4):
+        job["y"][level] = {"i": pick(rng, ends, Y_MIN, Y_MAX), "q": pick(rng, ends, Y_MIN, Y_MAX)}
+        job["r"]["diag"][level] = pick(rng, [Y_MIN, Y_MAX, 0, 1, -1], Y_MIN, Y_MAX)
+    for index in range(6):
+        job["r"]["upper"][index] = {"i": pick(rng, ends, Y_MIN, Y_MAX), "q": pick(rng, ends, Y_MIN, Y_MAX)}
+    job["bias"] = [pick(rng, [0, BIAS_MAX, 1], 0, BIAS_MAX) for _ in range(4)]
+    job["clip"] = pick(rng, [0, 1, CLIP_MAX, CLIP_MAX - 1], 0, CLIP_MAX)
+    return legal_c0(job)
+
+
+def tie_job(rng):
+    # Samples on multiples of R_ii put u on slicer boundaries and leaf-set midpoints
+    job = corner_job(rng)
+    scale = int(rng.choice([1, 2, 3, 16, 256]))
+    for level in range(4):
+        diag = int(rng.integers(-3, 4)) * scale
+        job["r"]["diag"][level] = diag
+        job["y"][level] = {"i": diag * int(rng.integers(-16, 17)) + int(rng.choice([0, 0, 1, -1])),
+                           "q": diag * int(rng.integers(-16, 17)) + int(rng.choice([0, 0, 1, -1]))}
+    for index in range(6):
+        job["r"]["upper"][index] = {"i": int(rng.integers(-2, 3)) * scale, "q": int(rng.integers(-2, 3)) * scale}
+    job["bias"] = [int(rng.choice([0, 0, 1, 2, scale * scale // 256 + 1])) for _ in range(4)]
+    job["clip"] = int(rng.choice([0, 1, 2, 5, 100, 1 << 16]))
+    return legal_c0(job)
+
+
+def saturated_job(rng):
+    job = corner_job(rng)
+    for level in range(4):
+        job["r"]["diag"][level] = int(rng.choice([0, 1, -1, 2, int(rng.integers(-64, 64))]))
+        job["y"][level] = {"i": pick(rng, [Y_MIN, Y_MAX], Y_MIN, Y_MAX), "q": pick(rng, [Y_MIN, Y_MAX], Y_MIN, Y_MAX)}
+    for index in range(6):
+        job["r"]["upper"][index] = {"i": int(rng.integers(Y_MIN, Y_MAX + 1)), "q": int(rng.integers(Y_MIN, Y_MAX + 1))}
+    job["bias"] = [int(rng.choice([0, 0, int(rng.integers(0, 1 << 8))])) for _ in range(4)]
+    job["clip"] = pick(rng, [0, CLIP_MAX, 1 << 20], 0, CLIP_MAX)
+    return legal_c0(job)
+
+
+def negative_job(rng):
+    # A large bias with small residuals drives every metric far below zero
+    job = corner_job(rng)
+    for level in range(4):
+        job["r"]["diag"][level] = int(rng.integers(1, 1 << 14)) * int(rng.choice([1, -1]))
+        job["y"][level] = {"i": int(rng.integers(-1 << 16, 1 << 16)), "q": int(rng.integers(-1 << 16, 1 << 16))}
+    for index in range(6):
+        job["r"]["upper"][index] = {"i": int(rng.integers(-1 << 14, 1 << 14)), "q": int(rng.integers(-1 << 14, 1 << 14))}
+    job["bias"] = [pick(rng, [BIAS_MAX, BIAS_MAX - 1, 1 << 19], 1 << 16, BIAS_MAX) for _ in range(4)]
+    job["clip"] = pick(rng, [CLIP_MAX, 1 << 25], 0, CLIP_MAX)
+    return legal_c0(job)
+
+
+def widest_b0_job(rng):
+    # Levels 1 to 3 slice to corner points of 256-QAM, and full-scale R_0j add up in b_0
+    job = corner_job(rng, 4)
+    job["level_mods"] = [int(rng.integers(0, 4)), 3, 3, 3]
+    sign_re, sign_im = rng.choice([Y_MIN, Y_MAX], 2)
+    for level in range(1, 4):
+        job["r"]["diag"][level] = int(rng.choice([1, 2, 64]))
+        job["y"][level] = {"i": int(sign_re), "q": int(sign_im)}
+    for column in range(1, 4):
+        for row in range(column):
+            entry = {"i": int(rng.choice([Y_MIN, Y_MAX])), "q": int(rng.choice([Y_MIN, Y_MAX]))}
+            job["r"]["upper"][column * (column - 1) // 2 + row] = entry if row == 0 else {"i": 0, "q": 0}
+    job["y"][0] = {"i": int(rng.choice([Y_MIN, Y_MAX])), "q": int(rng.choice([Y_MIN, Y_MAX]))}
+    job["r"]["diag"][0] = int(rng.choice([Y_MIN, Y_MAX, 1, -1, 0]))
+    job["bias"] = [int(rng.choice([0, BIAS_MAX])) for _ in range(4)]
+    job["clip"] = pick(rng, [0, CLIP_MAX], 0, CLIP_MAX)
+    return legal_c0(job)
+
+
+CORNER_JOBS = [wide_job, tie_job, saturated_job, negative_job, widest_b0_job]
+
+
+def corner_case(rng, index):
+    job = CORNER_JOBS[index % len(CORNER_JOBS)](rng)
+    mode = int(rng.random() < 0.4)
+    kbest = int(rng.integers(1, 9))
+    need = max(1, job["layers"] - 1) * (kbest if mode else 1)
+    budget = int(rng.choice([1, 2, 3, need, need + 1, 16, 84, 256, int(rng.integers(1, 257))]))
+    return {"job": job, "budget": max(1, min(256, budget)), "search_mode": mode, "kbest_k": kbest}
+
+
+def sweep_starts(rng, count):
+    """Every budget from 1 to one past the unlimited node count, job after job."""
+    written = 0
+    while written < count:
+        if rng.random() < 0.5:
+            job, _ = realistic_job(rng, int(rng.integers(2, 5)), 8, snr=float(rng.choice([5.0, 10.0, 15.0, 25.0])),
+                                   search_clip=int(rng.choice([0x10, 0xff])))
+        else:
+            job = CORNER_JOBS[int(rng.integers(0, len(CORNER_JOBS)))](rng)
+        start = {"job": job, "budget": 256, "search_mode": int(rng.random() < 0.5),
+                 "kbest_k": int(rng.integers(1, 9))}
+        nodes = search.Search(start).run().nodes
+        for budget in range(1, min(256, nodes + 1) + 1):
+            if written == count:
+                return
+            yield dict(start, budget=budget)
+            written += 1
+
+
+def generate_search(rng, count, out, case="random"):
+    out.write(f"# written by dv/model/gen_vectors.py search --case {case}: pe_start_t result_t cycles\n")
+    if case == "sweep":
+        starts = sweep_starts(rng, count)
+    elif case == "corner":
+        starts = (corner_case(rng, index) for index in range(count))
+    else:
+        starts = (search_case(rng, index) for index in range(count))
+    for start in starts:
         result, cycles, _ = search.run_search(start)
         out.write(f"{hex_of('pe_start_t', start)} {hex_of('result_t', result)} {cycles}\n")
 
@@ -307,16 +450,18 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=100)
     parser.add_argument("--case", default="random",
-                        choices=["random", "easy_hard", "tight", "flush", "abort", "nocarry", "need"])
+                        choices=["random", "easy_hard", "tight", "flush", "abort", "nocarry", "need", "corner",
+                                 "sweep"])
     parser.add_argument("--out")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     out = open(args.out, "w") if args.out else sys.stdout
-    generators = {"qr": generate_qr, "rotate": generate_rotate, "search": generate_search,
-                  "llr": generate_llr}
+    generators = {"qr": generate_qr, "rotate": generate_rotate, "llr": generate_llr}
     if args.kind == "dispatch":
         import schedule
         schedule.generate_dispatch(rng, args.case, out)
+    elif args.kind == "search":
+        generate_search(rng, args.count, out, args.case)
     else:
         generators[args.kind](rng, args.count, out)
     if args.out:

@@ -48,6 +48,7 @@ module tb_pe;
   int errors;
   int seed;
   int cut_rate;  // cuts per thousand completion visits, 0 for none
+  int end_cut_rate;  // cuts per thousand cycles at the end of a job, 0 for none
 
   initial begin
     string path;
@@ -70,6 +71,9 @@ module tb_pe;
     end
     if (!$value$plusargs("cuts=%d", cut_rate)) begin
       cut_rate = 0;
+    end
+    if (!$value$plusargs("endcuts=%d", end_cut_rate)) begin
+      end_cut_rate = 0;
     end
     file = $fopen(path, "r");
     if (file == 0) begin
@@ -150,6 +154,12 @@ module tb_pe;
   int cuts_leafset_abort;
   int cuts_path_flush;
   int cuts_path_abort;
+  int cuts_drain;
+  int cuts_finished;
+  int cuts_register;
+  int cuts_start_dropped;
+  int cuts_start_kept;
+  int cycles_all_busy;
   int path_visits;
   int path_descents;
   int restarts_after_leafset;
@@ -217,6 +227,23 @@ module tb_pe;
           end
         end
       end
+      // With +endcuts, a flush or an abort is pulsed in the last 12 cycles
+      // of a job, while its finished context waits for the register, or
+      // while its result sits in the register.
+      if (end_cut_rate > 0) begin
+        for (int c = 0; c < CTX_PER_PE; c++) begin
+          if (!tim_abort && !tim_flush_valid && model_busy[c] &&
+              tim_now + 12 >= model_finished_at[c] && ($urandom % 1000 < end_cut_rate)) begin
+            cut_job(job_start[model_job[c]].job.tag, job_start[model_job[c]].job.k);
+            if (tim_now >= model_finished_at[c]) cuts_finished++;
+            else cuts_drain++;
+          end
+        end
+        if (!tim_abort && !tim_flush_valid && model_valid && ($urandom % 1000 < end_cut_rate)) begin
+          cut_job(job_start[model_result_job].job.tag, job_start[model_result_job].job.k);
+          cuts_register++;
+        end
+      end
       if (next_job < num_jobs && ctx_free[tim_now[1:0]] && ($urandom % 8 != 0)) begin
         start_valid = 1'b1;
         start_ctx = tim_now[1:0];
@@ -224,6 +251,16 @@ module tb_pe;
       end
     end
   end
+
+  task automatic cut_job(sym_tag_t tag, logic [K_W-1:0] k);
+    if ($urandom % 4 == 0) begin
+      tim_abort = 1'b1;
+    end else begin
+      tim_flush_valid = 1'b1;
+      tim_flush_tag = tag;
+      tim_flush_k = k;
+    end
+  endtask
 
   // RESULT REGISTER MODEL
   // A context is finished from its start plus the expected cycle count. On
@@ -243,6 +280,12 @@ module tb_pe;
     cuts_leafset_abort = 0;
     cuts_path_flush = 0;
     cuts_path_abort = 0;
+    cuts_drain = 0;
+    cuts_finished = 0;
+    cuts_register = 0;
+    cuts_start_dropped = 0;
+    cuts_start_kept = 0;
+    cycles_all_busy = 0;
     checks = 0;
     errors = 0;
     done_jobs = 0;
@@ -296,6 +339,9 @@ module tb_pe;
         end
       end
 
+      if (model_busy[0] && model_busy[1] && model_busy[2] && model_busy[3]) begin
+        cycles_all_busy++;
+      end
       if (u_pe.s4_live && u_pe.s4_path_q) begin
         path_visits++;
       end
@@ -334,9 +380,13 @@ module tb_pe;
               job_start[next_job].job.tag,
               job_start[next_job].job.k
           )) begin
+        cuts_start_dropped++;
         done_jobs++;
         next_job <= next_job + 1;
       end else if (start_valid) begin
+        if (tim_abort || tim_flush_valid) begin
+          cuts_start_kept++;
+        end
         if (handover_age[start_ctx] <= 16) begin
           restarts_after_leafset++;
         end
@@ -398,6 +448,18 @@ module tb_pe;
           cuts_path_abort == 0) begin
         errors++;
         $error("a kind of cut never happened");
+      end
+    end
+    if (end_cut_rate > 0) begin
+      $display("end cuts: %0d draining, %0d finished, %0d in the register", cuts_drain,
+               cuts_finished, cuts_register);
+      $display("starts on a cut cycle: %0d dropped, %0d kept, cycles with every context busy %0d",
+               cuts_start_dropped, cuts_start_kept, cycles_all_busy);
+      checks++;
+      if (cuts_drain == 0 || cuts_finished == 0 || cuts_register == 0 || cuts_start_dropped == 0 ||
+          cuts_start_kept == 0 || cycles_all_busy == 0) begin
+        errors++;
+        $error("a kind of end cut never happened");
       end
     end
     if (errors == 0 && checks > 0) begin
