@@ -781,3 +781,73 @@ the faults found.
      - minor
      - The harness and the property text use the new need.
      - ``make formal``
+
+Before release 1.0 the reworked PE was reviewed once more by trying to
+break it with directed unit cases. The vectors come from the model through
+``gen_vectors.py search`` (``--case corner`` and ``--case sweep``), and the
+testbench of ``unit-pe`` compares every result word, ``ctx_free`` and
+``result_valid`` on every cycle, so a result on a cycle other than d + 4N +
+12 or for another job fails. Rows 66 to 70 are the cases that were tried.
+All of them hold, and the RTL was not changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 66
+     - Values at the ends of their formats, which the random vectors leave
+       far inside: b_0 up to 11,927,552 (25-bit field), R_00 b_0 up to
+       1.56e12, F up to 1.93e14, c from -2^28 to 2^34, leaf metrics down to
+       -1.59e9 with beta = 2^20 - 1, clips of 0 and 2^26 - 1, and PED,
+       increment and leaf metric saturated at PED_MAX with the radius at
+       and below PED_MAX. The random vectors of ``unit-pe``,
+       ``unit-pe-cuts`` and ``unit-pe-kbest`` reach b_0 of 3.9 million and
+       metrics of -1.9 million at most.
+     - none
+     - Holds. 4,000 jobs match the model.
+     - ``unit-pe-corner``
+   * - 67
+     - Exact ties: samples on slicer boundaries, u = c h at the leaf-set
+       midpoints, equal second-point distances of the two axes, omega and
+       sigma equal to the radius (8,480 and 8,669 visits against 4 and 2 in
+       the random vectors), lambda* equal to lambda_ML or to the radius, and
+       phi equal to the radius.
+     - none
+     - Holds.
+     - ``unit-pe-corner``
+   * - 68
+     - The budget ends on every possible visit. 31 jobs, depth-first and
+       K-best with K from 1 to 8 at 2 to 4 layers, each run with every
+       budget from 1 to one past its unlimited node count, so that 463 runs
+       end on a completion visit and others on the first descent and at
+       the K-best reserve.
+     - none
+     - Holds. Result and finish cycle match for all 4,000 runs.
+     - ``unit-pe-sweep``
+   * - 69
+     - A flush or an abort in the last 12 cycles of a job (the last leaf
+       set in any stage of the side pipeline, the context waiting or
+       finished), on a finished context that waits for the PE register, on
+       a result in the register, and on a cycle with a start, both with the
+       start's job matched and not. Every context is busy on about half of
+       the cycles.
+     - none
+     - Holds. The testbench takes ``+endcuts``, and the test fails when a
+       kind of cut never happens.
+     - ``unit-pe-endcuts``
+   * - 70
+     - Whether the PE checker fails when its property is broken. In a copy
+       of the RTL the merge replaced x_ML on an equal best metric, and
+       ``a_hard_decision`` fired on the corner vectors before any result
+       was compared. In a second copy a context went from waiting straight
+       to finished, one phase early, and ``a_leafset_before_result`` fired
+       on the first job.
+     - none
+     - Holds. The copies were built and run by hand and are not in the
+       mutant table.
+     - none
