@@ -807,7 +807,7 @@ All of them hold, and the RTL was not changed.
        increment and leaf metric saturated at PED_MAX with the radius at
        and below PED_MAX. The random vectors of ``unit-pe``,
        ``unit-pe-cuts`` and ``unit-pe-kbest`` reach b_0 of 3.9 million and
-       metrics of -1.9 million at most.
+       metrics of -2.5 million at most.
      - none
      - Holds. 4,000 jobs match the model.
      - ``unit-pe-corner``
@@ -834,8 +834,8 @@ All of them hold, and the RTL was not changed.
        set in any stage of the side pipeline, the context waiting or
        finished), on a finished context that waits for the PE register, on
        a result in the register, and on a cycle with a start, both with the
-       start's job matched and not. Every context is busy on about half of
-       the cycles.
+       start's job matched and not. Every context is busy on 9,829 cycles
+       of the run.
      - none
      - Holds. The testbench takes ``+endcuts``, and the test fails when a
        kind of cut never happens.
