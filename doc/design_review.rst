@@ -838,8 +838,11 @@ All of them hold, and the RTL was not changed.
        of the run.
      - none
      - Holds. The testbench takes ``+endcuts``, and the test fails when a
-       kind of cut never happens.
-     - ``unit-pe-endcuts``
+       kind of cut never happens. With ``+cutsweep`` every second job of
+       the budget sweeps is cut on a random cycle of its run (431 in the
+       search, 136 in the drain), and the test fails unless each of the 13
+       cycles before the finish was cut at least once.
+     - ``unit-pe-endcuts``, ``unit-pe-cutsweep``
    * - 70
      - Whether the PE checker fails when its property is broken. In a copy
        of the RTL the merge replaced x_ML on an equal best metric, and

@@ -49,6 +49,7 @@ module tb_pe;
   int seed;
   int cut_rate;  // cuts per thousand completion visits, 0 for none
   int end_cut_rate;  // cuts per thousand cycles at the end of a job, 0 for none
+  int sweep_period;  // every n-th job is cut on a random cycle of its run, 0 for none
 
   initial begin
     string path;
@@ -74,6 +75,9 @@ module tb_pe;
     end
     if (!$value$plusargs("endcuts=%d", end_cut_rate)) begin
       end_cut_rate = 0;
+    end
+    if (!$value$plusargs("cutsweep=%d", sweep_period)) begin
+      sweep_period = 0;
     end
     file = $fopen(path, "r");
     if (file == 0) begin
@@ -160,6 +164,12 @@ module tb_pe;
   int cuts_start_dropped;
   int cuts_start_kept;
   int cycles_all_busy;
+  logic sweep_armed[CTX_PER_PE];
+  cycle_t sweep_at[CTX_PER_PE];
+  int sweep_job[CTX_PER_PE];
+  int sweep_search_hits;
+  int sweep_end_count;
+  logic [12:0] sweep_end_hits;  // bit i: a cut i cycles before the job's finish
   int path_visits;
   int path_descents;
   int restarts_after_leafset;
@@ -244,6 +254,27 @@ module tb_pe;
           cuts_register++;
         end
       end
+      // With +cutsweep, every n-th job is cut on a random cycle from its start
+      // to one past its finish, half of them within the drain, and the run
+      // must cut every cycle of the drain.
+      if (sweep_period > 0) begin
+        for (int c = 0; c < CTX_PER_PE; c++) begin
+          int remaining;
+          if (sweep_armed[c] && tim_now >= sweep_at[c] && !tim_abort && !tim_flush_valid) begin
+            sweep_armed[c] = 1'b0;
+            cut_job(job_start[sweep_job[c]].job.tag, job_start[sweep_job[c]].job.k);
+            remaining = int'(model_finished_at[c] - tim_now);
+            if (model_busy[c] && model_job[c] == sweep_job[c] && remaining >= 0) begin
+              if (remaining <= 12) begin
+                sweep_end_hits[remaining] = 1'b1;
+                sweep_end_count++;
+              end else begin
+                sweep_search_hits++;
+              end
+            end
+          end
+        end
+      end
       if (next_job < num_jobs && ctx_free[tim_now[1:0]] && ($urandom % 8 != 0)) begin
         start_valid = 1'b1;
         start_ctx = tim_now[1:0];
@@ -286,6 +317,12 @@ module tb_pe;
     cuts_start_dropped = 0;
     cuts_start_kept = 0;
     cycles_all_busy = 0;
+    sweep_search_hits = 0;
+    sweep_end_count = 0;
+    sweep_end_hits = '0;
+    for (int c = 0; c < CTX_PER_PE; c++) begin
+      sweep_armed[c] = 1'b0;
+    end
     checks = 0;
     errors = 0;
     done_jobs = 0;
@@ -393,6 +430,12 @@ module tb_pe;
         model_busy[start_ctx] = 1'b1;
         model_job[start_ctx] = next_job;
         model_finished_at[start_ctx] = tim_now + cycle_t'(job_cycles[next_job]);
+        if (sweep_period > 0 && next_job % sweep_period == 0) begin
+          sweep_armed[start_ctx] = 1'b1;
+          sweep_job[start_ctx] = next_job;
+          sweep_at[start_ctx] = tim_now + 1 + cycle_t'(($urandom % 2 == 0) ?
+              $urandom % (job_cycles[next_job] + 2) : job_cycles[next_job] - 13 + $urandom % 15);
+        end
         next_job <= next_job + 1;
       end
 
@@ -460,6 +503,15 @@ module tb_pe;
           cuts_start_kept == 0 || cycles_all_busy == 0) begin
         errors++;
         $error("a kind of end cut never happened");
+      end
+    end
+    if (sweep_period > 0) begin
+      $display("swept cuts: %0d in the search, %0d in the drain, cycles before the finish hit %b",
+               sweep_search_hits, sweep_end_count, sweep_end_hits);
+      checks++;
+      if (sweep_search_hits == 0 || sweep_end_hits != '1) begin
+        errors++;
+        $error("a swept cut missed the search or a cycle of the drain");
       end
     end
     if (errors == 0 && checks > 0) begin
