@@ -802,7 +802,7 @@ All of them hold, and the RTL was not changed.
    * - 66
      - Values at the ends of their formats, which the random vectors leave
        far inside: b_0 up to 11,927,552 (25-bit field), R_00 b_0 up to
-       1.56e12, F up to 1.93e14, c from -2^28 to 2^34, leaf metrics down to
+       1.56e12, F up to 1.93e14, c from about -2^28 to 2^34, leaf metrics down to
        -1.59e9 with beta = 2^20 - 1, clips of 0 and 2^26 - 1, and PED,
        increment and leaf metric saturated at PED_MAX with the radius at
        and below PED_MAX. The random vectors of ``unit-pe``,
@@ -824,8 +824,8 @@ All of them hold, and the RTL was not changed.
      - The budget ends on every possible visit. 31 jobs, depth-first and
        K-best with K from 1 to 8 at 2 to 4 layers, each run with every
        budget from 1 to one past its unlimited node count, so that 463 runs
-       end on a completion visit and others on the first descent and at
-       the K-best reserve.
+       end on a completion visit and the others on every other kind of
+       visit from the first descent on.
      - none
      - Holds. Result and finish cycle match for all 4,000 runs.
      - ``unit-pe-sweep``
