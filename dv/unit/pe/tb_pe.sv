@@ -48,6 +48,8 @@ module tb_pe;
   int errors;
   int seed;
   int cut_rate;  // cuts per thousand completion visits, 0 for none
+  int end_cut_rate;  // cuts per thousand cycles at the end of a job, 0 for none
+  int sweep_period;  // every n-th job is cut on a random cycle of its run, 0 for none
 
   initial begin
     string path;
@@ -70,6 +72,12 @@ module tb_pe;
     end
     if (!$value$plusargs("cuts=%d", cut_rate)) begin
       cut_rate = 0;
+    end
+    if (!$value$plusargs("endcuts=%d", end_cut_rate)) begin
+      end_cut_rate = 0;
+    end
+    if (!$value$plusargs("cutsweep=%d", sweep_period)) begin
+      sweep_period = 0;
     end
     file = $fopen(path, "r");
     if (file == 0) begin
@@ -150,6 +158,18 @@ module tb_pe;
   int cuts_leafset_abort;
   int cuts_path_flush;
   int cuts_path_abort;
+  int cuts_drain;
+  int cuts_finished;
+  int cuts_register;
+  int cuts_start_dropped;
+  int cuts_start_kept;
+  int cycles_all_busy;
+  logic sweep_armed[CTX_PER_PE];
+  cycle_t sweep_at[CTX_PER_PE];
+  int sweep_job[CTX_PER_PE];
+  int sweep_search_hits;
+  int sweep_end_count;
+  logic [12:0] sweep_end_hits;  // bit i: a cut i cycles before the job's finish
   int path_visits;
   int path_descents;
   int restarts_after_leafset;
@@ -217,6 +237,44 @@ module tb_pe;
           end
         end
       end
+      // With +endcuts, a flush or an abort is pulsed in the last 12 cycles
+      // of a job, while its finished context waits for the register, or
+      // while its result sits in the register.
+      if (end_cut_rate > 0) begin
+        for (int c = 0; c < CTX_PER_PE; c++) begin
+          if (!tim_abort && !tim_flush_valid && model_busy[c] &&
+              tim_now + 12 >= model_finished_at[c] && ($urandom % 1000 < end_cut_rate)) begin
+            cut_job(job_start[model_job[c]].job.tag, job_start[model_job[c]].job.k);
+            if (tim_now >= model_finished_at[c]) cuts_finished++;
+            else cuts_drain++;
+          end
+        end
+        if (!tim_abort && !tim_flush_valid && model_valid && ($urandom % 1000 < end_cut_rate)) begin
+          cut_job(job_start[model_result_job].job.tag, job_start[model_result_job].job.k);
+          cuts_register++;
+        end
+      end
+      // With +cutsweep, every n-th job is cut on a random cycle from its start
+      // to one past its finish, half of them within the drain, and the run
+      // must cut every cycle of the drain.
+      if (sweep_period > 0) begin
+        for (int c = 0; c < CTX_PER_PE; c++) begin
+          int remaining;
+          if (sweep_armed[c] && tim_now >= sweep_at[c] && !tim_abort && !tim_flush_valid) begin
+            sweep_armed[c] = 1'b0;
+            cut_job(job_start[sweep_job[c]].job.tag, job_start[sweep_job[c]].job.k);
+            remaining = int'(model_finished_at[c] - tim_now);
+            if (model_busy[c] && model_job[c] == sweep_job[c] && remaining >= 0) begin
+              if (remaining <= 12) begin
+                sweep_end_hits[remaining] = 1'b1;
+                sweep_end_count++;
+              end else begin
+                sweep_search_hits++;
+              end
+            end
+          end
+        end
+      end
       if (next_job < num_jobs && ctx_free[tim_now[1:0]] && ($urandom % 8 != 0)) begin
         start_valid = 1'b1;
         start_ctx = tim_now[1:0];
@@ -224,6 +282,16 @@ module tb_pe;
       end
     end
   end
+
+  task automatic cut_job(sym_tag_t tag, logic [K_W-1:0] k);
+    if ($urandom % 4 == 0) begin
+      tim_abort = 1'b1;
+    end else begin
+      tim_flush_valid = 1'b1;
+      tim_flush_tag = tag;
+      tim_flush_k = k;
+    end
+  endtask
 
   // RESULT REGISTER MODEL
   // A context is finished from its start plus the expected cycle count. On
@@ -243,6 +311,18 @@ module tb_pe;
     cuts_leafset_abort = 0;
     cuts_path_flush = 0;
     cuts_path_abort = 0;
+    cuts_drain = 0;
+    cuts_finished = 0;
+    cuts_register = 0;
+    cuts_start_dropped = 0;
+    cuts_start_kept = 0;
+    cycles_all_busy = 0;
+    sweep_search_hits = 0;
+    sweep_end_count = 0;
+    sweep_end_hits = '0;
+    for (int c = 0; c < CTX_PER_PE; c++) begin
+      sweep_armed[c] = 1'b0;
+    end
     checks = 0;
     errors = 0;
     done_jobs = 0;
@@ -296,6 +376,9 @@ module tb_pe;
         end
       end
 
+      if (model_busy[0] && model_busy[1] && model_busy[2] && model_busy[3]) begin
+        cycles_all_busy++;
+      end
       if (u_pe.s4_live && u_pe.s4_path_q) begin
         path_visits++;
       end
@@ -334,15 +417,25 @@ module tb_pe;
               job_start[next_job].job.tag,
               job_start[next_job].job.k
           )) begin
+        cuts_start_dropped++;
         done_jobs++;
         next_job <= next_job + 1;
       end else if (start_valid) begin
+        if (tim_abort || tim_flush_valid) begin
+          cuts_start_kept++;
+        end
         if (handover_age[start_ctx] <= 16) begin
           restarts_after_leafset++;
         end
         model_busy[start_ctx] = 1'b1;
         model_job[start_ctx] = next_job;
         model_finished_at[start_ctx] = tim_now + cycle_t'(job_cycles[next_job]);
+        if (sweep_period > 0 && next_job % sweep_period == 0) begin
+          sweep_armed[start_ctx] = 1'b1;
+          sweep_job[start_ctx] = next_job;
+          sweep_at[start_ctx] = tim_now + 1 + cycle_t'(($urandom % 2 == 0) ?
+              $urandom % (job_cycles[next_job] + 2) : job_cycles[next_job] - 13 + $urandom % 15);
+        end
         next_job <= next_job + 1;
       end
 
@@ -398,6 +491,27 @@ module tb_pe;
           cuts_path_abort == 0) begin
         errors++;
         $error("a kind of cut never happened");
+      end
+    end
+    if (end_cut_rate > 0) begin
+      $display("end cuts: %0d draining, %0d finished, %0d in the register", cuts_drain,
+               cuts_finished, cuts_register);
+      $display("starts on a cut cycle: %0d dropped, %0d kept, cycles with every context busy %0d",
+               cuts_start_dropped, cuts_start_kept, cycles_all_busy);
+      checks++;
+      if (cuts_drain == 0 || cuts_finished == 0 || cuts_register == 0 || cuts_start_dropped == 0 ||
+          cuts_start_kept == 0 || cycles_all_busy == 0) begin
+        errors++;
+        $error("a kind of end cut never happened");
+      end
+    end
+    if (sweep_period > 0) begin
+      $display("swept cuts: %0d in the search, %0d in the drain, cycles before the finish hit %b",
+               sweep_search_hits, sweep_end_count, sweep_end_hits);
+      checks++;
+      if (sweep_search_hits == 0 || sweep_end_hits != '1) begin
+        errors++;
+        $error("a swept cut missed the search or a cycle of the drain");
       end
     end
     if (errors == 0 && checks > 0) begin
