@@ -5,6 +5,7 @@ import concurrent.futures
 import json
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -21,6 +22,8 @@ COVERAGE_FLAGS = "--coverage-line --coverage-user -Wno-SYNCASYNCNET"
 KNOWN_LINE = re.compile(r"^\s*-\s+``([^`]+)``\s*:\s*(.+)$")
 TOP_COMMAND = re.compile(r"^python3 dv/tb/run_top\.py (\S+)$")
 TOP_DEFINITIONS = ROOT / "dv" / "tests" / "top"
+TRACEBACK = "Traceback (most recent call last)"
+RUNNING = set()
 
 
 def read_tests(path):
@@ -88,14 +91,28 @@ def run_one(name, command, timeout, coverage):
     with open(log_path, "w") as log:
         log.write(f"$ {command}\n")
         log.flush()
+        # Each test runs in its own process group, so a time-out stops the simulator and the
+        # model below the shell too instead of leaving them running.
+        process = subprocess.Popen(command, shell=True, cwd=ROOT, stdout=log,
+                                   stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                   env=environment, start_new_session=True)
+        RUNNING.add(process.pid)
         try:
-            process = subprocess.run(command, shell=True, cwd=ROOT, stdout=log,
-                                     stderr=subprocess.STDOUT, timeout=timeout,
-                                     stdin=subprocess.DEVNULL, env=environment)
-            status = "ok" if process.returncode == 0 else f"exit {process.returncode}"
+            returncode = process.wait(timeout=timeout)
+            status = "ok" if returncode == 0 else f"exit {returncode}"
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             status = f"time-out after {timeout} s"
+        finally:
+            RUNNING.discard(process.pid)
     return name, status, time.monotonic() - start, log_path
+
+
+# A Python script that dies on an exception also exits with status 1, so a log with a traceback
+# is never a known failure.
+def crashed(path):
+    return TRACEBACK in path.read_text(errors="replace")
 
 
 def tail(path, lines=15):
@@ -128,24 +145,36 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_one, name, command, args.timeout, coverage)
                    for name, command in schedule(tests)]
-        for future in concurrent.futures.as_completed(futures):
-            name, status, seconds, log_path = future.result()
-            if status == "ok":
-                passed += 1
-                print(f"PASS  {name} ({seconds:.0f} s)")
-                if name in known:
-                    print(f"      NOTE: {name} is listed as a known failure but passed; "
-                          "remove it from doc/known_issues.rst")
-            elif name in known and status == "exit 1":
-                known_failed += 1
-                print(f"KNOWN {name} ({status}): {known[name]}")
-            else:
-                failed += 1
-                print(f"FAIL  {name} ({status}), log {log_path.relative_to(ROOT)}")
-                if name in known:
-                    print("      NOTE: a known failure counts only with exit status 1 (a missed check)")
-                print(tail(log_path))
-            sys.stdout.flush()
+        try:
+            for future in concurrent.futures.as_completed(futures):
+                name, status, seconds, log_path = future.result()
+                if status == "ok":
+                    passed += 1
+                    print(f"PASS  {name} ({seconds:.0f} s)")
+                    if name in known:
+                        print(f"      NOTE: {name} is listed as a known failure but passed; "
+                              "remove it from doc/known_issues.rst")
+                elif name in known and status == "exit 1" and not crashed(log_path):
+                    known_failed += 1
+                    print(f"KNOWN {name} ({status}): {known[name]}")
+                else:
+                    failed += 1
+                    print(f"FAIL  {name} ({status}), log {log_path.relative_to(ROOT)}")
+                    if name in known:
+                        print("      NOTE: a known failure counts only with exit status 1 (a missed "
+                              "check) and no Python traceback in its log")
+                    print(tail(log_path))
+                sys.stdout.flush()
+        except KeyboardInterrupt:
+            # The tests have process groups of their own, which the terminal's interrupt misses.
+            for future in futures:
+                future.cancel()
+            for pid in list(RUNNING):
+                try:
+                    os.killpg(pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
+            raise
 
     summary = f"{passed} passed, {failed} failed"
     if known_failed:
