@@ -3,6 +3,7 @@
 import json
 import subprocess
 import sys
+import traceback
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -78,6 +79,9 @@ def main():
     if status != 0 and not failed:
         print(f"accuracy: model accuracy script exit {status} with every figure met FAIL")
         return NOT_MEASURED
+    if status not in (0, MISSED):
+        print(f"accuracy: model accuracy script exit {status} FAIL")
+        return NOT_MEASURED
     print(f"accuracy: {len(FIGURES) - failed} of {len(FIGURES)} figures met")
     if missing_figures:
         return NOT_MEASURED
@@ -85,4 +89,8 @@ def main():
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    try:
+        sys.exit(main())
+    except Exception:
+        traceback.print_exc()
+        sys.exit(NOT_MEASURED)
