@@ -7,6 +7,7 @@ import os
 import re
 import subprocess
 import sys
+import traceback
 from pathlib import Path
 
 from asd_case import CASE_FILES, check_case
@@ -36,9 +37,21 @@ PASSED = re.compile(r"^TEST PASSED \((\d+) checks\)$")
 ERROR_LINE = re.compile(r"%Error|%Fatal|%Warning|Assertion failed")
 
 
+# Exit status 1 is a missed check of the test's intent or of the simulation, which the test
+# runner may take for a known failure. Everything else that stops a run, such as a model or
+# build failure, a simulator crash or a time-out, exits with 2.
+MISSED = 1
+NOT_RUN = 2
+
+
 def fail(test, reason):
     print(f"{test}: {reason} FAIL")
-    sys.exit(1)
+    sys.exit(NOT_RUN)
+
+
+def missed(test, reason):
+    print(f"{test}: {reason} FAIL")
+    sys.exit(MISSED)
 
 
 def run_logged(command, log_path, timeout):
@@ -69,9 +82,9 @@ def check_intent(test, definition, case):
     for name, value in definition.get("counters", {}).items():
         offset = COUNTER_OFFSETS[name]
         if offset not in last_read or last_read[offset][1] != 0xFFFFFFFF:
-            fail(test, f"the case never reads counter {name} in full")
+            missed(test, f"the case never reads counter {name} in full")
         if last_read[offset][0] != value:
-            fail(test, f"the model expects {name} = {last_read[offset][0]}, the test intends {value}")
+            missed(test, f"the model expects {name} = {last_read[offset][0]}, the test intends {value}")
 
     # Directed events must show up in the stimulus, so that a case writer that skips one
     # cannot turn the test into a plain run.
@@ -81,36 +94,40 @@ def check_intent(test, definition, case):
     for event in definition.get("events", []):
         if event["action"] == "reset" and not any(
                 fields[2] == "0" and int(fields[1]) > 0 for fields in resets):
-            fail(test, "the case holds no reset after the first release")
+            missed(test, "the case holds no reset after the first release")
         if event["action"] == "abort" and not aborts:
-            fail(test, "the case holds no write of CTRL.ABORT")
+            missed(test, "the case holds no write of CTRL.ABORT")
     release = None
     directed = [int(fields[1]) for fields in resets if fields[2] == "0" and int(fields[1]) > 0]
     if directed:
         release = min((int(fields[1]) for fields in resets if fields[2] == "1" and int(fields[1]) > directed[0]),
                       default=None)
     summary_path = case / "model_summary.json"
+    needs_summary = any(key in definition for key in ("parity_burst", "model_counts", "arrival_offsets")) \
+        or any(event["action"] == "reset" and event.get("during") for event in definition.get("events", []))
+    if needs_summary and not summary_path.exists():
+        fail(test, f"the model wrote no {summary_path.name}")
     summary = json.loads(summary_path.read_text()) if summary_path.exists() else {}
     state = summary.get("reset_state", {})
     offsets = set(summary.get("arrival_offsets", {}).values())
     burst = summary.get("parity_burst", 0)
     if burst < definition.get("parity_burst", 0):
-        fail(test, f"the longest run of LLR words of one parity is {burst}, "
+        missed(test, f"the longest run of LLR words of one parity is {burst}, "
              f"the test intends {definition['parity_burst']}")
     counts = summary.get("model_counts", {})
     for name, least in definition.get("model_counts", {}).items():
         if counts.get(name, 0) < least:
-            fail(test, f"the model counts {counts.get(name, 0)} of {name}, the test intends at least {least}")
+            missed(test, f"the model counts {counts.get(name, 0)} of {name}, the test intends at least {least}")
     for offset in definition.get("arrival_offsets", []):
         if offset not in offsets:
-            fail(test, f"no channel group reaches the store {offset} cycles after its first rotation read")
+            missed(test, f"no channel group reaches the store {offset} cycles after its first rotation read")
     for event in definition.get("events", []):
         if event["action"] == "reset":
             check_reset_state(test, event.get("during", []), state)
         if event["action"] == "access_after_reset":
             check_access_after_reset(test, case, release)
     if definition.get("sink_ready") and not list(records(case / "stimulus.txt", "ready")):
-        fail(test, "the case holds no ready records")
+        missed(test, "the case holds no ready records")
 
     # Samples placed on their ingest deadline R_k - X_ING, or one cycle after it, are checked
     # against the timeline of the interface specification.
@@ -138,30 +155,30 @@ def check_intent(test, definition, case):
         for key, late in (("on_deadline", 0), ("one_cycle_late", 1)):
             for k in samples.get(key, []):
                 if index >= len(strobes):
-                    fail(test, f"no strobe for symbol {index}")
+                    missed(test, f"no strobe for symbol {index}")
                 due = strobes[index] + lead + ((k * pacing) >> 16) - X_ING + late
                 user = symbol["symbol"] << 12 | k
                 if due not in offered.get(user, []):
-                    fail(test, f"RE {k} of symbol {index} is not offered on cycle {due}")
+                    missed(test, f"RE {k} of symbol {index} is not offered on cycle {due}")
         # A beat placed by the definition must be taken on the cycle it is offered
         for k, offset in samples.get("at", []):
             if index >= len(strobes):
-                fail(test, f"no strobe for symbol {index}")
+                missed(test, f"no strobe for symbol {index}")
             due = strobes[index] + offset
             user = symbol["symbol"] << 12 | k
             if due not in offered.get(user, []) or due not in taken.get(user, []):
-                fail(test, f"RE {k} of symbol {index} is not offered and taken on cycle {due}")
+                missed(test, f"RE {k} of symbol {index} is not offered and taken on cycle {due}")
         unique = [other["symbol"] for other in definition["symbols"]].count(symbol["symbol"]) == 1
         for k in samples.get("omit", []):
             if unique and offered.get(symbol["symbol"] << 12 | k):
-                fail(test, f"RE {k} of symbol {index} is offered although it is omitted")
+                missed(test, f"RE {k} of symbol {index} is offered although it is omitted")
         if "late_run" in samples and unique:
             first, count = samples["late_run"]
             for k in range(first, first + count):
                 deadline = strobes[index] + lead + ((k * pacing) >> 16) - X_ING
                 cycles = offered.get(symbol["symbol"] << 12 | k, [])
                 if not cycles or not all(cycle > deadline for cycle in cycles):
-                    fail(test, f"RE {k} of symbol {index} is not offered after its ingest deadline")
+                    missed(test, f"RE {k} of symbol {index} is not offered after its ingest deadline")
 
     llr_check = definition.get("llr_check")
     if llr_check:
@@ -174,29 +191,29 @@ def check_intent(test, definition, case):
                 value = (data >> (8 * byte)) & 0xFF
                 value = value - 256 if value >= 128 else value
                 if abs(value) != llr_check["magnitude"]:
-                    fail(test, f"expected word {fields[1]} has LLR {value} in byte {byte}, "
+                    missed(test, f"expected word {fields[1]} has LLR {value} in byte {byte}, "
                          f"the test intends magnitude {llr_check['magnitude']}")
             words += 1
         if words == 0:
-            fail(test, "no LLR word to check against the hand-computed magnitude")
+            missed(test, "no LLR word to check against the hand-computed magnitude")
 
 
 # What the model saw in the block when the directed reset fell
 def check_reset_state(test, during, state):
     if "fetch" in during and not state.get("fetching"):
-        fail(test, "the reset does not fall while a channel load is being fetched")
+        missed(test, "the reset does not fall while a channel load is being fetched")
     if "search" in during and state.get("searches", 0) < SEARCHES_IN_FLIGHT:
-        fail(test, f"{state.get('searches', 0)} searches run when the reset falls, "
+        missed(test, f"{state.get('searches', 0)} searches run when the reset falls, "
              f"the test intends at least {SEARCHES_IN_FLIGHT}")
     if "egress_full" in during and state.get("fifo", 0) != FIFO_DEPTH:
-        fail(test, f"the egress FIFO holds {state.get('fifo', 0)} words when the reset falls, "
+        missed(test, f"the egress FIFO holds {state.get('fifo', 0)} words when the reset falls, "
              f"the test intends {FIFO_DEPTH}")
 
 
 # Every port sees a transfer on the first cycle with rst_n high again
 def check_access_after_reset(test, case, release):
     if release is None:
-        fail(test, "the case holds no release of a directed reset")
+        missed(test, "the case holds no release of a directed reset")
     stimulus = case / "stimulus.txt"
     found = {
         "RE beat": any(int(fields[1]) == release for fields in records(stimulus, "re")),
@@ -208,11 +225,11 @@ def check_access_after_reset(test, case, release):
     }
     for name, present in found.items():
         if not present:
-            fail(test, f"the case has no {name} on cycle {release}, the first cycle after the reset")
+            missed(test, f"the case has no {name} on cycle {release}, the first cycle after the reset")
     pushes = sorted(int(fields[1]) for fields in records(stimulus, "wr")
                     if int(fields[1]) >= release and int(fields[2], 16) & 0xFFC == DESC_PUSH_OFFSET)
     if not pushes or pushes[0] > release + 20:
-        fail(test, "the descriptor written from the first cycle after the reset is not pushed")
+        missed(test, "the descriptor written from the first cycle after the reset is not pushed")
 
 
 def build(test, num_pe, top_files, jobs):
@@ -272,7 +289,7 @@ def main():
             fail(test, f"model case writer {CASE_WRITER.relative_to(ROOT)} does not exist")
         case = work / "case"
         case.mkdir(parents=True, exist_ok=True)
-        for name in CASE_FILES:
+        for name in (*CASE_FILES, "model_summary.json"):
             (case / name).unlink(missing_ok=True)
         status = run_logged([sys.executable, str(CASE_WRITER), str(definition_path), str(case)],
                             work / "model.log", 3600)
@@ -301,10 +318,12 @@ def main():
     print("\n".join(log[-20:]))
     if status is None:
         fail(test, f"simulation time-out after {args.timeout} s")
+    if status == 1:
+        missed(test, "simulation exit 1")
     if status != 0:
         fail(test, f"simulation exit {status}")
     if any(ERROR_LINE.search(line) for line in log):
-        fail(test, "error line in the simulation log")
+        missed(test, "error line in the simulation log")
     results = [line for line in log if not line.startswith("- ") and line.strip()]
     match = PASSED.match(results[-1]) if results else None
     if not match or int(match.group(1)) == 0:
@@ -313,4 +332,8 @@ def main():
 
 
 if __name__ == "__main__":
-    main()
+    try:
+        main()
+    except Exception:
+        traceback.print_exc()
+        sys.exit(NOT_RUN)
