@@ -18,6 +18,11 @@ TESTS_LIST = ROOT / "dv" / "tests.list"
 WORK = ROOT / "build" / "mutants"
 COPIED = ["rtl", "dv", "Makefile"]
 BUILD_ERROR = re.compile(r"^%Error|\berror:", re.MULTILINE)
+# A mutant is killed only by a failure of its simulation, as reported by make unit-<name> or
+# dv/tb/run_top.py. Any other failure, such as a missing tool or a vector generator that stops,
+# says nothing about the mutant.
+SIMULATION_FAILED = re.compile(r"^\S+: (simulation exit -?\d+|error line in (the simulation )?log"
+                               r"|no closing TEST PASSED line) FAIL$", re.MULTILINE)
 MAX_WAIVED = 2
 
 
@@ -78,6 +83,8 @@ def run_mutant(row, command, timeout, base):
     for build_log in work.glob("build/**/build.log"):
         if BUILD_ERROR.search(build_log.read_text(errors="replace")):
             return row, "does not build", seconds
+    if not SIMULATION_FAILED.search((work / "test.log").read_text(errors="replace")):
+        return row, "test error", seconds
     return row, "killed", seconds
 
 
