@@ -139,22 +139,27 @@ mutants:
 # optimization, which saves more build time than the simulation loses. The units listed here
 # simulate for longer and take -O1, which builds faster than Verilator's default -Os and runs
 # at least as fast.
+# A second run of one testbench, such as the PE with other vectors, sets UNIT_RUN to a folder
+# of its own and UNIT_PLUSARGS in place of the unit's plusargs file, so that it is built, run
+# and judged like the first.
 UNIT_LONG_SIMULATION := pe_array re_ingest regs_saturate timing
+UNIT_RUN ?=
+UNIT_PLUSARGS ?=
 unit-%:
-	@dir=$(BUILD)/unit/$*; mkdir -p $$dir; \
+	@dir=$(BUILD)/unit/$(or $(UNIT_RUN),$*); mkdir -p $$dir; \
 	test -f dv/unit/$*/files.f || { echo "unit-$*: dv/unit/$*/files.f missing"; exit 1; }; \
 	$(VERILATOR) --binary --timing --assert -Wall --x-assign unique --x-initial unique \
 	  -MAKEFLAGS OPT_FAST=$(if $(filter $*,$(UNIT_LONG_SIMULATION)),-O1,-O0) \
 	  $${EXTRA_VERILATOR_FLAGS:-} -f dv/unit/$*/files.f --top-module tb_$* -Mdir $$dir -j $(BUILD_JOBS) \
 	  > $$dir/build.log 2>&1 || { grep -E '^%' $$dir/build.log | head -40; echo "unit-$*: build FAIL"; exit 1; }; \
-	plusargs=""; \
-	if [ -f dv/unit/$*/plusargs ]; then plusargs=$$(grep -v '^#' dv/unit/$*/plusargs | tr '\n' ' '); fi; \
+	plusargs="$(UNIT_PLUSARGS)"; \
+	if [ -z "$$plusargs" ] && [ -f dv/unit/$*/plusargs ]; then plusargs=$$(grep -v '^#' dv/unit/$*/plusargs | tr '\n' ' '); fi; \
 	if [ -n "$${COVERAGE_DIR:-}" ]; then plusargs+=" +verilator+coverage+file+$$COVERAGE_DIR/unit-$*.dat"; fi; \
 	status=0; \
 	$$dir/Vtb_$* +verilator+rand+reset+2 +verilator+seed+1 $$plusargs > $$dir/sim.log 2>&1 || status=$$?; \
 	tail -20 $$dir/sim.log; \
-	last=$$(grep -v -E '^- |^\s*$$' $$dir/sim.log | tail -1); \
 	if [ $$status -ne 0 ]; then echo "unit-$*: simulation exit $$status FAIL"; exit 1; fi; \
+	last=$$(grep -v -E '^- |^\s*$$' $$dir/sim.log | tail -1 || true); \
 	if grep -q -E '%Error|%Fatal|%Warning|Assertion failed|^Error|^ERROR' $$dir/sim.log; then \
 	  echo "unit-$*: error line in log FAIL"; exit 1; fi; \
 	if ! [[ "$$last" =~ ^TEST\ PASSED\ \(([0-9]+)\ checks\)$$ ]] || [ "$${BASH_REMATCH[1]}" -eq 0 ]; then \
