@@ -128,6 +128,8 @@ def main():
     args = parser.parse_args()
 
     tests = read_tests(TESTS_LIST)
+    known = read_known(KNOWN_ISSUES)
+    stale = sorted(set(known) - {name for name, _ in tests})
     if args.names:
         missing = set(args.names) - {name for name, _ in tests}
         if missing:
@@ -138,10 +140,12 @@ def main():
         print("0 passed, 0 failed")
         return 1
 
-    known = read_known(KNOWN_ISSUES)
     LOG_DIR.mkdir(parents=True, exist_ok=True)
     coverage = os.environ.get("COVERAGE") == "1"
-    passed = failed = known_failed = 0
+    passed = known_failed = 0
+    failed = len(stale)
+    for name in stale:
+        print(f"FAIL  {name} is listed in {KNOWN_ISSUES.name} but not registered in {TESTS_LIST.name}")
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_one, name, command, args.timeout, coverage)
                    for name, command in schedule(tests)]
