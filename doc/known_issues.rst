@@ -4,8 +4,9 @@ Known issues
 Missed targets, features and runs not yet built or not run, and known
 weaknesses are listed here, one bullet each. The test runner reads the test
 entries and reports a failure of such a test as known only when the test
-exits with status 1, which the tests use for a missed figure or check. A
-crash, a time-out or any other status is a failure.
+exits with status 1, which the tests use for a missed figure or check, and its
+log holds no Python traceback. A crash, a time-out or any other status is a
+failure, and so is a test entry that names no test of ``dv/tests.list``.
 
 Missed targets
 --------------

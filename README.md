@@ -97,7 +97,8 @@ and the suite has not been timed on two cores since.
   cycle and its `tuser` with the bit-exact model in `dv/model/`. Tests
   listed in `doc/known_issues.rst` are run, and their failure is reported as
   known only when they exit with status 1 (a missed figure), never on a
-  crash or a time-out.
+  crash, a Python traceback or a time-out. A time-out stops the test's whole
+  process group.
   Exclusions from the measure are in `dv/coverage_exclude.txt`.
 - `make elab` reads the design into Yosys and checks for latches, loops,
   undriven and multiply driven nets.
