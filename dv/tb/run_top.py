@@ -34,6 +34,13 @@ DESC_PUSH_OFFSET = 0x0D0
 FIFO_DEPTH = 64
 SEARCHES_IN_FLIGHT = 24
 PASSED = re.compile(r"^TEST PASSED \((\d+) checks\)$")
+# Top-level keys of a definition that the model or this runner reads. A misspelled key would
+# otherwise drop its check without a word.
+DEFINITION_KEYS = {
+    "description", "num_pe", "seed", "mem_seed", "symbols", "events", "memory", "counters",
+    "counter_reads", "model_counts", "parity_burst", "arrival_offsets", "sink_ready", "llr_stall",
+    "llr_check", "input_lead",
+}
 ERROR_LINE = re.compile(r"%Error|%Fatal|%Warning|Assertion failed")
 
 
@@ -272,6 +279,9 @@ def main():
     if not definition_path.exists():
         fail(test, f"no definition {definition_path}")
     definition = json.loads(definition_path.read_text())
+    unknown = sorted(set(definition) - DEFINITION_KEYS)
+    if unknown:
+        fail(test, f"unknown keys in the definition: {', '.join(unknown)}")
     num_pe = int(definition.get("num_pe", 24))
 
     if args.top_files == TOP_FILES and not (ROOT / "rtl" / "asd_top.sv").exists():
