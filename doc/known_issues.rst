@@ -81,5 +81,5 @@ Weaknesses
 - In K-best mode the need of a job is K times max(1, L - 1) visits, although with one or two layers a single visit gives a hard decision. At K = 8, two layers and a time limit of 5 visits the RE is erased and counted as a search deadline miss, and a floor_nodes below 8 is refused at the strobe.
 - With a search clip of 0 every bit is open at every completion test, so completion spends up to 48 visits per RE (four layers of 256-QAM) on differences that are all 0. Those nodes do not return to the pool.
 - In K-best mode completion flips each bit against the sliced point below the first survivor of the level above, which need not lie on x_ML. In 400 random K-best jobs of the review, 67 of 455 completion paths started on x_ML's own bit value and spent their visits without a counter-hypothesis. Depth-first mode is not affected, because its completion runs on the first descent, which is x_ML's path.
-- The max-log part of ``model-search`` builds its exhaustive reference from the model's own node increments and leaf metric, so it checks the walk but cannot see an error of the integer metric that keeps the hard decision. With the rounding of ``leaf_metric`` changed from +128 to +127 in a copy of ``dv/model/search.py``, ``model-search`` still passed, while ``model-leafset`` and ``model-unlimited``, whose references are written from the search section alone, failed.
+- The max-log part of ``model-search`` takes the node increments of its exhaustive reference from the model's own ``search.Search``, so it cannot see an error in them. With the rounding of the node increment in ``dv/model/search.py`` changed from +128 to +127 in a copy, ``model-search`` passed, and only ``model-unlimited``, whose reference is written from the search section alone, failed, on 1 of 2,926 checks.
 - ``dv/tb/run_top.py`` refuses a definition with an unknown top-level key, but the keys inside ``symbols``, ``samples`` and ``events`` are not checked. A misspelled one is ignored by the model, and a check or stimulus that it names is dropped without a word.
