@@ -1115,8 +1115,10 @@ it. A test that fails on its own checks, an assertion or the testbench's
 cycle watchdog kills the mutant. The runner counts a kill only when the
 test's log holds the failure line of its simulation step (a simulation exit,
 an error line or a missing ``TEST PASSED`` line), so a missing tool or a
-vector generator that stops is reported as a test error. A build error or
-the runner's wall-clock limit (1,800 seconds) is not a kill. The target fails when the table is
+vector generator that stops is reported as a test error. Each test of the
+table also runs once on an unchanged copy, and the target fails when that run
+fails, because such a test would kill every row. A build error or the
+runner's wall-clock limit (1,800 seconds) is not a kill. The target fails when the table is
 missing or empty, when a mutant does not build or its line is gone, and
 when a mutant survives without an ``equivalent`` or ``waived`` result. At
 most two rows may be waived. ``--record`` writes the outcomes into the

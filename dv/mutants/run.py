@@ -45,8 +45,7 @@ def locate(row):
     return matches[0] if len(matches) == 1 else None
 
 
-def run_mutant(row, command, timeout, base):
-    work = base / row["id"]
+def copy_repository(work):
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     for name in COPIED:
@@ -55,6 +54,34 @@ def run_mutant(row, command, timeout, base):
             shutil.copytree(source, work / name, ignore=shutil.ignore_patterns("__pycache__"))
         else:
             shutil.copy2(source, work / name)
+
+
+def run_test(work, command, timeout):
+    """Exit status of the test in its copy, or None after the time limit."""
+    # A warning caused by the fault must not stop its build.
+    environment = dict(os.environ, EXTRA_VERILATOR_FLAGS="-Wno-fatal", BUILD_JOBS="1")
+    environment.pop("COVERAGE_DIR", None)
+    with open(work / "test.log", "w") as log:
+        try:
+            return subprocess.run(command, shell=True, cwd=work, stdout=log, stderr=subprocess.STDOUT,
+                                  stdin=subprocess.DEVNULL, timeout=timeout, env=environment).returncode
+        except subprocess.TimeoutExpired:
+            return None
+
+
+# Each test also runs once on an unchanged copy, because a test that fails without a fault
+# would kill every row of it.
+def run_baseline(test, command, timeout, base):
+    work = base / f"baseline-{test}"
+    copy_repository(work)
+    start = time.monotonic()
+    status = run_test(work, command, timeout)
+    return test, status == 0, time.monotonic() - start
+
+
+def run_mutant(row, command, timeout, base):
+    work = base / row["id"]
+    copy_repository(work)
 
     number = locate(row)
     if number is None:
@@ -66,19 +93,12 @@ def run_mutant(row, command, timeout, base):
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
-    # A warning caused by the fault must not stop its build.
-    environment = dict(os.environ, EXTRA_VERILATOR_FLAGS="-Wno-fatal", BUILD_JOBS="1")
-    environment.pop("COVERAGE_DIR", None)
     start = time.monotonic()
-    with open(work / "test.log", "w") as log:
-        try:
-            process = subprocess.run(command, shell=True, cwd=work, stdout=log,
-                                     stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                     timeout=timeout, env=environment)
-        except subprocess.TimeoutExpired:
-            return row, "time-out", time.monotonic() - start
+    status = run_test(work, command, timeout)
     seconds = time.monotonic() - start
-    if process.returncode == 0:
+    if status is None:
+        return row, "time-out", seconds
+    if status == 0:
         return row, "survived", seconds
     for build_log in work.glob("build/**/build.log"):
         if BUILD_ERROR.search(build_log.read_text(errors="replace")):
@@ -115,8 +135,16 @@ def main():
 
     # RUNS
     outcomes = {}
+    baselines = {}
+    tests = sorted({row["test"] for row in rows})
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        checks = [pool.submit(run_baseline, test, commands[test], args.timeout, args.work) for test in tests]
         futures = [pool.submit(run_mutant, row, commands[row["test"]], args.timeout, args.work) for row in rows]
+        for future in concurrent.futures.as_completed(checks):
+            test, passed, seconds = future.result()
+            baselines[test] = passed
+            print(f"baseline {'passed' if passed else 'FAILED':<9} {test:<16} {seconds:5.0f} s")
+            sys.stdout.flush()
         for future in concurrent.futures.as_completed(futures):
             row, outcome, seconds = future.result()
             outcomes[row["id"]] = outcome
@@ -126,6 +154,13 @@ def main():
 
     # VERDICT
     failed = 0
+    for test in tests:
+        if not baselines[test]:
+            failed += 1
+            print(f"mutants: {test} fails without a fault, log {args.work / f'baseline-{test}' / 'test.log'}")
+            for row in rows:
+                if row["test"] == test and outcomes[row["id"]] == "killed":
+                    outcomes[row["id"]] = "not judged"
     waived = sum(1 for row in rows if row["result"].startswith("waived"))
     for row in sorted(rows, key=lambda row: row["id"]):
         outcome = outcomes[row["id"]]
