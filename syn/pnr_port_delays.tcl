@@ -12,8 +12,11 @@
 # reference pin stands in for the right extreme at every corner.
 proc asd_clock_arrival {pin corner} {
   sta::redirect_string_begin
-  report_arrival -scene $corner -digits 3 $pin
+  set failed [catch {report_arrival -scene $corner -digits 3 $pin} message]
   set text [sta::redirect_string_end]
+  if {$failed} {
+    error $message
+  }
   if {![regexp {\(clk \^\) r (-?[0-9.]+):(-?[0-9.]+)} $text -> early late]} {
     return {}
   }
