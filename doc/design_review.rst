@@ -22,7 +22,8 @@ in one unit test, and rows 42 to 50 are cases that were worked through and
 hold.
 Rows 51 to 55 come from the review of the plan of the search with the
 leaf set, and rows 56 to 65 from the review of its specification. Both are
-listed in their own section at the end.
+listed in their own section. Rows 66 to 76 come from the review of the port
+delays of the layouts, in the last section.
 Every fix below is in the specification, and in the RTL where the design
 changed, and none of them eases a requirement.
 The last column names the test or run in ``dv/`` that covers the
@@ -782,3 +783,153 @@ the faults found.
      - minor
      - The harness and the property text use the new need.
      - ``make formal``
+
+Review of the layout port delays
+--------------------------------
+
+After clock tree synthesis a layout refers the minimum and maximum delays of
+every input to the earliest register clock pin of the unit and those of every
+output to the latest, and the maximum delays grow by the skew between them.
+We tried to break this scheme on copies of finished databases, with OpenROAD
+runs on the routed ``asd_qr_noise`` (``make pnr-retime UNIT=asd_qr_noise``
+and runs of our own on its ``6_final.odb`` and SPEF) and on ``asd_egress``
+after global route (``5_1_grt.odb`` with placement parasitics, 33 register
+file macros and 4,278 flops). No layout was run. Rows 66 to 68 are fixed
+in ``syn/pnr_port_delays.tcl``, and so is row 76, which has not been run.
+Rows 69 to 71 and 75 hold, rows 72 and 73 are noted, and row 74 is open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 66
+     - ``get_property arrival_min_rise`` and ``arrival_max_rise`` give the
+       extremes over both corners, so the skew was the latest WC arrival
+       less the earliest BC arrival. In ``asd_qr_noise`` it came to 44.6 ps,
+       where the skew of each corner is 8.9 ps (WC) and 4.8 ps (BC). In
+       ``asd_egress`` it was 241.0 ps against 125.2 ps and 128.1 ps, and a
+       combinational path from ``m_axis_llr_tready`` to ``egr_regs_word``
+       lost 242 ps of WC setup slack (681.5 ps instead of 923.1 ps).
+     - major
+     - The arrivals are read per corner with ``report_arrival -scene``, and
+       the maximum delays grow by the largest gap of any corner between
+       the reference pin and that corner's extreme. WC setup of the
+       retimed ``asd_qr_noise`` goes from 892.2 ps to 932.6 ps.
+     - ``make pnr-retime UNIT=asd_qr_noise``, OpenROAD run on
+       ``asd_egress`` ``5_1_grt.odb``
+   * - 67
+     - The pin with the earliest arrival over both corners need not be the
+       earliest at each corner. In ``asd_egress`` the earliest BC pin is a
+       flop that arrives at 407.4 ps at WC, where a macro read clock
+       arrives at 397.5 ps. Input hold and the removal check of ``rst_n``
+       at WC were 9.9 ps optimistic.
+     - major
+     - The minimum input delay is offset so that the launch falls on the
+       earliest pin of every corner (-9.9 ps in ``asd_egress``). The
+       corner that the pin does not represent is then judged with some
+       margin (9.9 ps at BC).
+     - OpenROAD run on ``asd_egress`` ``5_1_grt.odb``
+   * - 68
+     - OpenSTA reads the early arrival of the reference pin on hold paths
+       and its late arrival on setup paths, at outputs as at inputs. Output
+       hold was therefore judged against the early arrival of the latest
+       pin, 78.25 ps at WC where its late arrival is 83.09 ps, and 40.82 ps
+       at BC where another pin is latest at 43.30 ps. Output hold was 4.8 ps
+       (WC) and 2.5 ps (BC) optimistic in ``asd_qr_noise``.
+     - minor
+     - The minimum output delay is negative by that difference (-4.8 ps in
+       ``asd_qr_noise``, -27.8 ps in ``asd_egress``), and the report with
+       ``-format full_clock_expanded`` now shows the capture at 83.09 ps.
+     - OpenROAD run on the routed ``asd_qr_noise``
+   * - 69
+     - A port has a single reference pin for a clock edge. A
+       ``set_input_delay -add_delay -reference_pin`` to a second pin moves
+       every delay of that port to the second pin, including a maximum
+       delay set without a reference. The minimum and maximum delays can
+       not be referred to different pins, nor each corner to its own pin.
+     - none
+     - None. The procedure removes the old delays first and reaches the
+       extremes through offsets from one pin.
+     - OpenROAD run on the routed ``asd_qr_noise``, read back with
+       ``write_sdc``
+   * - 70
+     - ``unset_input_delay -clock clk`` removes the minimum and maximum
+       delays with their reference pin, and a plain ``set_input_delay``
+       from the repository SDC replaces the referred delays of
+       ``6_1_fill.sdc``, so the retime starts from the ideal edge. A
+       retime of ``asd_qr_noise`` with referred delays in ``6_1_fill.sdc``
+       gives the same figures as one without.
+     - none
+     - None.
+     - ``make pnr-retime UNIT=asd_qr_noise`` on both copies
+   * - 71
+     - A reference pin that no longer exists makes ``read_sdc`` fail with
+       STA-0130, so a stage never falls back to the ideal edge without
+       notice. Global route of ``asd_qr_diag``, which repairs after the
+       hook, read 298 referred lines of ``4_cts.sdc`` without a warning. The SDC written by the
+       hook (with its negative minimum output delay) reads back on the
+       final database.
+     - none
+     - None.
+     - OpenROAD run with a missing pin, log of ``asd_qr_diag`` global
+       route
+   * - 72
+     - The fakeram and register file macros have no ``ff`` group, yet
+       ``all_registers -clock_pins`` returns their ``clk``, ``rclk`` and
+       ``wclk`` pins. In ``asd_egress`` a read clock sets the earliest pin at
+       WC and the latest pin at both corners (522.7 ps, where the latest
+       flop is at 490.1 ps), so the outputs need 33 ps more hold delay than
+       the flops alone would ask. A unit whose only clocked elements are
+       macros still finds pins.
+     - minor
+     - None. Macro clock pins are sinks of the same tree and stay in.
+     - OpenROAD run on ``asd_egress`` ``5_1_grt.odb``
+   * - 73
+     - A combinational path from an input to an output is launched at the
+       earliest pin and captured at the latest, so its hold needs the whole
+       skew of the unit. In ``asd_egress`` the path from
+       ``m_axis_llr_tready`` to ``egr_regs_word`` has 52 ps of logic at BC
+       and -91.2 ps of BC hold (-53.5 ps before the change), so repair
+       must add about 90 ps of delay to it.
+     - minor
+     - None. This is what the scheme asks of a feedthrough.
+     - OpenROAD run on ``asd_egress`` ``5_1_grt.odb``
+   * - 74
+     - The flow's final checks use the pins and delays fixed at clock tree
+       synthesis in ``4_cts.sdc``, while ``make pnr-retime`` refers them
+       again on the routed tree. Referred on ``4_cts.odb`` of
+       ``asd_qr_noise`` with placement parasitics, the latest pin moves
+       from ``entry_square_s3_q[17]`` to ``entry_s2_q[2]``, and WC output
+       hold is 115.4 ps with the first and 114.0 ps with the second, so the
+       two targets judge the same layout slightly differently.
+     - minor
+     - Open. The final report hook would have to refer the delays again
+       before ``syn/pnr_checks.tcl``.
+     - OpenROAD runs on ``asd_qr_noise`` ``4_cts.odb`` and ``6_final.odb``
+   * - 75
+     - OpenROAD crashes (signal 11 in ``enqueueRefPinInputDelays``) when a
+       plain ``set_input_delay``, such as a ``read_sdc`` of the repository
+       SDC, replaces referred delays after timing has been updated with
+       them. It also crashes on ``get_property arrival_min_rise`` before
+       the timing graph is built. Neither order occurs in the hook or the
+       retime, and calling the procedure twice is safe.
+     - none
+     - None. A script that reads an SDC after the referral must first
+       remove the referred delays with ``unset_input_delay`` and
+       ``unset_output_delay``.
+     - OpenROAD runs on the routed ``asd_qr_noise``
+   * - 76
+     - A register clock pin behind an inverter has its rising arrival from
+       the falling clock edge, about half a period late. The old procedure
+       would have taken it as the latest pin and grown the maximum delays
+       by about 1.5 ns.
+     - minor
+     - Only arrivals from the rising edge of ``clk`` are read, and a pin
+       without one is left out and counted in the log. No unit has a
+       falling-edge clock, so this path has not been run.
+     - none
