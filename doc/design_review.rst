@@ -795,8 +795,7 @@ runs on the routed ``asd_qr_noise`` (``make pnr-retime UNIT=asd_qr_noise``
 and runs of our own on its ``6_final.odb`` and SPEF) and on ``asd_egress``
 after global route (``5_1_grt.odb`` with placement parasitics, 33 register
 file macros and 4,278 flops). No layout was run. Rows 66 to 68 are fixed
-in ``syn/pnr_port_delays.tcl``, and so is row 76, which has not been run.
-Rows 69 to 71 and 75 hold, rows 72 and 73 are noted, and row 74 is open.
+in ``syn/pnr_port_delays.tcl``, and so is row 76. Rows 69 to 71 and 75 hold, rows 72 and 73 are noted, and row 74 is open.
 
 .. list-table::
    :header-rows: 1
@@ -925,11 +924,14 @@ Rows 69 to 71 and 75 hold, rows 72 and 73 are noted, and row 74 is open.
      - OpenROAD runs on the routed ``asd_qr_noise``
    * - 76
      - A register clock pin behind an inverter has its rising arrival from
-       the falling clock edge, about half a period late. The old procedure
-       would have taken it as the latest pin and grown the maximum delays
-       by about 1.5 ns.
-     - minor
+       the falling clock edge, about half a period late. With an inverter
+       placed before the clock pin of one flop of ``asd_qr_noise``, the old
+       procedure took that pin as the latest at 1,610.9 ps, set a maximum
+       delay of 2,466.0 ps and gave -1,898.7 ps of WC setup. No unit has a
+       falling-edge clock today.
+     - major
      - Only arrivals from the rising edge of ``clk`` are read, and a pin
-       without one is left out and counted in the log. No unit has a
-       falling-edge clock, so this path has not been run.
-     - none
+       without one is left out and counted in the log. The same case then
+       refers to ``entry_square_s3_q[17]`` with a maximum of 909.9 ps.
+     - OpenROAD run on ``asd_qr_noise`` ``6_final.odb`` with the inverter
+       added
