@@ -794,8 +794,10 @@ We tried to break this scheme on copies of finished databases, with OpenROAD
 runs on the routed ``asd_qr_noise`` (``make pnr-retime UNIT=asd_qr_noise``
 and runs of our own on its ``6_final.odb`` and SPEF) and on ``asd_egress``
 after global route (``5_1_grt.odb`` with placement parasitics, 33 register
-file macros and 4,278 flops). No layout was run. Rows 66 to 68 are fixed
-in ``syn/pnr_port_delays.tcl``, and so is row 76. Rows 69 to 71 and 75 hold, rows 72 and 73 are noted, and row 74 is open.
+file macros and 4,278 flops), and on ``asd_qr_diag`` after clock tree
+synthesis. No layout was run. Rows 66 to 68 are fixed in
+``syn/pnr_port_delays.tcl``, and so is row 76. Rows 69 to 71 and 75 hold,
+rows 72 and 73 are noted, and row 74 is open.
 
 .. list-table::
    :header-rows: 1
@@ -814,13 +816,15 @@ in ``syn/pnr_port_delays.tcl``, and so is row 76. Rows 69 to 71 and 75 hold, row
        ``asd_egress`` it was 241.0 ps against 125.2 ps and 128.1 ps, and a
        combinational path from ``m_axis_llr_tready`` to ``egr_regs_word``
        lost 242 ps of WC setup slack (681.5 ps instead of 923.1 ps).
+       On ``4_cts.odb`` of ``asd_qr_diag`` it was 104.9 ps against 35.7 ps
+       and 26.6 ps, and WC setup came to 244.8 ps instead of 326.4 ps.
      - major
      - The arrivals are read per corner with ``report_arrival -scene``, and
        the maximum delays grow by the largest gap of any corner between
        the reference pin and that corner's extreme. WC setup of the
        retimed ``asd_qr_noise`` goes from 892.2 ps to 932.6 ps.
-     - ``make pnr-retime UNIT=asd_qr_noise``, OpenROAD run on
-       ``asd_egress`` ``5_1_grt.odb``
+     - ``make pnr-retime UNIT=asd_qr_noise``, OpenROAD runs on
+       ``asd_egress`` ``5_1_grt.odb`` and ``asd_qr_diag`` ``4_cts.odb``
    * - 67
      - The pin with the earliest arrival over both corners need not be the
        earliest at each corner. In ``asd_egress`` the earliest BC pin is a
