@@ -22,7 +22,7 @@ in one unit test, and rows 42 to 50 are cases that were worked through and
 hold.
 Rows 51 to 55 come from the review of the plan of the search with the
 leaf set, and rows 56 to 65 from the review of its specification. Both are
-listed in their own section. Rows 66 to 76 come from the review of the port
+listed in their own section. Rows 66 to 77 come from the review of the port
 delays of the layouts, in the last section.
 Every fix below is in the specification, and in the RTL where the design
 changed, and none of them eases a requirement.
@@ -795,9 +795,9 @@ runs on the routed ``asd_qr_noise`` (``make pnr-retime UNIT=asd_qr_noise``
 and runs of our own on its ``6_final.odb`` and SPEF) and on ``asd_egress``
 after global route (``5_1_grt.odb`` with placement parasitics, 33 register
 file macros and 4,278 flops), and on ``asd_qr_diag`` after clock tree
-synthesis. No layout was run. Rows 66 to 68 are fixed in
-``syn/pnr_port_delays.tcl``, and so is row 76. Rows 69 to 71 and 75 hold,
-rows 72 and 73 are noted, and row 74 is open.
+synthesis and after routing. No layout was run. Rows 66 to 68 are fixed in
+``syn/pnr_port_delays.tcl``, and so is row 76. Rows 69 to 71, 75 and 77
+hold, rows 72 and 73 are noted, and row 74 is open.
 
 .. list-table::
    :header-rows: 1
@@ -939,3 +939,18 @@ rows 72 and 73 are noted, and row 74 is open.
        refers to ``entry_square_s3_q[17]`` with a maximum of 909.9 ps.
      - OpenROAD run on ``asd_qr_noise`` ``6_final.odb`` with the inverter
        added
+   * - 77
+     - The retime must agree with the flow's own checks when nothing has
+       changed. ``asd_qr_diag`` was laid out with the minimum delays
+       referred and a maximum of 900 ps. Timed from ``6_final.odb``, its
+       SPEF and ``6_1_fill.sdc`` alone, it gives the flow's figures exactly
+       (353.8 ps and 21.9 ps at WC, 1,308.5 ps and 7.4 ps at BC). With the
+       repository SDC and the referral of row 66, ``make pnr-retime`` gives
+       339.0 ps, 20.0 ps, 1,293.6 ps and 5.7 ps. The procedure before that
+       change gave 264.3 ps, 21.2 ps, 1,218.9 ps and 7.0 ps, with 90 ps of
+       skew over both corners where the routed tree has 26.8 ps at WC and
+       15.6 ps at BC.
+     - none
+     - None.
+     - ``make pnr-retime UNIT=asd_qr_diag`` on a copy, OpenROAD runs with
+       ``syn/pnr_checks.tcl`` on the same copy
