@@ -909,7 +909,9 @@ hold, rows 72 and 73 are noted, and row 74 is open.
        ``asd_qr_noise`` with placement parasitics, the latest pin moves
        from ``entry_square_s3_q[17]`` to ``entry_s2_q[2]``, and WC output
        hold is 115.4 ps with the first and 114.0 ps with the second, so the
-       two targets judge the same layout slightly differently.
+       two targets judge the same layout slightly differently. In the laid
+       out ``asd_qr_diag`` both pins move after routing, and the earliest
+       WC arrival drops from 191.4 ps to 149.7 ps.
      - minor
      - Open. The final report hook would have to refer the delays again
        before ``syn/pnr_checks.tcl``.
