@@ -855,3 +855,178 @@ All of them hold, and the RTL was not changed.
      - Holds. The copies were built and run by hand and are not in the
        mutant table.
      - none
+
+Review of the layout port delays
+--------------------------------
+
+After clock tree synthesis a layout refers the minimum and maximum delays of
+every input to the earliest register clock pin of the unit and those of every
+output to the latest, and the maximum delays grow by the skew between them.
+We tried to break this scheme on copies of finished databases, with OpenROAD
+runs on the routed ``asd_qr_noise`` (``make pnr-retime UNIT=asd_qr_noise``
+and runs of our own on its ``6_final.odb`` and SPEF) and on ``asd_egress``
+after global route (``5_1_grt.odb`` with placement parasitics, 33 register
+file macros and 4,278 flops), and on ``asd_qr_diag`` after clock tree
+synthesis and after routing. No layout was run. Rows 71 to 73 are fixed in
+``syn/pnr_port_delays.tcl``, and so is row 81. Rows 74 to 76, 80 and 82
+hold, rows 77 and 78 are noted, and row 79 is fixed in the final report
+hook.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 71
+     - ``get_property arrival_min_rise`` and ``arrival_max_rise`` give the
+       extremes over both corners, so the skew was the latest WC arrival
+       less the earliest BC arrival. In ``asd_qr_noise`` it came to 44.6 ps,
+       where the skew of each corner is 8.9 ps (WC) and 4.8 ps (BC). In
+       ``asd_egress`` it was 241.0 ps against 125.2 ps and 128.1 ps, and a
+       combinational path from ``m_axis_llr_tready`` to ``egr_regs_word``
+       lost 242 ps of WC setup slack (681.5 ps instead of 923.1 ps).
+       On ``4_cts.odb`` of ``asd_qr_diag`` it was 104.9 ps against 35.7 ps
+       and 26.6 ps, and WC setup came to 244.8 ps instead of 326.4 ps.
+     - major
+     - The arrivals are read per corner with ``report_arrival -scene``, and
+       the maximum delays grow by the largest gap of any corner between
+       the reference pin and that corner's extreme. WC setup of the
+       retimed ``asd_qr_noise`` goes from 892.2 ps to 932.6 ps.
+     - ``make pnr-retime UNIT=asd_qr_noise``, OpenROAD runs on
+       ``asd_egress`` ``5_1_grt.odb`` and ``asd_qr_diag`` ``4_cts.odb``
+   * - 72
+     - The pin with the earliest arrival over both corners need not be the
+       earliest at each corner. In ``asd_egress`` the earliest BC pin is a
+       flop that arrives at 407.4 ps at WC, where a macro read clock
+       arrives at 397.5 ps. Input hold and the removal check of ``rst_n``
+       at WC were 9.9 ps optimistic.
+     - major
+     - The minimum input delay is offset so that the launch falls on the
+       earliest pin of every corner (-9.9 ps in ``asd_egress``). The
+       corner that the pin does not represent is then judged with some
+       margin (9.9 ps at BC).
+     - OpenROAD run on ``asd_egress`` ``5_1_grt.odb``
+   * - 73
+     - OpenSTA reads the early arrival of the reference pin on hold paths
+       and its late arrival on setup paths, at outputs as at inputs. Output
+       hold was therefore judged against the early arrival of the latest
+       pin, 78.25 ps at WC where its late arrival is 83.09 ps, and 40.82 ps
+       at BC where another pin is latest at 43.30 ps. Output hold was 4.8 ps
+       (WC) and 2.5 ps (BC) optimistic in ``asd_qr_noise``.
+     - minor
+     - The minimum output delay is negative by that difference (-4.8 ps in
+       ``asd_qr_noise``, -27.8 ps in ``asd_egress``), and the report with
+       ``-format full_clock_expanded`` now shows the capture at 83.09 ps.
+     - OpenROAD run on the routed ``asd_qr_noise``
+   * - 74
+     - A port has a single reference pin for a clock edge. A
+       ``set_input_delay -add_delay -reference_pin`` to a second pin moves
+       every delay of that port to the second pin, including a maximum
+       delay set without a reference. The minimum and maximum delays can
+       not be referred to different pins, nor each corner to its own pin.
+     - none
+     - None. The procedure removes the old delays first and reaches the
+       extremes through offsets from one pin.
+     - OpenROAD run on the routed ``asd_qr_noise``, read back with
+       ``write_sdc``
+   * - 75
+     - ``unset_input_delay -clock clk`` removes the minimum and maximum
+       delays with their reference pin, and a plain ``set_input_delay``
+       from the repository SDC replaces the referred delays of
+       ``6_1_fill.sdc``, so the retime starts from the ideal edge. A
+       retime of ``asd_qr_noise`` with referred delays in ``6_1_fill.sdc``
+       gives the same figures as one without.
+     - none
+     - None.
+     - ``make pnr-retime UNIT=asd_qr_noise`` on both copies
+   * - 76
+     - A reference pin that no longer exists makes ``read_sdc`` fail with
+       STA-0130, so a stage never falls back to the ideal edge without
+       notice. Global route of ``asd_qr_diag``, which repairs after the
+       hook, read 298 referred lines of ``4_cts.sdc`` without a warning. The SDC written by the
+       hook (with its negative minimum output delay) reads back on the
+       final database.
+     - none
+     - None.
+     - OpenROAD run with a missing pin, log of ``asd_qr_diag`` global
+       route
+   * - 77
+     - The fakeram and register file macros have no ``ff`` group, yet
+       ``all_registers -clock_pins`` returns their ``clk``, ``rclk`` and
+       ``wclk`` pins. In ``asd_egress`` a read clock sets the earliest pin at
+       WC and the latest pin at both corners (522.7 ps, where the latest
+       flop is at 490.1 ps), so the outputs need 33 ps more hold delay than
+       the flops alone would ask. A unit whose only clocked elements are
+       macros still finds pins.
+     - minor
+     - None. Macro clock pins are sinks of the same tree and stay in.
+     - OpenROAD run on ``asd_egress`` ``5_1_grt.odb``
+   * - 78
+     - A combinational path from an input to an output is launched at the
+       earliest pin and captured at the latest, so its hold needs the whole
+       skew of the unit. In ``asd_egress`` the path from
+       ``m_axis_llr_tready`` to ``egr_regs_word`` has 52 ps of logic at BC
+       and -91.2 ps of BC hold (-53.5 ps before the change), so repair
+       must add about 90 ps of delay to it.
+     - minor
+     - None. This is what the scheme asks of a feedthrough.
+     - OpenROAD run on ``asd_egress`` ``5_1_grt.odb``
+   * - 79
+     - The flow's final checks use the pins and delays fixed at clock tree
+       synthesis in ``4_cts.sdc``, while ``make pnr-retime`` refers them
+       again on the routed tree. Referred on ``4_cts.odb`` of
+       ``asd_qr_noise`` with placement parasitics, the latest pin moves
+       from ``entry_square_s3_q[17]`` to ``entry_s2_q[2]``, and WC output
+       hold is 115.4 ps with the first and 114.0 ps with the second, so the
+       two targets judge the same layout slightly differently. In the laid
+       out ``asd_qr_diag`` both pins move after routing, and the earliest
+       WC arrival drops from 191.4 ps to 149.7 ps.
+     - minor
+     - The final report hook (``syn/pnr_final.tcl``) refers the delays
+       again on the routed tree before ``syn/pnr_checks.tcl``, as the
+       retime does.
+     - OpenROAD runs on ``asd_qr_noise`` ``4_cts.odb`` and ``6_final.odb``
+   * - 80
+     - OpenROAD crashes (signal 11 in ``enqueueRefPinInputDelays``) when a
+       plain ``set_input_delay``, such as a ``read_sdc`` of the repository
+       SDC, replaces referred delays after timing has been updated with
+       them. It also crashes on ``get_property arrival_min_rise`` before
+       the timing graph is built. Neither order occurs in the hook or the
+       retime, and calling the procedure twice is safe.
+     - none
+     - None. A script that reads an SDC after the referral must first
+       remove the referred delays with ``unset_input_delay`` and
+       ``unset_output_delay``.
+     - OpenROAD runs on the routed ``asd_qr_noise``
+   * - 81
+     - A register clock pin behind an inverter has its rising arrival from
+       the falling clock edge, about half a period late. With an inverter
+       placed before the clock pin of one flop of ``asd_qr_noise``, the old
+       procedure took that pin as the latest at 1,610.9 ps, set a maximum
+       delay of 2,466.0 ps and gave -1,898.7 ps of WC setup. No unit has a
+       falling-edge clock today.
+     - major
+     - Only arrivals from the rising edge of ``clk`` are read, and a pin
+       without one is left out and counted in the log. The same case then
+       refers to ``entry_square_s3_q[17]`` with a maximum of 909.9 ps.
+     - OpenROAD run on ``asd_qr_noise`` ``6_final.odb`` with the inverter
+       added
+   * - 82
+     - The retime must agree with the flow's own checks when nothing has
+       changed. ``asd_qr_diag`` was laid out with the minimum delays
+       referred and a maximum of 900 ps. Timed from ``6_final.odb``, its
+       SPEF and ``6_1_fill.sdc`` alone, it gives the flow's figures exactly
+       (353.8 ps and 21.9 ps at WC, 1,308.5 ps and 7.4 ps at BC). With the
+       repository SDC and the referral of row 71, ``make pnr-retime`` gives
+       339.0 ps, 20.0 ps, 1,293.6 ps and 5.7 ps. The procedure before that
+       change gave 264.3 ps, 21.2 ps, 1,218.9 ps and 7.0 ps, with 90 ps of
+       skew over both corners where the routed tree has 26.8 ps at WC and
+       15.6 ps at BC.
+     - none
+     - None.
+     - ``make pnr-retime UNIT=asd_qr_diag`` on a copy, OpenROAD runs with
+       ``syn/pnr_checks.tcl`` on the same copy

@@ -16,7 +16,7 @@ endif
 # the reset is timed.
 export SYN_STAGE ?= floorplan
 ifeq ($(SYN_STAGE),pnr)
-export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_checks.tcl
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_final.tcl
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(SYN_DIR)/pnr_cts.tcl
 endif

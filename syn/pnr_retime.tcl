@@ -7,6 +7,4 @@ load_design 6_final.odb 6_1_fill.sdc
 read_sdc $::env(SDC_FILE)
 set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
-source $::env(SYN_DIR)/pnr_port_delays.tcl
-asd_refer_port_delays
-source $::env(SYN_DIR)/pnr_checks.tcl
+source $::env(SYN_DIR)/pnr_final.tcl
