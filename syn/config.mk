@@ -19,6 +19,8 @@ ifeq ($(SYN_STAGE),pnr)
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_final.tcl
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(SYN_DIR)/pnr_cts.tcl
+# Hold is repaired before detailed route, whose wires can take a few picoseconds off it
+export HOLD_SLACK_MARGIN = 20
 endif
 
 export SYNTH_HDL_FRONTEND = slang
