@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 
 import argparse
+import fcntl
 import os
 import re
 import subprocess
@@ -31,6 +32,8 @@ ACCEPTING = re.compile(r"ready$|^m_axis?_\w*valid$")
 # One-bit outputs that are payload qualified by a valid of their own
 PAYLOAD = re.compile(r"(tlast|_hit|_bank|_regularize)$")
 
+ESCAPED = re.compile(r"(\\\S+)(\s)")
+MODULE = re.compile(r"^module (\w+)\s*\(.*?^endmodule\n", re.MULTILINE | re.DOTALL)
 PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+);")
 
 
@@ -41,7 +44,8 @@ def read_units(path):
         if not fields or fields[0].startswith("#"):
             continue
         parameters = dict(field.split("=", 1) for field in fields[2:] if "=" in field)
-        units.append({"name": fields[0], "files": fields[1], "parameters": parameters})
+        units.append({"name": fields[0], "files": fields[1], "parameters": parameters,
+                      "alone": "+alone" in fields[2:]})
     return units
 
 
@@ -83,11 +87,14 @@ def figures(seconds, peak):
 def synthesize(unit, units_file, jobs, timeout):
     log = GATE / "logs" / f"netlist_{unit}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
+    before = netlist_path(unit).stat().st_mtime if netlist_path(unit).exists() else None
     status, seconds, peak = run_timed(["make", "--no-print-directory", "gate-netlist", f"UNIT={unit}",
                                        f"GATE_UNITS={units_file}", f"BUILD_JOBS={jobs}"], log, timeout)
     if status != 0 or not netlist_path(unit).exists():
         reason = "time-out" if status is None else f"see {log}"
         return report("netlist", unit, False, reason)
+    if before == netlist_path(unit).stat().st_mtime:
+        return report("netlist", unit, True, "up to date")
     return report("netlist", unit, True, figures(seconds, peak))
 
 
@@ -198,7 +205,7 @@ def reset_check(unit, timeout):
 def flatten(unit, parameters, timeout):
     work = GATE / "flat"
     work.mkdir(parents=True, exist_ok=True)
-    libraries = GATE / "lib"
+    libraries = GATE / "liberty"
     libraries.mkdir(parents=True, exist_ok=True)
     cell_libraries = []
     for source in sorted((PLATFORM / "lib" / "NLDM").glob("asap7sc7p5t_*_RVT_TT_nldm_*.lib*")):
@@ -230,16 +237,88 @@ def flatten(unit, parameters, timeout):
     if status != 0:
         return None
 
-    # The netlist has no parameters left, so the values it was built with are declared again and
-    # checked against the instance.
+    # Kept modules get plain names, which the C++ classes of their libraries take.
     text = written.read_text()
-    header = text.index(");", text.index(f"module {unit}(")) + 2
+    escaped = sorted(set(re.findall(r"^module (\\\S+) ", text, re.MULTILINE)))
+    plain = {name: re.sub(r"\W+", "_", name[1:]).strip("_") for name in escaped}
+    if len(set(plain.values())) != len(plain):
+        return None
+    output.write_text(ESCAPED.sub(lambda match: plain.get(match.group(1), match.group(1)) + match.group(2),
+                                  text))
+    return output, seconds, peak
+
+
+# MODEL LIBRARIES
+# Every module of a netlist is verilated and compiled on its own into a library, leaves first,
+# and the level above reads the library's wrapper in its place. Each step then holds one module,
+# and a kept module of the QR engine is compiled once for all its copies. The netlists verilated
+# into the top level at once ran out of memory.
+# The flat netlists compile several times faster at -O0 than at -O1, which costs more than it
+# saves in a single top test.
+LIBRARY_OPTIMIZATION = ["-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_SLOW=-O0"]
+
+
+def build_library(module, body, children, jobs, timeout):
+    work = GATE / "lib" / module
+    work.mkdir(parents=True, exist_ok=True)
+    source = work / f"{module}.v"
+    if not source.exists() or source.read_text() != body:
+        source.write_text(body)
+    archive = work / f"lib{module}.a"
+    command = ["verilator", "--cc", "--build", "--lib-create", module, "--top-module", module,
+               "--x-assign", "unique", "--x-initial", "unique", *LIBRARY_OPTIMIZATION,
+               "-Mdir", work, "-j", str(jobs), WAIVER, *SIM_MODELS,
+               *(GATE / "lib" / child / f"{child}.sv" for child in children), source]
+    command = [str(part) for part in command]
+    recorded = work / "command.txt"
+    inputs = [source, recorded, *(GATE / "lib" / child / f"lib{child}.a" for child in children)]
+    with open(work / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if (archive.exists() and recorded.exists() and recorded.read_text() == " ".join(command)
+                and archive.stat().st_mtime > max(path.stat().st_mtime for path in inputs)):
+            return archive, None
+        archive.unlink(missing_ok=True)
+        recorded.write_text(" ".join(command))
+        status, seconds, peak = run_timed(command, GATE / "lib" / f"{module}.log", timeout)
+    if status != 0 or not archive.exists():
+        return None, None
+    return archive, (seconds, peak)
+
+
+def build_libraries(unit, parameters, flat, jobs, timeout):
+    bodies = {match.group(1): match.group(0) for match in MODULE.finditer(flat.read_text())}
+    children = {name: [other for other in bodies if other != name
+                       and re.search(rf"^\s+{other}\s", body, re.MULTILINE)]
+                for name, body in bodies.items()}
+    order, archives, seconds, peak = [], [], 0.0, 0.0
+
+    def visit(name):
+        if name not in order:
+            for child in children[name]:
+                visit(child)
+            order.append(name)
+    visit(unit)
+
+    for name in order:
+        archive, spent = build_library(name, bodies[name], children[name], jobs, timeout)
+        if archive is None:
+            return None
+        archives.insert(0, archive)
+        if spent:
+            seconds, peak = seconds + spent[0], max(peak, spent[1])
+
+    # The netlist has no parameters left, so the values it was built with are declared again on
+    # its wrapper and checked against the instance.
+    wrapper = GATE / "lib" / unit / f"{unit}.sv"
+    top = GATE / "lib" / f"{unit}.sv"
+    text = wrapper.read_text()
+    header = text.index(");", text.index(f"module {unit}")) + 2
     declarations = "".join(
         f"\n  parameter {name} = {value};\n"
         f"  initial if ({name} != {value}) $fatal(1, \"{unit} netlist built for {name} = {value}\");\n"
         for name, value in parameters.items())
-    output.write_text(text[:header] + declarations + text[header:])
-    return output, seconds, peak
+    top.write_text(text[:header] + declarations + text[header:])
+    return [top, *archives], (seconds, peak) if seconds else None
 
 
 def list_files(path):
@@ -280,7 +359,7 @@ def top_test(units, replaced, netlists, name, jobs, timeout):
         status = stop.code if isinstance(stop.code, int) else 1
     finally:
         sys.argv = saved
-    return report(TOP_TEST, f"with {len(netlists)} netlists", status == 0,
+    return report(TOP_TEST, f"with {len(replaced)} netlists", status == 0,
                   f"{(time.time() - start) / 60:.1f} min with the case and build")
 
 
@@ -316,16 +395,27 @@ def main():
             failures += 1
             continue
         report("flatten", name, True, "up to date" if flat[1] is None else figures(*flat[1:]))
-        netlists[name] = flat[0]
-
-    # Every unit checked runs as a netlist at once, so the RTL left is the top level and its glue.
-    if netlists:
-        if not top_test(units, set(netlists), list(netlists.values()), "netlists", args.jobs,
-                        args.timeout):
+        built = build_libraries(name, unit["parameters"], flat[0], args.jobs, args.timeout)
+        if built is None:
+            report("library", name, False, f"see the logs in {GATE / 'lib'}")
             failures += 1
-    else:
+            continue
+        report("library", name, True, "up to date" if built[1] is None else figures(*built[1]))
+        netlists[name] = built[0]
+
+    # The units checked run as netlists at once, so the RTL left is the top level and its glue.
+    # A unit marked +alone gets a top test of its own, with every other unit in RTL.
+    alone = {unit["name"] for unit in units if unit["alone"]}
+    runs = [("netlists", [name for name in netlists if name not in alone])]
+    runs += [(f"netlist_{name}", [name]) for name in netlists if name in alone]
+    runs = [(run, names) for run, names in runs if names]
+    if not runs:
         print(f"gate {TOP_TEST}: no netlist to run FAIL")
         failures += 1
+    for run, names in runs:
+        files = [path for name in names for path in netlists[name]]
+        if not top_test(units, set(names), files, run, args.jobs, args.timeout):
+            failures += 1
 
     print(f"gate: {len(units)} units, {failures} failures or units not run")
     sys.exit(1 if failures else 0)
