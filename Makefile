@@ -232,7 +232,6 @@ synth-unit:
 	for field in $$fields; do \
 	  case $$field in \
 	    +hierarchical) hierarchical=1 ;; \
-	    +alone) ;; \
 	    +*) echo "synth-unit $$unit: unknown option $$field FAIL"; exit 1 ;; \
 	    *) blackboxes="$${blackboxes:+$$blackboxes }$$field" ;; \
 	  esac; \
@@ -285,7 +284,6 @@ gate-netlist:
 	for field in $$fields; do \
 	  case $$field in \
 	    +hierarchical) hierarchical=1 ;; \
-	    +alone) ;; \
 	    *=*) params="$${params:+$$params }$${field%%=*} $${field#*=}" ;; \
 	    *) echo "gate-netlist $$unit: unknown field $$field FAIL"; exit 1 ;; \
 	  esac; \

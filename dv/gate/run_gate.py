@@ -44,8 +44,7 @@ def read_units(path):
         if not fields or fields[0].startswith("#"):
             continue
         parameters = dict(field.split("=", 1) for field in fields[2:] if "=" in field)
-        units.append({"name": fields[0], "files": fields[1], "parameters": parameters,
-                      "alone": "+alone" in fields[2:]})
+        units.append({"name": fields[0], "files": fields[1], "parameters": parameters})
     return units
 
 
@@ -251,10 +250,10 @@ def flatten(unit, parameters, timeout):
 # MODEL LIBRARIES
 # Every module of a netlist is verilated and compiled on its own into a library, leaves first,
 # and the level above reads the library's wrapper in its place. Each step then holds one module,
-# and a kept module of the QR engine is compiled once for all its copies. The netlists verilated
-# into the top level at once ran out of memory.
-# The flat netlists compile several times faster at -O0 than at -O1, which costs more than it
-# saves in a single top test.
+# and a kept module of the QR engine is compiled once for all its copies. Verilated into the top
+# level with the others, the flattened QR netlist grew past 5.6 GB within a minute.
+# The libraries are compiled at -O0 to shorten the build, because the flat netlists compile
+# slowly at -O1.
 LIBRARY_OPTIMIZATION = ["-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_SLOW=-O0"]
 
 
@@ -267,11 +266,11 @@ def build_library(module, body, children, jobs, timeout):
     archive = work / f"lib{module}.a"
     command = ["verilator", "--cc", "--build", "--lib-create", module, "--top-module", module,
                "--x-assign", "unique", "--x-initial", "unique", *LIBRARY_OPTIMIZATION,
-               "-Mdir", work, "-j", str(jobs), WAIVER, *SIM_MODELS,
+               "-Mdir", work, WAIVER, *SIM_MODELS,
                *(GATE / "lib" / child / f"{child}.sv" for child in children), source]
     command = [str(part) for part in command]
     recorded = work / "command.txt"
-    inputs = [source, recorded, *(GATE / "lib" / child / f"lib{child}.a" for child in children)]
+    inputs = [source, *(GATE / "lib" / child / f"lib{child}.a" for child in children)]
     with open(work / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         if (archive.exists() and recorded.exists() and recorded.read_text() == " ".join(command)
@@ -279,7 +278,7 @@ def build_library(module, body, children, jobs, timeout):
             return archive, None
         archive.unlink(missing_ok=True)
         recorded.write_text(" ".join(command))
-        status, seconds, peak = run_timed(command, GATE / "lib" / f"{module}.log", timeout)
+        status, seconds, peak = run_timed([*command, "-j", jobs], GATE / "lib" / f"{module}.log", timeout)
     if status != 0 or not archive.exists():
         return None, None
     return archive, (seconds, peak)
@@ -403,19 +402,14 @@ def main():
         report("library", name, True, "up to date" if built[1] is None else figures(*built[1]))
         netlists[name] = built[0]
 
-    # The units checked run as netlists at once, so the RTL left is the top level and its glue.
-    # A unit marked +alone gets a top test of its own, with every other unit in RTL.
-    alone = {unit["name"] for unit in units if unit["alone"]}
-    runs = [("netlists", [name for name in netlists if name not in alone])]
-    runs += [(f"netlist_{name}", [name]) for name in netlists if name in alone]
-    runs = [(run, names) for run, names in runs if names]
-    if not runs:
+    # Every unit checked runs as a netlist at once, so the RTL left is the top level and its glue.
+    if netlists:
+        files = [path for paths in netlists.values() for path in paths]
+        if not top_test(units, set(netlists), files, "netlists", args.jobs, args.timeout):
+            failures += 1
+    else:
         print(f"gate {TOP_TEST}: no netlist to run FAIL")
         failures += 1
-    for run, names in runs:
-        files = [path for name in names for path in netlists[name]]
-        if not top_test(units, set(names), files, run, args.jobs, args.timeout):
-            failures += 1
 
     print(f"gate: {len(units)} units, {failures} failures or units not run")
     sys.exit(1 if failures else 0)
