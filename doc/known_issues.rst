@@ -23,7 +23,6 @@ Not built or not run
 --------------------
 
 - The wrap of ``tim_now`` at 2^32 cycles is not simulated. The timing arithmetic is modulo 2^32 by construction, and no test runs long enough to cross it.
-- The top test of ``make gate`` has not been run with the netlist of ``asd_qr``. Its reset check passes, but the Verilator build of the one-PE top level with the flattened QR netlist grew past 5.6 GB within a minute on a machine shared with a layout and was stopped, so ``make gate`` still fails on that step. On the RTL of this release the top test with the other ten netlists has not finished a run either (it passed on the RTL of commit e479424).
 - ``make synth`` gives the PE constraints of every unit, so the flush and start inputs of ``asd_pe`` have 0.9 ns of input delay, although they come from flops of the array. The worst path of the design (+0.197 ns) starts at such an input.
 - ``asd_egress`` has no finished layout (``make pnr-unit UNIT=asd_egress``). With the layout SDC the unit of this release passed clock tree synthesis and global route, where the flow's own report gave +0.594 ns of setup and +0.019 ns of hold slack over both corners, but its first iteration of detailed route took 58 minutes and left 15,291 violations at a peak of 15.4 GB, and the run was stopped 126 minutes in. The earlier run with a 0 ns minimum input delay stopped in clock tree synthesis with -0.394 ns of hold left at the RAM write data inputs.
 - ``asd_pe`` is not laid out (``make pnr``). It is past 40,000 cells, and so is each of its parts that is a module of its own with the leaf set: ``asd_pe_leafset`` has 54,034 cells and the merge with the soft-output state of ``asd_pe_leaf`` 65,367, so ``syn/pnr.list`` has no line of the PE.
@@ -66,7 +65,10 @@ Weaknesses
 - The timing models of ``make synth`` are written at the floorplan stage, with ideal clocks and no wire parasitics, so the paths between units are timed without the wires between them. Hold slack is not reported.
 - Mutant M11 (``counts_ok_q <= 1'b1`` in the reset branch of ``asd_timing_channel``) is waived. The register is written at the counts step of every check, before the decision step that alone reads it, and a check cannot start while another runs, so its reset value never reaches an output. An ``eqy`` run on the whole unit did not finish in 10 minutes, so the equivalence is argued, not proved.
 - Mutant M30 (``want`` with the allowance cast to ``POOL_W - 1`` bits in ``asd_dispatch``) is waived. ``head_allowance_q`` is ``BUDGET_W`` bits wide, so the cast only zero-extends it and the sum is unchanged. ``eqy`` on the unit did not finish, and crashed with its partitions merged, so this equivalence is argued, not proved. No further row may be waived.
-- The gate-level runs are zero-delay and carry no timing. The top test on the netlists takes the cell functions from the platform's Liberty files, not from its Verilog cell models, and Verilator starts those flops from random values, so only the Icarus reset check starts from X.
+- The gate-level runs are zero-delay and carry no timing. The top test on the netlists takes the cell functions from the platform's Liberty files, not from its Verilog cell models, and Verilator starts those flops from two-state values, so only the Icarus reset check starts from X.
+- In the top test of ``make gate`` every netlist module is a Verilator model library, whose wrapper updates every output from every input, so the run is slow. With all eleven netlists ``top_one_pe`` took 215 s to simulate its 81 us (``make gate``).
+- The Icarus build of the reset check of ``asd_qr`` peaks at 8.90 GB (``make gate``), the most of any gate-level step, so it should not run beside another large job on a 24 GB machine.
+- ``make gate`` synthesizes the units one at a time. Their eleven syntheses took 102 minutes together on the RTL of this release, so we ran them two at a time with ``make gate-netlist``, which ``make gate`` then reuses.
 - The reset check of ``make gate`` holds every input of a unit at zero. A control output that becomes unknown only under other idle inputs or after traffic is not caught, and data outputs are not checked.
 - The checkers bound into a unit (``rtl/chk``, ``dv/bind``) are left out when its netlist replaces the RTL in the top test of ``make gate``, because they look at RTL internals.
 - The RE buffer keeps its entry records in RAM, one copy beside the samples in each bank and one in a hold copy of 1,024 words of 7 bits, so ``asd_re_ingest`` takes 48 RAM macros (``make syn-unit UNIT=asd_re_ingest FILES=rtl/asd_re_ingest.f``). Sixteen of them hold only records, which use 7 of each macro's 64 bits.

@@ -326,7 +326,6 @@ def list_files(path):
 
 
 # The RTL of a replaced unit goes, with its checkers and binds, unless a unit still in RTL uses it.
-# Kept modules of a hierarchical netlist can carry the name of an RTL module.
 def top_file_list(units, replaced, netlists, name):
     kept = set().union(*(list_files(unit["files"]) for unit in units if unit["name"] not in replaced))
     dropped = set().union(*(list_files(unit["files"]) for unit in units if unit["name"] in replaced))

@@ -415,11 +415,15 @@ checks:
   control output from the second reset cycle on, and on a ready output or a
   valid of an AXI master port that is high during reset.
 - One-PE top test. Yosys reads the netlist with the functions of the
-  platform's Liberty cells and flattens the cells into it, and `top_one_pe`
-  then runs in Verilator with the netlists of all checked units in place of
-  their RTL at once. The RTL left is `asd_top`, its reset synchronizer and
-  the testbench. The case writing, the case checks, the build and the pass
-  rule are those of `dv/tb/run_top.py`.
+  platform's Liberty cells and flattens the cells into it. Verilator then
+  compiles every module of the netlist into a model library of its own
+  (`--lib-create`, C++ at -O0), leaves first, and the level above reads the
+  library's wrapper in place of the module. A kept module of `asd_qr` is
+  thus compiled once for all its copies, and no step holds more than one
+  module. `top_one_pe` runs with the wrappers of all units in place of their
+  RTL at once. The RTL left is `asd_top`, its reset synchronizer and the
+  testbench. The case writing, the case checks, the build and the pass rule
+  are those of `dv/tb/run_top.py`.
 
 The control outputs are the ports named for a valid, a ready, an interrupt,
 `pslverr` or a busy or free flag, and every other one-bit output except the
@@ -429,50 +433,51 @@ bound into a replaced unit (`rtl/chk`, `dv/bind`) look at its RTL internals,
 so they are left out of the netlist run. The port checker bound to
 `asd_top` stays.
 
-A netlist, testbench or simulation that cannot be built, times out or
-ends without its pass line is a failure. `make gate` prints one PASS or FAIL
-line per unit and check and exits non-zero on any failure or unit not run.
-It runs outside `.ci/run` and needs `$FLOW_HOME`, Yosys, Icarus Verilog and
-Verilator. `make gate-netlist UNIT=<module>` builds one netlist.
+A netlist, library, testbench or simulation that cannot be built, times out
+or ends without its pass line is a failure. `make gate` prints one PASS or
+FAIL line per unit and step and exits non-zero on any failure or unit not
+run. It runs outside `.ci/run` and needs `$FLOW_HOME`, Yosys, Icarus
+Verilog and Verilator. `make gate-netlist UNIT=<module>` builds one
+netlist, and `make gate GATE_ONLY=<modules>` checks some units again and
+reports the others as not run. Netlists, flattened netlists and libraries
+are reused while they are up to date.
 
-We ran `make gate` twice, with `BUILD_JOBS=2` on a machine shared with
-other builds. The first run was on the RTL of commit e479424 with every unit
-but `asd_qr`. The second was on the RTL of this release with every unit.
-It synthesized again the five units whose RTL had changed (`asd_timing`,
-`asd_re_ingest`, `asd_egress`, `asd_pe_array` with its PE) and `asd_qr`, and
-took the netlists of the other units, whose RTL is the same, from the first
-run. The synthesis times and peak memories are those of the first synthesis
-of each netlist on this RTL.
+We ran the gate-level check on the RTL of this release, with
+`BUILD_JOBS=2` on a machine shared with two layouts. The eleven netlists
+were synthesized with `make gate-netlist`, two units at a time, because
+`make gate` synthesizes them one after another (102 minutes together). The
+model libraries were built two at a time, with one job each, by the library
+step of `dv/gate/run_gate.py` called on its own. `make gate` then
+ran from start to end on these netlists and libraries, with its own reset
+checks and top test. The synthesis time and peak memory in the table are
+those of `make gate-netlist` under GNU time, and the cells are those of the
+flow's synthesis report, RAM macros included.
 
-| Unit | Built at | Synthesis | Peak memory | Reset from X | Control outputs checked |
-|---|---|---|---|---|---|
-| `asd_regs` | defaults | 0.6 min | 0.18 GB | pass | 6 |
-| `asd_timing` | `NUM_PE` = 1 | 3.4 min | 0.31 GB | pass | 14 |
-| `asd_re_ingest` | defaults | 2.9 min | 0.30 GB | pass | 5 |
-| `asd_chan_fetch` | defaults | 2.6 min | 0.23 GB | pass | 8 |
-| `asd_chan_store` | defaults | 2.7 min | 0.25 GB | pass | 3 |
-| `asd_rotate` | defaults | 20.1 min | 0.39 GB | pass | 6 |
-| `asd_dispatch` | `NUM_PE` = 1 | 3.1 min | 0.23 GB | pass | 3 |
-| `asd_llr` | defaults | 19.4 min | 0.33 GB | pass | 3 |
-| `asd_egress` | defaults | 2.5 min | 0.24 GB | pass | 6 |
-| `asd_pe_array` | `NUM_PE` = 1, with its PE | 19.1 min | 0.71 GB | pass | 2 |
-| `asd_qr` | hierarchical | 28.4 min | 1.34 GB | pass | 2 |
+| Unit | Built at | Cells | Synthesis | Peak memory | Reset from X | Control outputs checked |
+|---|---|---|---|---|---|---|
+| `asd_regs` | defaults | 7,645 | 0.8 min | 0.18 GB | pass | 6 |
+| `asd_timing` | `NUM_PE` = 1 | 39,508 | 5.1 min | 0.30 GB | pass | 14 |
+| `asd_re_ingest` | defaults | 20,525 | 4.6 min | 0.30 GB | pass | 5 |
+| `asd_chan_fetch` | defaults | 33,164 | 2.2 min | 0.22 GB | pass | 8 |
+| `asd_chan_store` | defaults | 27,610 | 1.6 min | 0.25 GB | pass | 3 |
+| `asd_rotate` | defaults | 79,665 | 13.8 min | 0.40 GB | pass | 6 |
+| `asd_dispatch` | `NUM_PE` = 1 | 31,282 | 2.6 min | 0.23 GB | pass | 3 |
+| `asd_llr` | defaults | 77,206 | 11.6 min | 0.34 GB | pass | 3 |
+| `asd_egress` | defaults | 31,444 | 3.1 min | 0.24 GB | pass | 6 |
+| `asd_pe_array` | `NUM_PE` = 1, with its PE | 189,793 | 22.7 min | 1.10 GB | pass | 2 |
+| `asd_qr` | hierarchical | 949,973 | 34.3 min | 1.33 GB | pass | 2 |
 
-The Icarus build and run of a reset check took at most 2.2 and 2.9 minutes
-(`asd_qr`, 8.91 GB to build). For the other units they took under a minute
-and 1.44 GB at most.
+`make gate` exited with status 0 after 9.6 minutes, at a peak of 8.90 GB
+(the Icarus build of the `asd_qr` reset check). The Icarus build and run of
+a reset check took at most 1.4 and 2.0 minutes (`asd_qr`). For the other
+units they took under half a minute each and 2.00 GB at most
+(`asd_pe_array`).
 
-On the RTL of commit e479424, `top_one_pe` passed with the ten netlists
-other than `asd_qr` in place of their RTL at once (`make gate`), every LLR
-word, cycle and `tuser` as the model gives. The model's case, the Verilator
-build and the run took 31.7 minutes together, of which the simulation took
-67 s against 5 s for the RTL, and the peak was 7.1 GB during the Verilator
-build. On the RTL of this release the same top test with the ten netlists
-was started, but its first build was stopped when the machine ran out of
-memory and its second had not finished when this was written, so it has not
-been run on this RTL.
-
-The top test with all eleven netlists has not been run. The Verilator build
-with the flattened `asd_qr` netlist grew past 5.6 GB within a minute while a
-layout ran beside it, and it was stopped. The known issues list this and
-what the check leaves out.
+`top_one_pe` passed with the netlists of all eleven units in place of their
+RTL at once (`make gate`), every LLR word, cycle and `tuser` as the model
+gives (1,063 checks). The model's case, the top-level build and the run took
+3.6 minutes together, of which the simulation took 215 s. The 28 model
+libraries (18 of them the modules of `asd_qr`) took 40 minutes of build time
+together before that run. The largest was `asd_pe_array` with 6.7 minutes and
+2.82 GB, and the modules of `asd_qr` took 17.2 minutes together and 0.91 GB
+at most.
