@@ -283,20 +283,26 @@ and the flow's final report:
 
 - The runs read the same `syn/config.mk` and `syn/constraints.sdc` as
   synthesis, with `SYN_STAGE=pnr`. The clock period is 3.0 ns. Every port
-  but the clock has a minimum and a maximum delay. The maximum is 0.9 ns at
-  inputs and outputs, and the minimum at outputs is 0 ns. Setup and hold are
+  but the clock has a minimum and a maximum delay, and setup and hold are
   timed at both corners (WC and BC).
 - The fakeram macros are placed by the flow with a 2 um halo.
 - The reset is timed from placement on. The false path on `rst_n` is kept
   for the floorplan-stage runs of `make syn-unit` and `make synth` only, and
   a layout checks recovery and removal on every async reset pin. The layout
   SDC has no timing exception.
-- Hold and removal are repaired by the flow's own repair step after clock
-  tree synthesis. The minimum input delay of a layout is 0.40 ns instead of
-  the 0 ns of synthesis, because the flops of the neighbouring units that
-  drive the ports sit on the same clock tree and launch no earlier than its
-  insertion delay (0.42 to 0.46 ns in the units laid out here). The SDC
-  gives this reason beside the value.
+- Once the clock tree is built, the port delays are referred to it
+  (`syn/pnr_port_delays.tcl`). In the chip every unit sits behind one
+  balanced tree, so the neighbouring flops that drive an input or capture an
+  output are clocked with the unit's own flops and not on the ideal edge.
+  The inputs are referred to the unit's earliest clock pin and the outputs
+  to its latest, with a minimum delay of 0 and a maximum of 0.9 ns plus the
+  skew between the two pins. Setup is thus judged against the latest launch
+  and the earliest capture, and hold against the earliest launch and the
+  latest capture.
+- The flow's own repair after clock tree synthesis is turned off, and
+  `syn/pnr_cts.tcl` refers the port delays and then repairs setup and hold
+  once, against them. The SDC written after that step keeps the reference
+  pins, so global route and the final report use them too.
 - `syn/pnr_checks.tcl` runs at the end of the flow's final report. It writes
   the setup and hold slack of each corner, the failing paths and the count
   of unrouted signal nets to `6_checks.rpt`, because the flow's own report
@@ -316,6 +322,12 @@ DRC violations, unrouted nets and the result. It fails on a missing report
 or section, an unparsed line or a failing run. The router's DRC report is
 empty on a clean run, so its count must match the last count in the router's
 log. A slack that rounds to -0.0 ps counts as negative.
+
+`make pnr-retime UNIT=<run>` times a finished layout again from its routed
+database and parasitics with the SDC of the repository and the port delays
+referred as above, and writes new checks in place of the flow's, which it
+keeps as `6_checks_flow.rpt`. It serves runs laid out before a change of the
+port constraints.
 
 The script has a self-test of its own (`syn-pnr-report` in `dv/tests.list`,
 run by `make test`). It writes the reports of a passing run to a temporary
