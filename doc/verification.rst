@@ -480,38 +480,37 @@ tag.
      - 12
      - passes
    * - ``top_slot0_ignored``
-     - review case 1, symbol 0 of a per-slot slot ignored for an invalid
-       configuration
-     - 9
+     - symbol 0 of a per-slot slot ignored for an invalid configuration
+     - 13
      - passes
    * - ``top_slot0_aborted``
-     - review case 1, symbol 0 of a per-slot slot aborted
-     - 9
+     - symbol 0 of a per-slot slot aborted
+     - 13
      - passes
    * - ``top_mmse_bias``
-     - review case 2, see below
-     -
+     - the MMSE bias case, see below
+     - 14
      - passes
    * - ``top_ignored_strobe_buffered``
-     - review case 3, an ignored strobe with 1,024 buffered REs, then a full
-       symbol without erasures
-     - 8
+     - an ignored strobe with 1,024 buffered REs, then a full symbol
+       without erasures
+     - 15
      - passes
    * - ``top_partial_config``
-     - review case 4, a strobe after a partial configuration write without
-       ARM keeps the old set
-     -
+     - a strobe after a partial configuration write without ARM keeps the
+       old set
+     - 16
      - passes
    * - ``top_context_burst``
-     - review case 5, the one-PE build at P = 2.0 with a backlog, so all
-       four contexts finish within four cycles while jobs wait, no result
-       lost or overwritten
-     -
+     - the one-PE build at P = 2.0 with a backlog, so all four contexts
+       finish within four cycles while jobs wait, no result lost or
+       overwritten
+     - 17
      - passes
    * - ``top_omitted_re``
-     - review case 6, RE 5 never sent with a fast source, REs 1,029 and
-       2,053 are not erasures
-     - 8
+     - RE 5 never sent with a fast source, REs 1,029 and 2,053 are not
+       erasures
+     - 18
      - passes
    * - ``top_rank_deficient``
      - a zero column, two equal columns and a column far below the noise
@@ -618,19 +617,19 @@ tag.
    * - ``top_window_max``
      - W = 58,554 at P = 115.0, the largest window the reorder-buffer
        reuse bound allows, accepted and left in full
-     - 32
+     - 34
      - passes
    * - ``top_window_past_max``
      - W = 58,555 with a pacing that passes the capacity checks, ignored
        with ``CFG_ERROR``, then a full default symbol
-     - 32
+     - 34
      - passes
    * - ``top_refused_storm``
      - a running symbol and three ignored strobes fill the table, a strobe
        in the last check and one with no free tag are refused, and their
        beats carry the index of the running symbol and of the next one,
        which leaves in full
-     - 33
+     - 35
      - passes
    * - ``top_flush_two_tags``
      - one strobe flushes two older symbols from k = 0 on consecutive
