@@ -73,8 +73,8 @@ case, with its status in the test plan.
        layer count gave an RE with no leaf and no reorder-buffer entry.
      - major
      - Each job brings its own allowance and takes a share of a surplus that
-       holds only what earlier REs left unused. FLOOR >= layers (K times
-       layers in K-best) is checked at the strobe.
+       holds only what earlier REs left unused. FLOOR >= max(1, layers - 1)
+       (K times that in K-best) is checked at the strobe.
      - ``top_budget_policy``, ``unit-dispatch``
    * - 5
      - The search clip needs sigma^2 and the LLR unit needs 1/sigma^2, the
@@ -319,7 +319,7 @@ case, with its status in the test plan.
      - major
      - A symbol that cuts takes the seq of the first RE it cuts, so the
        numbers of kept REs run without a gap. Every item of a cut RE
-       reaches the buffers by T + 56, before the first write of the new
+       reaches the buffers by T + 57, before the first write of the new
        symbol on T + 73. A joint check holds each live older symbol's W
        against the new pacing.
      - ``top_rob_seq_alias``, ``unit-timing``
@@ -388,7 +388,7 @@ case, with its status in the test plan.
      - minor
      - Settled without an RTL change. The section now gives the latest
        write of each source against the read cycle r (rotation erasure
-       r - 175, dispatcher erasure r - 146, LLR word r - 4) and the writes
+       r - 175, dispatcher erasure r - 149, LLR word r - 4) and the writes
        of other REs to the entry, so within the timing checks no write meets
        a read. The rule acts only on a write later than its own timeline,
        and the read misses then in any case. A window beyond the
@@ -580,9 +580,9 @@ case, with its status in the test plan.
        win and the read would see the state of the cycle before.
      - by reading the results and timing sections only
 
-Noted and not a fault: at L = 1,024 the time limit keeps budgets at about 220
-nodes or less, so the cap of 256 takes effect only above an L of about 1,150.
-This follows from four cycles per node.
+Noted and not a fault: at L = 1,024 and F = 128 the time limit on a job's
+first turn (R_k + 11) is (752 - 23) >> 2 = 182 nodes, so the cap of 256 takes
+effect only above an L of about 1,320. This follows from four cycles per node.
 
 Also noted and not a fault: the collection bound is tight. With every
 register full, every context finished, the PE register loaded on V - 1 and
