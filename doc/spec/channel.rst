@@ -379,9 +379,10 @@ Flush and abort
 
 An RE whose k is at or above its tag's live limit on cycle R_k + 8 is
 dropped. It produces neither a job nor an erasure, but its RE buffer request
-and progress event are still made. The timing unit never lowers a limit
-below an RE that already has its slot, except on an abort, so in practice
-this drops the REs in flight when an abort arrives.
+and progress event are still made. The timing unit lowers a limit below an RE
+that already has its slot on an abort and on an overlap flush that cuts the
+older symbol on its output timeline (see Overlap check and flush in the
+timing section), so this drops the REs in flight when either arrives.
 
 Arithmetic
 ^^^^^^^^^^
