@@ -214,9 +214,9 @@ case, with its status in the test plan.
      - ``model-collect``, ``unit-egress``
    * - 20
      - ``top_b2b_min_p`` runs P = 2.0 at the largest window of the capacity
-       checks, L = 1,052 (W = 924). Checks written with W + 124 would refuse
+       checks, L = 1,052 (W = 924). Checks written with W + 124 would ignore
        both strobes, so the test would write no LLR word and check only
-       refusals.
+       ignored strobes.
      - minor
      - The checks keep W + NUM_PE * 4. A result is taken by D_k +
        COLLECT_MAX = R_k + W - 16, which is before R_k + W + 96, so the
@@ -392,7 +392,7 @@ case, with its status in the test plan.
        of other REs to the entry, so within the timing checks no write meets
        a read. The rule acts only on a write later than its own timeline,
        and the read misses then in any case. A window beyond the
-       reorder-buffer capacity bound is refused at the strobe (row 34).
+       reorder-buffer capacity bound is ignored at the strobe (row 34).
      - ``unit-egress`` (``read_cycle_rewrite``), the egress proof
        (``p_miss_iff_not_written``)
    * - 34
@@ -401,7 +401,7 @@ case, with its status in the test plan.
        larger W and a pacing above 115 passed every check, and the word of
        an RE could be read after the RE 512 seq later had written its entry.
      - major
-     - The search-window check refuses W above 58,554 (``W_MAX``), so the
+     - The search-window check fails for W above 58,554 (``W_MAX``), so the
        strobe is ignored with ``CFG_ERROR`` like any invalid configuration.
      - ``top_window_max``, ``top_window_past_max``, ``unit-timing``
    * - 35
@@ -727,7 +727,7 @@ the faults found.
      - In K-best mode the need is K times max(1, L - 1), although with one
        or two layers a single visit gives a hard decision. At K = 8, L = 2
        and a time limit of 5 the RE is erased and counted as a deadline
-       miss, and floor_nodes from 1 to 7 is refused.
+       miss, and a strobe with floor_nodes from 1 to 7 is ignored.
      - minor
      - None. The architecture sets the need of K-best to K paths. Listed in
        the known issues.

@@ -80,7 +80,7 @@ Weaknesses
 - The array registers the flush and abort pulses once per group, but Yosys merges the four copies into one set of 16 flops, so in ``make syn-unit UNIT=asd_pe_array FILES=syn/shell/asd_pe_array.f`` a single copy drives all 24 PEs and the four group buffers. A ``keep`` attribute on the registers did not stop the merge. That run's worst setup path is no longer on the flush inputs but from ``pe_llr_result_ready`` into the output buffer, with 1.72 ns of slack (1.27 ns before the change, from the dispatch and flush inputs into the PEs).
 - ``a_ready_registered`` in the array's checker compares every ``result_ready`` at the clock edge with the round-robin pick over the previous cycle's candidates. It cannot see a combinational path that gives the same value, so that ``result_ready`` is driven straight from the grant flops is shown by reading the RTL only.
 - The stand-in array of the dispatcher vectors (``dv/model/schedule.py``) follows the abort rule of the registered cut (a start on the abort cycle a is taken and dropped, one result ready on a can be handed over on a + 1, and the contexts are free from a + 2), but no dispatcher vector case has a result ready on its abort cycle, so ``unit-dispatch`` never gives the dispatcher a result on a + 1. ``top_abort_strobe_same_cycle`` makes that case at the top level.
-- In K-best mode the need of a job is K times max(1, L - 1) visits, although with one or two layers a single visit gives a hard decision. At K = 8, two layers and a time limit of 5 visits the RE is erased and counted as a search deadline miss, and a floor_nodes below 8 is refused at the strobe.
+- In K-best mode the need of a job is K times max(1, L - 1) visits, although with one or two layers a single visit gives a hard decision. At K = 8, two layers and a time limit of 5 visits the RE is erased and counted as a search deadline miss, and a strobe with floor_nodes below 8 is ignored.
 - With a search clip of 0 every bit is open at every completion test, so completion spends up to 48 visits per RE (four layers of 256-QAM) on differences that are all 0. Those nodes do not return to the pool.
 - In K-best mode completion flips each bit against the sliced point below the first survivor of the level above, which need not lie on x_ML. In 400 random K-best jobs of the review, 67 of 455 completion paths started on x_ML's own bit value and spent their visits without a counter-hypothesis. Depth-first mode is not affected, because its completion runs on the first descent, which is x_ML's path.
 - The max-log part of ``model-search`` takes the node increments of its exhaustive reference from the model's own ``search.Search``, so it cannot see an error in them. With the rounding of the node increment in ``dv/model/search.py`` changed from +128 to +127 in a copy, ``model-search`` passed, and only ``model-unlimited``, whose reference is written from the search section alone, failed, on 1 of 2,926 checks.

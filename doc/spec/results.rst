@@ -581,7 +581,7 @@ leaves as an erasure and the block aborts.
 
 Beyond the reorder-buffer capacity bound (W above 58,554 with symbols
 shorter than 512 REs) the RE 512 places later could also write the entry
-before r, but the strobe check refuses such a window (``W_MAX``, see
+before r, but a strobe with such a window is ignored (``W_MAX``, see
 Sequence numbers across a cut in the timing section).
 
 Aborts and flushes
