@@ -1,7 +1,7 @@
 Verification
 ============
 
-The block is verified at its ports against the transaction-level reference
+The block is tested at its ports against the transaction-level reference
 model in ``dv/model/``. For each top-level test the model reads a test
 definition and writes a stimulus file, a memory image and an expected output
 file. The testbench replays the stimulus on ``asd_top`` and compares every
@@ -680,9 +680,10 @@ tag.
      -
      - passes
 
-Finding 11 (the PE loop timing) is covered by synthesis and timing of one
-PE, not by simulation (``make synth-unit UNIT=asd_pe``, +0.197 ns at the
-floorplan stage). Finding 4 also has the dispatcher's unit test.
+Finding 11 (the PE loop timing) is checked only by synthesis and timing
+of one PE at the floorplan stage, with 0.9 ns of delay on every input
+(``make synth-unit UNIT=asd_pe``, +0.197 ns). The PE is not laid out.
+Finding 4 also has the dispatcher's unit test.
 
 The MMSE bias case has one layer over two ports, h = (1, 0), 16-QAM,
 sigma^2 = 0.1 and every sample on the point (3 + 3j)/sqrt(10) without
@@ -937,7 +938,9 @@ building the instrumented model.
 Formal proofs
 -------------
 
-The dispatcher and the egress are proved with SymbiYosys at small sizes.
+The dispatcher and the egress are checked with SymbiYosys at small sizes,
+every property by a bounded proof and a few without a bound (see the proof
+results below).
 Each harness in ``formal/`` drives the unit's inputs freely within the rules
 that the results section of the interface specification gives for the other
 units, keeps its own record of what went in, and states each property as a
@@ -1050,9 +1053,11 @@ in a pass. A time-out, an undecided proof or a missing tool is a failure.
 The other properties hold to the bound only. abc pdr did not close them
 within the task's 300-second limit, so they are left out of the
 ``unbounded`` task. The dispatcher's bounded proof takes most of the time
-of ``make formal``. It took 1,440 seconds with two jobs on a heavily loaded
-8-core machine, and the whole target took 244 s in the timed two-core CI
-run of the known issues. The egress harness turns its RAM models into
+of ``make formal``. With ``make formal JOBS=2`` on a heavily loaded 8-core
+machine it took 1,440 seconds, before the last change to the dispatcher
+harness (the need of max(1, L - 1) visits), and the whole target has not
+been timed since the last changes to either harness. The egress harness
+turns its RAM models into
 registers before the proof (``memory_map``), because the solver took far
 longer on the reorder buffer's RAMs as arrays. Its bounded proof took 53
 seconds before the tags were added and 64 seconds with them (``make
