@@ -145,17 +145,17 @@ RTL word for word in the top-level tests, but the accuracy runs themselves
 are not simulated in RTL.
 
 Unit synthesis at 3.0 ns on the ASAP7 slow corner (`make syn-unit`,
-floorplan stage, before placement). The budgets are those of the
-architecture, in cells besides the RAM macros. The rows of `asd_timing`,
-`asd_re_ingest` and `asd_egress` were measured before the last change to
-their RTL. The full-size table below gives every unit on the RTL of this
+floorplan stage, before placement). The Budget column gives the cell
+budget of each unit, besides the RAM macros. The three rows marked as
+measured before the last change to their RTL are not figures of this
+release. The full-size table below gives every unit on the RTL of this
 release (`make synth-unit`).
 
 | Unit | Worst setup slack | Cells | Budget |
 |---|---|---|---|
 | `asd_regs` | +1.43 ns | 7,645 | |
-| `asd_timing` | +0.73 ns | 39,584 | |
-| `asd_re_ingest` | +0.40 ns | 20,456 and 48 RAM macros | 40,000 |
+| `asd_timing` (before the last change to its RTL) | +0.73 ns | 39,584 | |
+| `asd_re_ingest` (before the last change to its RTL) | +0.40 ns | 20,456 and 48 RAM macros | 40,000 |
 | `asd_chan_fetch` | +0.54 ns | 33,164 and 4 RAM macros | |
 | `asd_chan_store` | +0.38 ns | 27,610 and 54 RAM macros | |
 | `asd_qr_diag` (diagonal cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.70 ns | 21,236 | |
@@ -164,9 +164,9 @@ release (`make synth-unit`).
 | `asd_dispatch` | +0.34 ns | 31,489 and 48 RAM macros | |
 | `asd_pe` (one PE, with K-best and the leaf set, `make synth-unit UNIT=asd_pe`) | +0.20 ns | 169,819 and 4 RAM macros (missed) | 160,000 |
 | `asd_pe_leaf` (leaf set, merge and soft-output state, `FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1`) | +0.87 ns | 119,401, of which 54,034 in `asd_pe_leafset` | |
-| `asd_pe_array` at `NUM_PE` = 24 with port shells for the PEs (`syn/shell/asd_pe_array.f`) | +1.72 ns | 121,423, of which about 22,500 outside the 24 shells | |
+| `asd_pe_array` at `NUM_PE` = 24 with port shells for the PEs (`syn/shell/asd_pe_array.f`) | +1.72 ns | 121,423 | |
 | `asd_llr` | +0.68 ns | 77,206 | 80,000 |
-| `asd_egress` | +1.18 ns | 32,057 and 33 RAM macros | 40,000 |
+| `asd_egress` (before the last change to its RTL) | +1.18 ns | 32,057 and 33 RAM macros | 40,000 |
 
 The whole QR engine (`asd_qr`) is synthesized hierarchically with
 `make synth-unit UNIT=asd_qr` (see below). It comes to 949,973 cells with
@@ -219,8 +219,9 @@ with its default parameters, which are the values at `NUM_PE` = 24.
 
 `read_slang` elaborates every instance into a module of its own, even where
 the parameters are equal, so a flat run maps the 39 rotation cells of the QR
-array one by one. That run had not finished technology mapping after 77
-minutes at 7 GB. For a line with `+hierarchical` (or `HIERARCHICAL=1` with
+array one by one. That run (`make syn-unit UNIT=asd_qr FILES=rtl/asd_qr.f
+JOBS=2`, on an earlier RTL of the engine) had not finished technology
+mapping after 77 minutes at 7 GB. For a line with `+hierarchical` (or `HIERARCHICAL=1` with
 `make syn-unit`), `syn/dedup.tcl` passes the elaborated design through
 `syn/dedup.py`, which merges modules of one source module whose contents are
 equal up to their internal net names. The flow's hierarchical mode then keeps
