@@ -12,9 +12,9 @@ Missed targets
 --------------
 
 - ``accuracy``: 0.937 of the default-budget LLR bits are within 2 LSB of clipped max-log, pooled over 15 to 35 dB, below the required 0.95 (the cause is given below)
-- The LLR accuracy figure, measured with ``make accuracy`` on the model's leaf-set search, is 0.937 of bits within 2 LSB of clipped max-log, pooled over 15 to 35 dB at 4 layers, 8 ports and 256-QAM with the default registers, below the requirement's 0.95. It is 0.785 at 15 dB, 0.904 at 20 dB, 0.996 at 25 dB, 0.999 at 30 dB and 1.000 at 35 dB. At 15 and 20 dB every RE uses its whole allowance of 84 visits (mean and 99th percentile), so the figure there is set by the budget. The mean falls to 33.6 visits per RE at 30 dB and 33.0 at 35 dB. The hard-decision gaps are -0.008 dB (4x4 16-QAM) and 0.000 dB (4-layer 256-QAM), and no RE of these runs missed its deadline. The search in the design is the second scheme measured against this target. Variants of its completion step were then measured in a copy of the model on the same symbols, none of them reaching 0.95: completion in decreasing bit order 0.942, completion of levels 2 and up only 0.939, both together 0.943, two greedy branches below each flip 0.935, and the last three together 0.946 (0.813 at 15 dB, 0.919 at 20 dB). The loss is mostly at 15 dB, where completion already takes 30 to 38 of the 84 visits of every RE, so closing the gap needs more visits per RE at low SNR or a cheaper depth-first walk, not a different completion.
+- The LLR accuracy figure, measured with ``make accuracy`` on the model's leaf-set search, is 0.937 of bits within 2 LSB of clipped max-log, pooled over 15 to 35 dB at 4 layers, 8 ports and 256-QAM with the default registers, below the requirement's 0.95. It is 0.785 at 15 dB, 0.904 at 20 dB, 0.996 at 25 dB, 0.999 at 30 dB and 1.000 at 35 dB. At 15 and 20 dB every RE uses its whole allowance of 84 visits (mean and 99th percentile), so the figure there is set by the budget. The mean falls to 33.6 visits per RE at 30 dB and 33.0 at 35 dB. The hard-decision gaps are -0.008 dB (4x4 16-QAM) and 0.000 dB (4-layer 256-QAM), and no RE of these runs missed its deadline. The search in the design is the second scheme measured against this target. Variants of its completion step (completion in decreasing bit order, completion of levels 2 and up only, two greedy branches below each flip, and combinations of these) were then tried in a copy of the model on the same symbols, and none of them reached 0.95. The loss is mostly at 15 dB, where completion already takes a large share of the 84 visits of every RE, so closing the gap needs more visits per RE at low SNR or a cheaper depth-first walk, not a different completion.
 - The channel fetch unit carries 0.5 beat per cycle only while each burst is outstanding for at most 256 cycles. With 256 cycles from the address handshake to the first beat, the largest latency of the testbench memory, eight 16-beat bursts carry 0.469 beat per cycle (printed by ``make unit-chan_fetch``). That is below the QR's rate of one group per 8 cycles but above the 0.28 beat per cycle that a per-symbol reload of 819 groups needs.
-- ``asd_pe`` synthesizes to 169,819 cells and 4 RAM macros with +0.197 ns of setup slack (``make synth-unit UNIT=asd_pe``), above the 160,000 cells that the architecture allows one PE with the leaf set. The first version of the leaf set gave 191,576 cells and +0.232 ns (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``). Its arithmetic (``asd_pe_leafset``) was then redesigned from 73,999 to 54,034 cells, with +0.872 ns for the leaf set, the merge and the soft-output state together (``make syn-unit UNIT=asd_pe_leaf FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1``, 119,401 cells). What is left in the leaf set is mostly its pipeline registers (about 3,400 flops), the two products R_00 b and the two squares b^2, the multiples of c and eleven 54-bit sums. Further cuts need a binary search for the best point and one subtraction per flip point that gives both the choice and the cost. Without the leaf set the PE was 118,908 cells against the earlier budget of 80,000.
+- ``asd_pe`` synthesizes to 169,819 cells and 4 RAM macros with +0.197 ns of setup slack (``make synth-unit UNIT=asd_pe``), above its cell budget of 160,000 (the unit synthesis table of the README). The first version of the leaf set gave 191,576 cells and +0.232 ns (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``). Its arithmetic (``asd_pe_leafset``) was then redesigned, down to 54,034 cells, with +0.872 ns for the leaf set, the merge and the soft-output state together (``make syn-unit UNIT=asd_pe_leaf FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1``, 119,401 cells). What is left in the leaf set is mostly its pipeline registers (about 3,400 flops), the two products R_00 b and the two squares b^2, the multiples of c and eleven 54-bit sums. Further cuts need a binary search for the best point and one subtraction per flip point that gives both the choice and the cost. Without the leaf set the PE was 118,908 cells (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``) against the earlier budget of 80,000.
 
 - ``top_pool_15db``: with the default budget registers at 15 dB every RE uses its whole allowance of 84 visits, so no RE leaves nodes for the surplus pool and no budget is raised from it, against the test's 500. The test stops at this check before its simulation, and ``top_default_15db`` compares words, cycles and counters at this operating point
 - ``top_pool_20db``: as ``top_pool_15db`` at 20 dB, where every RE also uses its whole allowance
@@ -41,19 +41,19 @@ Weaknesses
 - ``unit-topchk`` raises ``rready`` in the reset that plants ``a_quiet_in_reset`` but does not require ``a_r_ready_low_in_reset`` to fire there, so that assertion has not been shown to catch a violation.
 - The sink's cycle rule under backpressure assumes no word is dropped, so random backpressure runs are kept below the rate that fills the egress FIFO, and overflow is tested only with scheduled ``ready`` levels.
 - Only ``top_ingest_error_mix_3`` makes a rotation read of an empty RE buffer entry meet an ingest write of that entry on the same cycle, and only once. The ingest registers that the entry was written on the read cycle and counts the read as a miss with a zero sample, so the RAM's undefined word for that read is not used. The test expects an erasure for the RE that is read, so a hit there would fail it.
-- The RE ingest unit test checks the RTL against a cycle model in its own testbench, written by the designer of the unit, and its random error mix runs on one seed. The top-level reference model has its own ingest rules (``dv/model/ingest.py``), written from the specification, and every top-level test compares the take cycle of every beat, the erasures and the four ingest counters at the end with them. Only the ``top_ingest_error_mix_*`` tests (three fixed seeds) read the ingest counters during the run. The two models are not compared with each other, and no test reads the STATUS register.
+- The RE ingest unit test checks the RTL against a cycle model in its own testbench, written with the RTL, and its random error mix runs on one seed. The top-level reference model has its own ingest rules (``dv/model/ingest.py``), written from the specification, and every top-level test compares the take cycle of every beat, the erasures and the four ingest counters at the end with them. Only the ``top_ingest_error_mix_*`` tests (three fixed seeds) read the ingest counters during the run. The two models are not compared with each other, and no test reads the STATUS register.
 - ``make elab`` finds undriven signals from the slang analysis and the Yosys check, which see whole signals only. Partly undriven vectors are caught by the Verilator lint alone.
 - ``make syn-unit`` reports the setup slack at the end of the flow's floorplan stage, after its timing repair, and not that of the raw synthesized netlist.
 - The ready queue keeps whole jobs (671 bits) in its RAM, 512 entries, instead of compact entries with a group cache, so it is large.
 - The reference model stops its case when a reorder-buffer read finds its entry last written by another RE, so it predicts no word for such a read. The search-window check keeps every accepted symbol inside the bound of the timing section, so no test reaches it.
 - Beats of a refused strobe are told apart only by their symbol index. Beats of a live symbol that carry the index of a later refused strobe are dropped with them, and beats of a refused symbol that arrive after the same index is strobed again and accepted are taken as samples of that symbol. The timing section makes the source responsible for the order.
-- The timing and register unit tests compare the RTL against cycle models written from the specification by the same designer, with different algorithms (a direct scan over k for the overlap cut, a direct product for every slot cycle). The top-level reference model is the independent check.
+- The timing and register unit tests compare the RTL against cycle models written from the specification together with the RTL, with different algorithms (a direct scan over k for the overlap cut, a direct product for every slot cycle). The top-level reference model is the independent check.
 - The reference model follows the channel fetch exactly only for the first load of a test with a fixed-latency memory, and there it assumes windows for two delays the channel section leaves open (claim to first read, 0 or 1 cycle, and last beat of a group to its offer to the QR, 1 to 5 cycles). With the random-latency memory it bounds when each group reaches the store, and its case writer stops when a descriptor binding or a rotation read falls between the bounds.
 - The stored sigma^2 (UQ4.12) is about one LSB at 35 dB, so the clip distance of the search is 6.2 instead of 8.0 natural-log units there (25 instead of 32 LSB at the default LLR scale). The accuracy reference clips where the search clips, so this error is not counted in the LLR figure.
 - The channel fetch unit keeps a whole 16-beat noise burst in flops (4,096 bits) and a 128-beat buffer in a two-port RAM, so that noise bursts have full length and eight bursts can be in flight with ``rready`` held high.
 - The channel store keeps Q^H as four 819-word RAMs per bank, one per sorted level, so that a group is read in one cycle. That takes 16 tiles of the 256-word macro per bank where one 3,276-word RAM would take 13.
-- The channel fetch, channel store and rotation unit tests are driven by testbench models of the memory, the QR, the timing unit and the RE buffer written by the designer of the units. Only the rotation arithmetic is checked against the reference model (``gen_vectors.py rotate``), and the fetch and store rules are checked against cycle models in the testbenches, written from the channel specification.
-- The whole QR engine synthesizes to 949,973 cells and no RAM macro with 1.05 ns of setup slack (``make synth-unit UNIT=asd_qr``, 958,421 before the signed-digit recoding moved into the package), 5% inside its budget of 1,000,000 cells. This is the count of the hierarchical netlist, because a flat run did not finish on this machine, and constants do not cross its kept module boundaries. The 24 Q cells of levels 1 to 3 take 413,000 of the cells (17,205 each), the six R cells 186,000, the eight Q cells of level 0 98,000, the four diagonal cells 74,000, the input buffer and the rest of the top 69,000, the column sort 48,000 and the deskew and metadata FIFOs 47,000. Each micro-rotation is mapped as an adder and a subtractor with a multiplexer, and a single adder with a conditional inversion came out larger with the flow's Kogge-Stone adders. The worst path runs from the input register through the masking into the partial sums of the column sort. The part figures above come from the run before the signed-digit recoding of the gain constants moved from the two cells into the package.
+- The channel fetch, channel store and rotation unit tests are driven by testbench models of the memory, the QR, the timing unit and the RE buffer written with the RTL. Only the rotation arithmetic is checked against the reference model (``gen_vectors.py rotate``), and the fetch and store rules are checked against cycle models in the testbenches, written from the channel specification.
+- The whole QR engine synthesizes to 949,973 cells and no RAM macro with 1.05 ns of setup slack (``make synth-unit UNIT=asd_qr``, 958,421 before the signed-digit recoding moved into the package), 5% inside its budget of 1,000,000 cells. This is the count of the hierarchical netlist, because a flat run did not finish on this machine, and constants do not cross its kept module boundaries. The 24 Q cells of levels 1 to 3 take 413,000 of the cells (17,205 each), the six R cells 186,000, the eight Q cells of level 0 98,000, the four diagonal cells 74,000, the input buffer and the rest of the top 69,000, the column sort 48,000 and the deskew and metadata FIFOs 47,000. Each micro-rotation is mapped as an adder and a subtractor with a multiplexer, and a single adder with a conditional inversion came out larger with the flow's Kogge-Stone adders. The worst path runs from the input register through the masking into the partial sums of the column sort. The part figures above come from the 958,421-cell run of the same target, before the signed-digit recoding of the gain constants moved from the two cells into the package.
 - The QR column sort keys use the top 10 bits of each H component. For weak channels (entries near 2^-7 of full scale) several columns can share a key and then keep their index order instead of their norm order.
 - ``asd_pe`` meets 3.0 ns at the slow corner with 0.197 ns of setup slack at the floorplan stage (``make synth-unit UNIT=asd_pe``), on a path from the start port into the job store. The leaf set and the merge keep every lambda_bar as its offset from lambda_ML, so the differences of a result need only the saturation. ``make synth`` on the RTL of this release reports the same path and slack for the PE, and it is the worst path of the whole design.
 - The job store of a PE is a register file of four entries, written by a start and read in S1 by the issue phase, so its flops toggle only on a write. Each of its bits needs a hold multiplexer and each of its outputs a 4:1 read multiplexer, which the ring it replaced did without. A RAM behind ``asd_ram_1r1w`` would not help, because the wrapper builds memories of fewer than 4,096 bits from flops.
@@ -82,7 +82,7 @@ Weaknesses
 - The stand-in array of the dispatcher vectors (``dv/model/schedule.py``) follows the abort rule of the registered cut (a start on the abort cycle a is taken and dropped, one result ready on a can be handed over on a + 1, and the contexts are free from a + 2), but no dispatcher vector case has a result ready on its abort cycle, so ``unit-dispatch`` never gives the dispatcher a result on a + 1. ``top_abort_strobe_same_cycle`` makes that case at the top level.
 - In K-best mode the need of a job is K times max(1, L - 1) visits, although with one or two layers a single visit gives a hard decision. At K = 8, two layers and a time limit of 5 visits the RE is erased and counted as a search deadline miss, and a strobe with floor_nodes below 8 is ignored.
 - With a search clip of 0 every bit is open at every completion test, so completion spends up to 48 visits per RE (four layers of 256-QAM) on differences that are all 0. Those nodes do not return to the pool.
-- In K-best mode completion flips each bit against the sliced point below the first survivor of the level above, which need not lie on x_ML. In 400 random K-best jobs of the review, 67 of 455 completion paths started on x_ML's own bit value and spent their visits without a counter-hypothesis. Depth-first mode is not affected, because its completion runs on the first descent, which is x_ML's path.
+- In K-best mode completion flips each bit against the sliced point below the first survivor of the level above, which need not lie on x_ML. Such a completion path can start on x_ML's own bit value and spend its visits without a counter-hypothesis. Depth-first mode is not affected, because its completion runs on the first descent, which is x_ML's path.
 - The max-log part of ``model-search`` takes the node increments of its exhaustive reference from the model's own ``search.Search``, so it cannot see an error in them. With the rounding of the node increment in ``dv/model/search.py`` changed from +128 to +127 in a copy, ``model-search`` passed, and only ``model-unlimited``, whose reference is written from the search section alone, failed, on 1 of 2,926 checks.
 - ``dv/tb/run_top.py`` refuses a definition with an unknown top-level key, but the keys inside ``symbols``, ``samples`` and ``events`` are not checked. A misspelled one is ignored by the model, and a check or stimulus that it names is dropped without a word.
 - ``top_rob_parity_burst`` takes the length of its parity burst (45 words against the 30 it requires) from the reference model's order of results. The testbench compares every word, its cycle and the node counters with the model, so a different order in the RTL would show there, but it does not record the cycles on which words enter the reorder buffer, so the burst itself is not observed in the RTL.
