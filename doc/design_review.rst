@@ -1,10 +1,10 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan. They worked concrete cases through it (requests
-meeting on one state, full queues, errors and resets in mid-operation) and
-recomputed its budgets. A second review of the revised plan added rows 13 to
+The plan was reviewed before design work with only the requirements and
+the plan at hand. Concrete cases were worked through it (requests meeting
+on one state, full queues, errors and resets in mid-operation) and its
+budgets were recomputed. A second review of the revised plan added rows 13 to
 18. Rows 19 to 23 come from the review of the registered result collector,
 the two-port RAM banks of the ingest and the egress, and the QR arithmetic
 with a shorter Q part, and rows 24 and 25 from the review of two storage
@@ -161,8 +161,9 @@ case, with its status in the test plan.
    * - 14
      - The regularized metric is |y - Hs|^2 + sigma^2 |s|^2. With one layer,
        h = 1, 16-QAM, sigma^2 = 0.1 and y on 3/sqrt(10), the amplitude bit's
-       max-log LLR is 4.0 but the plan gave 3.2. The error does not shrink
-       with SNR and hits half of the bits, beyond the 2 LSB target.
+       max-log LLR is 4.0 but the metric with its bias left in gives 3.2.
+       The error does not shrink with SNR and hits half of the bits, beyond
+       the 2 LSB target.
      - major
      - The job carries sigma^2 c^2 per level. The search subtracts
        sigma^2 |s|^2 from the leaf metric and widens the pruning radius by
@@ -256,9 +257,7 @@ case, with its status in the test plan.
      - minor
      - Every case above 8 LSB that we found has a column norm below sigma,
        where the layer carries little information. The QR section should
-       limit its budget to columns whose norm is above sigma. On 3,000
-       random Rayleigh channels the largest error is 7.4 LSB and the RMS
-       error 1.6 LSB.
+       limit its budget to columns whose norm is above sigma.
      - ``unit-qr`` (bit-exact rows of this kind), ``model-qr`` for columns
        above the noise
    * - 24
@@ -599,8 +598,8 @@ Review of the search with the leaf set
 The search was changed so that every visit of a level-1 node resolves the
 whole level-0 subtree below it in closed form, pruning uses the bias of each
 path, and a completion pass gives every bit of the upper levels a path that
-can carry its counter-hypothesis. One reviewer worked through the change
-with the requirements and the plan. The per-axis comparisons and the per-bit
+can carry its counter-hypothesis. The change was worked through once with
+the requirements and the plan. The per-axis comparisons and the per-bit
 minima of the leaf set held, including when x_ML moves during a merge. The
 five rows below are the faults that were found. Each fix is in the
 specification and in the model, and the RTL follows it in the PE, the
@@ -677,13 +676,15 @@ dispatcher and the rotation unit.
        is paid from the budget left beyond the reserve.
      - ``top_kbest8_floor``, ``unit-pe-kbest``
 
-The specification of the change was then read by another reviewer, who
-worked numeric cases through it with a sequential implementation of the
-text of their own. The leaf-set choices matched brute force on 200,000
-random axes (QPSK to 256-QAM, R_00 zero and negative, c from -1 to 2, exact
-ties), and that implementation matched exhaustive clipped max-log on 2,600
-unlimited searches on weak and rank-deficient channels. The visibility
-window of a merge, the reuse of a context after a finish, a flush, an abort
+The specification of the change was then worked through again with
+numeric cases, using an independent sequential implementation of the text
+written for the review. Its leaf-set choices matched brute force on random
+axes (QPSK to 256-QAM, R_00 zero and negative, c from -1 to 2, exact ties),
+and its results matched exhaustive clipped max-log on unlimited searches on
+weak and rank-deficient channels. Neither comparison is kept in the
+repository, and ``model-leafset`` and ``model-unlimited`` make checks of the
+same kind on the reference model. The visibility window of a merge, the
+reuse of a context after a finish, a flush, an abort
 or a restart on the first free cycle, and the dispatcher's time limit and
 queue bound at the new search latency also held. The skip test of
 completion must read the open bits with the radius in S3, because a read
@@ -729,8 +730,8 @@ the faults found.
        and a time limit of 5 the RE is erased and counted as a deadline
        miss, and a strobe with floor_nodes from 1 to 7 is ignored.
      - minor
-     - None. The architecture sets the need of K-best to K paths. Listed in
-       the known issues.
+     - None. The dispatch rule of the results section sets the need of
+       K-best to K paths. Listed in the known issues.
      - none
    * - 60
      - With a search clip of 0 every bit is open at every skip test, so
@@ -768,8 +769,7 @@ the faults found.
      - In K-best mode completion flips a bit against n0 below the first
        survivor, which need not lie on x_ML. With three layers of QPSK,
        K = 4 and a budget of 31, the paths for bits 8 and 16 started on
-       x_ML's own bit value and both bits stayed at the clip (67 of 455
-       paths in 400 random K-best jobs, none in depth-first).
+       x_ML's own bit value and both bits stayed at the clip.
      - minor
      - None. x_ML is not yet visible to the first completion decision in
        depth-first mode, so the flip is taken against n0 in both modes.
