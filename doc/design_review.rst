@@ -25,8 +25,8 @@ leaf set, and rows 56 to 65 from the review of its specification. Both are
 listed in their own section at the end.
 Every fix below is in the specification, and in the RTL where the design
 changed, and none of them eases a requirement.
-The last column names the test or run in ``dv/`` that covers the
-case, with its status in the test plan.
+The last column names the test, make target or other check that covers
+the case. A test in ``dv/`` has its status in the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -864,10 +864,14 @@ every input to the earliest register clock pin of the unit and those of every
 output to the latest, and the maximum delays grow by the skew between them.
 We tried to break this scheme on copies of finished databases, with OpenROAD
 runs on the routed ``asd_qr_noise`` (``make pnr-retime UNIT=asd_qr_noise``
-and runs of our own on its ``6_final.odb`` and SPEF) and on ``asd_egress``
-after global route (``5_1_grt.odb`` with placement parasitics, 33 register
-file macros and 4,278 flops), and on ``asd_qr_diag`` after clock tree
-synthesis and after routing. No layout was run. Rows 71 to 73 are fixed in
+and OpenROAD sessions by hand on its ``6_final.odb`` and SPEF) and on
+``asd_egress`` after global route (``5_1_grt.odb`` with placement
+parasitics, 33 register file macros and 4,278 flops), and on
+``asd_qr_diag`` after clock tree synthesis and after routing. The review
+ran no layout of its own, and the ``asd_qr_diag`` layout of row 82 is an
+earlier one. Only ``make pnr-retime`` can be repeated from the repository.
+Every other OpenROAD run named in the last column was such a session by
+hand, and nothing in the repository holds it. Rows 71 to 73 are fixed in
 ``syn/pnr_port_delays.tcl``, and so is row 81. Rows 74 to 76, 80 and 82
 hold, rows 77 and 78 are noted, and row 79 is fixed in the final report
 hook.
