@@ -411,7 +411,8 @@ layer carries little information, and its LLRs are small whatever Q^H is.
 Results
 ~~~~~~~
 
-The unit test (``dv/unit/qr``) compares every output bit with the
+The unit test (``unit-qr`` in ``dv/tests.list``, which writes the model's
+vectors and runs ``make unit-qr``) compares every output bit with the
 reference model's QR and checks each group independently with real
 arithmetic: R^H R against H^H H + sigma^2 I, R^H (Q1^H H) against H^H H,
 Q1^H H against R without regularization, the sort, the noise values, the
@@ -421,7 +422,7 @@ random part covers every layer and port count, channel amplitudes from
 cycles, back to back and with random gaps, and a reset with six groups in
 flight.
 
-.. list-table:: Unit test, seed 1
+.. list-table:: Unit test, seed 1 (``make unit-qr``)
    :header-rows: 1
 
    * - Check
