@@ -390,8 +390,8 @@ the case. A test in ``dv/`` has its status in the test plan.
        r - 175, dispatcher erasure r - 149, LLR word r - 4) and the writes
        of other REs to the entry, so within the timing checks no write meets
        a read. The rule acts only on a write later than its own timeline,
-       and the read misses then in any case. A window beyond the
-       reorder-buffer capacity bound is ignored at the strobe (row 34).
+       and the read misses then in any case. A strobe with a window beyond
+       the reorder-buffer capacity bound is ignored (row 34).
      - ``unit-egress`` (``read_cycle_rewrite``), the egress proof
        (``p_miss_iff_not_written``)
    * - 34
