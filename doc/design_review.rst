@@ -1,10 +1,10 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan. They worked concrete cases through it (requests
-meeting on one state, full queues, errors and resets in mid-operation) and
-recomputed its budgets. A second review of the revised plan added rows 13 to
+The plan was reviewed before design work with only the requirements and
+the plan at hand. Concrete cases were worked through it (requests meeting
+on one state, full queues, errors and resets in mid-operation) and its
+budgets were recomputed. A second review of the revised plan added rows 13 to
 18. Rows 19 to 23 come from the review of the registered result collector,
 the two-port RAM banks of the ingest and the egress, and the QR arithmetic
 with a shorter Q part, and rows 24 and 25 from the review of two storage
@@ -25,8 +25,8 @@ leaf set, and rows 56 to 65 from the review of its specification. Both are
 listed in their own section at the end.
 Every fix below is in the specification, and in the RTL where the design
 changed, and none of them eases a requirement.
-The last column names the test or run in ``dv/`` that covers the
-case, with its status in the test plan.
+The last column names the test, make target or other check that covers
+the case. A test in ``dv/`` has its status in the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -73,8 +73,8 @@ case, with its status in the test plan.
        layer count gave an RE with no leaf and no reorder-buffer entry.
      - major
      - Each job brings its own allowance and takes a share of a surplus that
-       holds only what earlier REs left unused. FLOOR >= layers (K times
-       layers in K-best) is checked at the strobe.
+       holds only what earlier REs left unused. FLOOR >= max(1, layers - 1)
+       (K times that in K-best) is checked at the strobe.
      - ``top_budget_policy``, ``unit-dispatch``
    * - 5
      - The search clip needs sigma^2 and the LLR unit needs 1/sigma^2, the
@@ -161,8 +161,9 @@ case, with its status in the test plan.
    * - 14
      - The regularized metric is |y - Hs|^2 + sigma^2 |s|^2. With one layer,
        h = 1, 16-QAM, sigma^2 = 0.1 and y on 3/sqrt(10), the amplitude bit's
-       max-log LLR is 4.0 but the plan gave 3.2. The error does not shrink
-       with SNR and hits half of the bits, beyond the 2 LSB target.
+       max-log LLR is 4.0 but the metric with its bias left in gives 3.2.
+       The error does not shrink with SNR and hits half of the bits, beyond
+       the 2 LSB target.
      - major
      - The job carries sigma^2 c^2 per level. The search subtracts
        sigma^2 |s|^2 from the leaf metric and widens the pruning radius by
@@ -214,9 +215,9 @@ case, with its status in the test plan.
      - ``model-collect``, ``unit-egress``
    * - 20
      - ``top_b2b_min_p`` runs P = 2.0 at the largest window of the capacity
-       checks, L = 1,052 (W = 924). Checks written with W + 124 would refuse
+       checks, L = 1,052 (W = 924). Checks written with W + 124 would ignore
        both strobes, so the test would write no LLR word and check only
-       refusals.
+       ignored strobes.
      - minor
      - The checks keep W + NUM_PE * 4. A result is taken by D_k +
        COLLECT_MAX = R_k + W - 16, which is before R_k + W + 96, so the
@@ -256,9 +257,7 @@ case, with its status in the test plan.
      - minor
      - Every case above 8 LSB that we found has a column norm below sigma,
        where the layer carries little information. The QR section should
-       limit its budget to columns whose norm is above sigma. On 3,000
-       random Rayleigh channels the largest error is 7.4 LSB and the RMS
-       error 1.6 LSB.
+       limit its budget to columns whose norm is above sigma.
      - ``unit-qr`` (bit-exact rows of this kind), ``model-qr`` for columns
        above the noise
    * - 24
@@ -319,7 +318,7 @@ case, with its status in the test plan.
      - major
      - A symbol that cuts takes the seq of the first RE it cuts, so the
        numbers of kept REs run without a gap. Every item of a cut RE
-       reaches the buffers by T + 56, before the first write of the new
+       reaches the buffers by T + 57, before the first write of the new
        symbol on T + 73. A joint check holds each live older symbol's W
        against the new pacing.
      - ``top_rob_seq_alias``, ``unit-timing``
@@ -388,11 +387,11 @@ case, with its status in the test plan.
      - minor
      - Settled without an RTL change. The section now gives the latest
        write of each source against the read cycle r (rotation erasure
-       r - 175, dispatcher erasure r - 146, LLR word r - 4) and the writes
+       r - 175, dispatcher erasure r - 149, LLR word r - 4) and the writes
        of other REs to the entry, so within the timing checks no write meets
        a read. The rule acts only on a write later than its own timeline,
-       and the read misses then in any case. A window beyond the
-       reorder-buffer capacity bound is refused at the strobe (row 34).
+       and the read misses then in any case. A strobe with a window beyond
+       the reorder-buffer capacity bound is ignored (row 34).
      - ``unit-egress`` (``read_cycle_rewrite``), the egress proof
        (``p_miss_iff_not_written``)
    * - 34
@@ -401,7 +400,7 @@ case, with its status in the test plan.
        larger W and a pacing above 115 passed every check, and the word of
        an RE could be read after the RE 512 seq later had written its entry.
      - major
-     - The search-window check refuses W above 58,554 (``W_MAX``), so the
+     - The search-window check fails for W above 58,554 (``W_MAX``), so the
        strobe is ignored with ``CFG_ERROR`` like any invalid configuration.
      - ``top_window_max``, ``top_window_past_max``, ``unit-timing``
    * - 35
@@ -580,9 +579,9 @@ case, with its status in the test plan.
        win and the read would see the state of the cycle before.
      - by reading the results and timing sections only
 
-Noted and not a fault: at L = 1,024 the time limit keeps budgets at about 220
-nodes or less, so the cap of 256 takes effect only above an L of about 1,150.
-This follows from four cycles per node.
+Noted and not a fault: at L = 1,024 and F = 128 the time limit on a job's
+first turn (R_k + 11) is (752 - 23) >> 2 = 182 nodes, so the cap of 256 takes
+effect only above an L of about 1,320. This follows from four cycles per node.
 
 Also noted and not a fault: the collection bound is tight. With every
 register full, every context finished, the PE register loaded on V - 1 and
@@ -599,8 +598,8 @@ Review of the search with the leaf set
 The search was changed so that every visit of a level-1 node resolves the
 whole level-0 subtree below it in closed form, pruning uses the bias of each
 path, and a completion pass gives every bit of the upper levels a path that
-can carry its counter-hypothesis. One reviewer worked through the change
-with the requirements and the plan. The per-axis comparisons and the per-bit
+can carry its counter-hypothesis. The change was worked through once with
+the requirements and the plan. The per-axis comparisons and the per-bit
 minima of the leaf set held, including when x_ML moves during a merge. The
 five rows below are the faults that were found. Each fix is in the
 specification and in the model, and the RTL follows it in the PE, the
@@ -677,13 +676,15 @@ dispatcher and the rotation unit.
        is paid from the budget left beyond the reserve.
      - ``top_kbest8_floor``, ``unit-pe-kbest``
 
-The specification of the change was then read by another reviewer, who
-worked numeric cases through it with a sequential implementation of the
-text of their own. The leaf-set choices matched brute force on 200,000
-random axes (QPSK to 256-QAM, R_00 zero and negative, c from -1 to 2, exact
-ties), and that implementation matched exhaustive clipped max-log on 2,600
-unlimited searches on weak and rank-deficient channels. The visibility
-window of a merge, the reuse of a context after a finish, a flush, an abort
+The specification of the change was then worked through again with
+numeric cases, using an independent sequential implementation of the text
+written for the review. Its leaf-set choices matched brute force on random
+axes (QPSK to 256-QAM, R_00 zero and negative, c from -1 to 2, exact ties),
+and its results matched exhaustive clipped max-log on unlimited searches on
+weak and rank-deficient channels. Neither comparison is kept in the
+repository, and ``model-leafset`` and ``model-unlimited`` make checks of the
+same kind on the reference model. The visibility window of a merge, the
+reuse of a context after a finish, a flush, an abort
 or a restart on the first free cycle, and the dispatcher's time limit and
 queue bound at the new search latency also held. The skip test of
 completion must read the open bits with the radius in S3, because a read
@@ -727,10 +728,10 @@ the faults found.
      - In K-best mode the need is K times max(1, L - 1), although with one
        or two layers a single visit gives a hard decision. At K = 8, L = 2
        and a time limit of 5 the RE is erased and counted as a deadline
-       miss, and floor_nodes from 1 to 7 is refused.
+       miss, and a strobe with floor_nodes from 1 to 7 is ignored.
      - minor
-     - None. The architecture sets the need of K-best to K paths. Listed in
-       the known issues.
+     - None. The dispatch rule of the results section sets the need of
+       K-best to K paths. Listed in the known issues.
      - none
    * - 60
      - With a search clip of 0 every bit is open at every skip test, so
@@ -768,8 +769,7 @@ the faults found.
      - In K-best mode completion flips a bit against n0 below the first
        survivor, which need not lie on x_ML. With three layers of QPSK,
        K = 4 and a budget of 31, the paths for bits 8 and 16 started on
-       x_ML's own bit value and both bits stayed at the clip (67 of 455
-       paths in 400 random K-best jobs, none in depth-first).
+       x_ML's own bit value and both bits stayed at the clip.
      - minor
      - None. x_ML is not yet visible to the first completion decision in
        depth-first mode, so the flip is taken against n0 in both modes.
@@ -864,10 +864,14 @@ every input to the earliest register clock pin of the unit and those of every
 output to the latest, and the maximum delays grow by the skew between them.
 We tried to break this scheme on copies of finished databases, with OpenROAD
 runs on the routed ``asd_qr_noise`` (``make pnr-retime UNIT=asd_qr_noise``
-and runs of our own on its ``6_final.odb`` and SPEF) and on ``asd_egress``
-after global route (``5_1_grt.odb`` with placement parasitics, 33 register
-file macros and 4,278 flops), and on ``asd_qr_diag`` after clock tree
-synthesis and after routing. No layout was run. Rows 71 to 73 are fixed in
+and OpenROAD sessions by hand on its ``6_final.odb`` and SPEF) and on
+``asd_egress`` after global route (``5_1_grt.odb`` with placement
+parasitics, 33 register file macros and 4,278 flops), and on
+``asd_qr_diag`` after clock tree synthesis and after routing. The review
+ran no layout of its own, and the ``asd_qr_diag`` layout of row 82 is an
+earlier one. Only ``make pnr-retime`` can be repeated from the repository.
+Every other OpenROAD run named in the last column was such a session by
+hand, and nothing in the repository holds it. Rows 71 to 73 are fixed in
 ``syn/pnr_port_delays.tcl``, and so is row 81. Rows 74 to 76, 80 and 82
 hold, rows 77 and 78 are noted, and row 79 is fixed in the final report
 hook.
