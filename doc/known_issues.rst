@@ -73,7 +73,6 @@ Weaknesses
 - The reset check of ``make gate`` holds every input of a unit at zero. A control output that becomes unknown only under other idle inputs or after traffic is not caught, and data outputs are not checked.
 - The checkers bound into a unit (``rtl/chk``, ``dv/bind``) are left out when its netlist replaces the RTL in the top test of ``make gate``, because they look at RTL internals.
 - The RE buffer keeps its entry records in RAM, one copy beside the samples in each bank and one in a hold copy of 1,024 words of 7 bits, so ``asd_re_ingest`` takes 48 RAM macros (``make syn-unit UNIT=asd_re_ingest FILES=rtl/asd_re_ingest.f``). Sixteen of them hold only records, which use 7 of each macro's 64 bits.
-- The miss of a reorder-buffer read whose current record's source writes the entry again on the read cycle is made 48 times by the egress unit test (``read_cycle_rewrite``), but the behavioural RAM returns a random word for that read, which nearly always misses as well. The unit test would therefore not notice if the rule were taken out, and only the egress proof checks it.
 - The egress checker's ``a_word_not_lost`` and ``a_read_takes_port`` restate the RTL's bank enables, so they fail only if those enables change. A lost or misplaced word is caught end to end by ``a_word_data_kept`` and ``a_word_on_its_slot``, which compare the output with the checker's own record of every write.
 - The full design has 5,431,951 cells and 283 RAM macros (``make synth``), 4.08 million of them in the 24 PEs and 0.95 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` lays out units and cells of up to about 40,000 cells instead.
 - ``.ci/run`` has been timed on a clean clone limited to two cores of this 8-core machine (``taskset -c 0,1``, so ``JOBS`` is 2), not on a real 2-core machine, and other jobs ran on the remaining six cores meanwhile. At commit 859a834, with 39 top-level tests, it took 41 minutes (2,441 s): lint 73 s, coverage 1,645 s, elab 69 s, formal 244 s and mutants 410 s. The same run at commit e955367, before the build changes, took 77 minutes (4,649 s): lint 81 s, coverage 3,258 s, elab 79 s, formal 258 s and mutants 973 s. Most of the time is the coverage run, in which the model's top-level case writer runs for about 740 s, the top-level simulations take about 590 s of CPU time and the accuracy test about 180 s, and the builds most of the rest. The dispatcher's bounded proof takes most of the formal run. The last clean run, with 65 top-level tests and 99 tests in all, took 36 minutes (2,133 s) on all eight cores while synthesis runs shared them, and the suite has not been timed on two cores since commit 859a834. Since that run ``make mutants`` also runs each of the 10 tests of the table once without a fault, and the PE unit tests are built and run like the other unit tests, which no full run has timed.

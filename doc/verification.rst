@@ -832,9 +832,8 @@ Planted faults
 ~~~~~~~~~~~~~~
 
 The faults below are deliberate test bugs. Each was applied to a copy of
-``rtl/`` in the build folder, never to the design, and run against the test
-named in the table. These are spot checks of the tests, made by hand before
-the mutant table.
+``rtl/``, never to the design, and run against the test named in the table.
+These are spot checks of the tests, made by hand.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -879,6 +878,22 @@ the mutant table.
      - as above
      - ``top_llr_rounding``
      - fails (the first word has LLRs one LSB smaller)
+   * - ``asd_egress``
+     - ``SOURCE_WORD: read_clash = word_take && (word_index == read_index);``
+       and the same for the two erasure sources
+     - ``SOURCE_WORD: read_clash = 1'b0;`` and the same for the two erasure
+       sources
+     - ``unit-egress``
+     - fails (``read_cycle_rewrite``, no fatal pulse on the 32 rewritten
+       reads, and 8 of them leave with the RE's data instead of an erasure)
+
+The behavioural RAM returns a random word for a read of an address that is
+written on the same cycle. That word almost never holds the read's seq, so
+such a read would miss even without the rewrite rule of the results
+section. The egress unit test therefore forces the word held before the
+write onto the RAM's read register for that one read, as a read-first RAM
+would return it. ``read_cycle_rewrite`` also fails unless exactly its 32
+rewritten reads were handed their own record this way.
 
 Coverage
 --------

@@ -95,6 +95,94 @@ module tb_egress;
       .egr_regs_fatal      (egr_regs_fatal)
   );
 
+  // READ-FIRST RAMS
+  // The behavioural RAM returns a random word for an address written on the read cycle, and
+  // that word almost never holds the read's seq, so a read would miss without the rewrite rule.
+  // The testbench forces the word held before the write for that one read instead, so that a
+  // read which the rule turns into a miss would hit on its own record. The force is released on
+  // the next edge, and the register keeps the word until the RAM writes it on that edge.
+  localparam int RECORD_W = SEQ_W + 1 + KEEP_W + AXI_DATA_W;
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank_read_first
+    logic [RECORD_W-1:0] held;
+    int own_reads;  // forced words that hold the read's seq
+
+    initial begin
+      bit forced;
+      forced = 1'b0;
+      own_reads = 0;
+      forever begin
+        @(posedge clk);
+        if (forced) begin
+          if (u_dut.bank_rdata[bank] !== held)
+            fail($sformatf("bank %0d: forced word not read", bank));
+          release u_dut.g_bank[bank].u_ram.g_array.rdata_q;
+          forced = 1'b0;
+        end
+        if (u_dut.g_bank[bank].u_ram.re && u_dut.g_bank[bank].u_ram.we &&
+            u_dut.g_bank[bank].u_ram.raddr == u_dut.g_bank[bank].u_ram.waddr) begin
+          held = u_dut.g_bank[bank].u_ram.g_array.mem_q[u_dut.g_bank[bank].u_ram.raddr];
+          force u_dut.g_bank[bank].u_ram.g_array.rdata_q = held;
+          forced = 1'b1;
+          if (held[RECORD_W-1-:SEQ_W] === tim_egr_slot.seq) own_reads++;
+        end
+      end
+    end
+  end
+
+  logic [SEQ_W-1:0] rot_held;
+  int rot_own_reads;
+
+  initial begin
+    bit forced;
+    forced = 1'b0;
+    rot_own_reads = 0;
+    forever begin
+      @(posedge clk);
+      if (forced) begin
+        if (u_dut.rot_rdata !== rot_held) fail("rotation RAM: forced word not read");
+        release u_dut.u_rot_ram.g_array.rdata_q;
+        forced = 1'b0;
+      end
+      if (u_dut.u_rot_ram.re && u_dut.u_rot_ram.we &&
+          u_dut.u_rot_ram.raddr == u_dut.u_rot_ram.waddr) begin
+        rot_held = u_dut.u_rot_ram.g_array.mem_q[u_dut.u_rot_ram.raddr];
+        force u_dut.u_rot_ram.g_array.rdata_q = rot_held;
+        forced = 1'b1;
+        if (rot_held === tim_egr_slot.seq) rot_own_reads++;
+      end
+    end
+  end
+
+  logic [SEQ_W-1:0] disp_held;
+  int disp_own_reads;
+
+  initial begin
+    bit forced;
+    forced = 1'b0;
+    disp_own_reads = 0;
+    forever begin
+      @(posedge clk);
+      if (forced) begin
+        if (u_dut.disp_rdata !== disp_held) fail("dispatcher RAM: forced word not read");
+        release u_dut.u_disp_ram.g_array.rdata_q;
+        forced = 1'b0;
+      end
+      if (u_dut.u_disp_ram.re && u_dut.u_disp_ram.we &&
+          u_dut.u_disp_ram.raddr == u_dut.u_disp_ram.waddr) begin
+        disp_held = u_dut.u_disp_ram.g_array.mem_q[u_dut.u_disp_ram.raddr];
+        force u_dut.u_disp_ram.g_array.rdata_q = disp_held;
+        forced = 1'b1;
+        if (disp_held === tim_egr_slot.seq) disp_own_reads++;
+      end
+    end
+  end
+
+  function automatic int own_record_reads();
+    return g_bank_read_first[0].own_reads + g_bank_read_first[1].own_reads + rot_own_reads +
+        disp_own_reads;
+  endfunction
+
   // PLAN OF ONE RUN
   re_t plan[$];
   int slot_at[longint];
@@ -808,18 +896,22 @@ module tb_egress;
   // record of the same RE (REs 4j), a write of the RE 512 places later (REs 4j + 2), which
   // needs the capacity bound broken, and for comparison another source's second record
   // (REs 4j + 1). Only the first two miss, and the later RE of the second kind misses as well,
-  // because the read empties the entry after its write.
+  // because the read empties the entry after its write. The read-first RAMs hand each of the
+  // first two kinds its own record, so a hit there is caught.
   task automatic scenario_read_cycle_rewrite();
     int first;
     int later_first;
     int clashes;
+    int rewrites;
     int fatals_before;
+    int own_reads_before;
     clear_plan();
     set_tag(1, 3, 32'h1B, 6);
     set_tag(2, 2, 32'h0F, 9);
     first = add_symbol(1, 10, 400, 32'h0002_0000, 64, 20000);
     later_first = add_symbol(2, plan[first+63].out_cycle + 2 - 400, 400, 32'h0002_0000, 64, 20512);
     clashes = 0;
+    rewrites = 0;
     for (int index = first; index < later_first; index++) begin
       longint read_cycle;
       source_e source;
@@ -832,6 +924,7 @@ module tb_egress;
           copy = add_copy(index);
           put_write(copy, (source == SOURCE_LLR) ? SOURCE_LLR_ERASURE : source, read_cycle);
           clashes++;
+          rewrites++;
         end
         1: begin
           copy = add_copy(index);
@@ -840,6 +933,7 @@ module tb_egress;
         2: begin
           put_write(later_first + plan[index].k, source, read_cycle);
           clashes += 2;
+          rewrites++;
         end
         default: ;
       endcase
@@ -851,7 +945,15 @@ module tb_egress;
       end
     end
     fatals_before = total_fatals;
+    own_reads_before = own_record_reads();
     run("read_cycle_rewrite");
+    if (own_record_reads() - own_reads_before != rewrites) begin
+      fail($sformatf(
+           "read_cycle_rewrite: %0d reads given their own record by a rewritten RAM, expected %0d",
+           own_record_reads() - own_reads_before,
+           rewrites
+           ));
+    end
     if (total_fatals - fatals_before != clashes) begin
       fail($sformatf(
            "read_cycle_rewrite: %0d fatal pulses, expected %0d",
