@@ -332,6 +332,9 @@ def top_file_list(units, replaced, netlists, name):
     dropped = {path for path in dropped - kept if not path.endswith("_pkg.sv")}
     modules = {Path(path).stem for path in dropped}
     lines = [str(WAIVER), *(str(model) for model in SIM_MODELS), *(str(path) for path in netlists)]
+    # The testbench reaches into the RTL of the timing unit for its counter preset
+    if "asd_timing" in replaced:
+        lines.insert(0, "+define+ASD_TIMING_NETLIST")
     for line in (ROOT / "rtl" / "asd_top.f").read_text().splitlines():
         stem = Path(line.strip()).stem
         if line.strip() in dropped or stem.removesuffix("_chk").removesuffix("_bind") in modules:

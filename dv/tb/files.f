@@ -1,3 +1,4 @@
+dv/tb/tb_asd_top.vlt
 dv/tb/asd_tb_pkg.sv
 dv/tb/asd_tb_re_source.sv
 dv/tb/asd_tb_llr_sink.sv

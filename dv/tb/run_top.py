@@ -10,7 +10,7 @@ import sys
 import traceback
 from pathlib import Path
 
-from asd_case import CASE_FILES, check_case
+from asd_case import CASE_FILES, check_case, nr_train
 
 ROOT = Path(__file__).resolve().parents[2]
 DEFINITIONS = ROOT / "dv" / "tests" / "top"
@@ -39,7 +39,7 @@ PASSED = re.compile(r"^TEST PASSED \((\d+) checks\)$")
 DEFINITION_KEYS = {
     "description", "num_pe", "seed", "mem_seed", "symbols", "events", "memory", "counters",
     "counter_reads", "model_counts", "parity_burst", "arrival_offsets", "sink_ready", "llr_stall",
-    "llr_check", "input_lead",
+    "llr_check", "input_lead", "tim_now_wrap",
 }
 ERROR_LINE = re.compile(r"%Error|%Fatal|%Warning|Assertion failed")
 
@@ -239,6 +239,25 @@ def check_access_after_reset(test, case, release):
         missed(test, "the descriptor written from the first cycle after the reset is not pushed")
 
 
+# The cycle on which the testbench makes tim_now cross 2^32, counted from the first strobe. A wrap
+# before that strobe or after the last word would leave nothing in flight to cross it.
+def wrap_cycle(test, definition, case):
+    if "tim_now_wrap" not in definition:
+        return None
+    stimulus = case / "stimulus.txt"
+    strobes = [int(fields[1]) for fields in records(stimulus, "strobe")]
+    for fields in records(stimulus, "nr"):
+        strobes += [cycle for cycle, _, _ in
+                    nr_train(int(fields[1]), int(fields[2]), int(fields[3]), int(fields[4]))]
+    if not strobes:
+        missed(test, "the case holds no strobe to place the wrap of tim_now from")
+    wrap = min(strobes) + int(definition["tim_now_wrap"])
+    words = [int(fields[1]) for fields in records(case / "expected.txt", "llr")]
+    if not words or wrap >= max(words) or wrap <= min(strobes):
+        missed(test, f"tim_now wraps on cycle {wrap}, not between the first strobe and the last word")
+    return wrap
+
+
 def build(test, num_pe, top_files, jobs):
     # Tests of one build share its binary, so the build is locked against parallel runs.
     extra_flags = os.environ.get("EXTRA_VERILATOR_FLAGS", "").split()
@@ -312,6 +331,7 @@ def main():
         fail(test, f"{len(errors)} format errors in the case")
 
     check_intent(test, definition, case)
+    wrap = wrap_cycle(test, definition, case)
 
     # SIMULATION
     binary = build(test, num_pe, args.top_files, args.jobs)
@@ -321,6 +341,8 @@ def main():
                f"+llr_stall={int(definition.get('llr_stall', 0))}",
                f"+llr_seed={int(definition.get('seed', 1))}",
                f"+mem_seed={int(definition.get('mem_seed', 1))}"]
+    if wrap is not None:
+        command.append(f"+tim_wrap={wrap}")
     if os.environ.get("COVERAGE_DIR"):
         command.append(f"+verilator+coverage+file+{os.environ['COVERAGE_DIR']}/{test}.dat")
     status = run_logged(command, work / "sim.log", args.timeout)

@@ -261,6 +261,54 @@ module tb_asd_top
     end
   end
 
+  // COUNTER PRESET
+  // +tim_wrap=<cycle> presets the cycle counter of the timing unit once, before any strobe, so
+  // that tim_now is 0 on that cycle. The preset keeps tim_now[1:0], which the model counts from
+  // reset, so the wrap can come up to three cycles late.
+  tb_cycle_t wrap_cycle;
+  bit wrap_requested;
+  int unsigned wrap_checks;
+
+  initial begin
+`ifndef ASD_TIMING_NETLIST
+    localparam logic [31:0] PRESET_AT = 32'd8;  // tim_now value on the preset cycle
+    logic [31:0] natural;
+    logic [31:0] delay;
+    logic [31:0] preset;
+`endif
+
+    wrap_checks = 0;
+    wrap_requested = $value$plusargs("tim_wrap=%d", wrap_cycle);
+    wait (loaded);
+    if (wrap_requested) begin
+`ifdef ASD_TIMING_NETLIST
+      $fatal(1, "+tim_wrap needs the RTL of asd_timing");
+`else
+      @(negedge clk iff (rst_n && u_dut.u_timing.now_q == PRESET_AT));
+      if (!u_dut.u_timing.tim_regs_idle) $fatal(1, "tim_now preset while a symbol is live");
+      natural = u_dut.u_timing.now_q;
+      delay = (32'(cycle) - natural - 32'(wrap_cycle)) & 32'd3;
+      wrap_cycle += tb_cycle_t'(delay);
+      if (wrap_cycle <= cycle + 1 || wrap_cycle >= end_cycle)
+        $fatal(1, "tim_now cannot wrap on cycle %0d, the preset is on cycle %0d and the run ends on %0d",
+               wrap_cycle, cycle, end_cycle);
+      preset = 32'(cycle) - 32'(wrap_cycle);
+      u_dut.u_timing.now_q = preset;
+      u_dut.u_timing.now_next_q = preset + 1;
+      $display("tim_now preset to 0x%08h on cycle %0d, wraps on cycle %0d", preset, cycle, wrap_cycle);
+
+      @(negedge clk iff cycle == wrap_cycle - 1);
+      if (u_dut.u_timing.now_q != '1)
+        $fatal(1, "tim_now is 0x%08h on cycle %0d, expected 0xffffffff", u_dut.u_timing.now_q, cycle);
+      wrap_checks++;
+      @(negedge clk);
+      if (u_dut.u_timing.now_q != '0)
+        $fatal(1, "tim_now is 0x%08h on cycle %0d, expected 0", u_dut.u_timing.now_q, cycle);
+      wrap_checks++;
+`endif
+    end
+  end
+
   // RUN
   initial begin
     string case_dir;
@@ -306,7 +354,10 @@ module tb_asd_top
     if (strobes_sent != u_strobe.strobe_count())
       $fatal(1, "%0d strobes after the end of the run", u_strobe.strobe_count() - strobes_sent);
 
-    checks = llr_checks + apb_checks;
+    if (wrap_requested && wrap_checks != 2)
+      $fatal(1, "tim_now did not reach its wrap on cycle %0d", wrap_cycle);
+
+    checks = llr_checks + apb_checks + wrap_checks;
     if (llr_errors != 0 || apb_errors != 0 || checks == 0)
       $fatal(1, "%0d LLR and %0d register errors, %0d checks", llr_errors, apb_errors, checks);
     $display("TEST PASSED (%0d checks)", checks);
