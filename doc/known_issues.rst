@@ -22,7 +22,6 @@ Missed targets
 Not built or not run
 --------------------
 
-- The wrap of ``tim_now`` at 2^32 cycles is not simulated. The timing arithmetic is modulo 2^32 by construction, and no test runs long enough to cross it.
 - ``make synth`` gives the PE constraints of every unit, so the flush and start inputs of ``asd_pe`` have 0.9 ns of input delay, although they come from flops of the array. The worst path of the design (+0.197 ns) starts at such an input.
 - ``asd_egress`` has no finished layout (``make pnr-unit UNIT=asd_egress``). With the layout SDC the unit of this release passed clock tree synthesis and global route, where the flow's own report gave +0.594 ns of setup and +0.019 ns of hold slack over both corners, but its first iteration of detailed route took 58 minutes and left 15,291 violations at a peak of 15.4 GB, and the run was stopped 126 minutes in. The earlier run with a 0 ns minimum input delay stopped in clock tree synthesis with -0.394 ns of hold left at the RAM write data inputs.
 - ``asd_pe`` is not laid out (``make pnr``). It is past 40,000 cells, and so is each of its parts that is a module of its own with the leaf set: ``asd_pe_leafset`` has 54,034 cells and the merge with the soft-output state of ``asd_pe_leaf`` 65,367, so ``syn/pnr.list`` has no line of the PE.
@@ -41,6 +40,7 @@ Weaknesses
 - ``unit-topchk`` raises ``rready`` in the reset that plants ``a_quiet_in_reset`` but does not require ``a_r_ready_low_in_reset`` to fire there, so that assertion has not been shown to catch a violation.
 - The sink's cycle rule under backpressure assumes no word is dropped, so random backpressure runs are kept below the rate that fills the egress FIFO, and overflow is tested only with scheduled ``ready`` levels.
 - Only ``top_ingest_error_mix_3`` makes a rotation read of an empty RE buffer entry meet an ingest write of that entry on the same cycle, and only once. The ingest registers that the entry was written on the read cycle and counts the read as a miss with a zero sample, so the RAM's undefined word for that read is not used. The test expects an erasure for the RE that is read, so a hit there would fail it.
+- Only ``top_tim_now_wrap`` crosses the wrap of ``tim_now`` at 2^32, at one place in its run (300 cycles after the first strobe, between R_0 and O_0 of that symbol) and with ``NUM_PE`` = 1. The testbench presets the counter a few cycles after reset, so the preset cannot be made when ``make gate`` replaces ``asd_timing`` by its netlist.
 - The RE ingest unit test checks the RTL against a cycle model in its own testbench, written by the designer of the unit, and its random error mix runs on one seed. The top-level reference model has its own ingest rules (``dv/model/ingest.py``), written from the specification, and every top-level test compares the take cycle of every beat, the erasures and the four ingest counters at the end with them. Only the ``top_ingest_error_mix_*`` tests (three fixed seeds) read the ingest counters during the run. The two models are not compared with each other, and no test reads the STATUS register.
 - ``make elab`` finds undriven signals from the slang analysis and the Yosys check, which see whole signals only. Partly undriven vectors are caught by the Verilator lint alone.
 - ``make syn-unit`` reports the setup slack at the end of the flow's floorplan stage, after its timing repair, and not that of the raw synthesized netlist.

@@ -71,6 +71,31 @@ falling edge before edge n. The strobe accepted at edge T is therefore T in
 the timeline of the interface specification, and ``tvalid`` of RE k must be
 high at edge O_k for the first time.
 
+Cycle counter wrap
+~~~~~~~~~~~~~~~~~~
+
+The timeline of the interface specification is counted from the strobe, so
+the words and cycles at the ports do not depend on the value of
+``tim_now``. A test can therefore move the counter's wrap at 2^32 into its
+run. With ``+tim_wrap=<cycle>`` the testbench writes a start value into the
+two counter registers of ``asd_timing`` (``now_q`` and ``now_next_q``) on
+the falling edge before the cycle on which ``tim_now`` is 8, which is
+before any strobe. The value is chosen so that ``tim_now`` is 0 on the
+given cycle. It keeps ``tim_now[1:0]``, because the dispatcher takes its
+context phase from these bits and the model counts them from the reset, and
+the wrap may therefore come up to three cycles later than asked. The model
+is not told of the preset.
+
+The testbench checks that ``tim_now`` is 0xFFFFFFFF on the cycle before the
+wrap and 0 on it, and counts both checks. The runner places the wrap from
+the definition key ``tim_now_wrap`` and fails a test whose wrap falls
+before its first strobe or after its last expected word.
+
+Verilator reports the write as a second driver of the two registers, and
+``dv/tb/tb_asd_top.vlt`` waives that warning for them alone. When ``make
+gate`` replaces ``asd_timing`` by its netlist, the testbench is built with
+``ASD_TIMING_NETLIST`` defined, and a run that asks for the preset fails.
+
 NR strobe spacing
 ~~~~~~~~~~~~~~~~~
 
@@ -680,6 +705,14 @@ tag.
        its own rotation read and is dropped as late at the write
      -
      - passes
+   * - ``top_tim_now_wrap``
+     - ``NUM_PE`` = 1 with the configuration of ``top_one_pe``, ``tim_now``
+       crosses 2^32 300 cycles after the first strobe, between R_0 and O_0
+       of that symbol, and the next strobe, after the wrap, cuts its tail
+       (three symbols, one flush)
+     -
+     - passes alone (``python3 dv/tb/run_top.py top_tim_now_wrap``), not
+       yet run in ``make coverage``
 
 Finding 11 (the PE loop timing) is covered by synthesis and timing of one
 PE, not by simulation (``make synth-unit UNIT=asd_pe``, +0.197 ns at the
@@ -833,8 +866,8 @@ Planted faults
 
 The faults below are deliberate test bugs. Each was applied to a copy of
 ``rtl/`` in the build folder, never to the design, and run against the test
-named in the table. These are spot checks of the tests, made by hand before
-the mutant table.
+named in the table. These are spot checks of the tests, made by hand. The
+rows of ``asd_rotate`` and ``asd_llr`` were made before the mutant table.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -879,6 +912,29 @@ the mutant table.
      - as above
      - ``top_llr_rounding``
      - fails (the first word has LLRs one LSB smaller)
+   * - ``asd_dispatch``
+     - ``if (next_slack[TIME_W-1]) begin``
+     - ``if (next_slack[TIME_W-1] || next_job.deadline < tim_now) begin``
+     - ``top_tim_now_wrap``
+     - fails (a job whose deadline lies past the wrap is erased on cycle
+       2,360, caught by ``a_erase_only_late``)
+   * - ``asd_dispatch``
+     - as above
+     - as above
+     - ``top_one_pe``
+     - passes, no deadline of that test lies past a wrap
+   * - ``asd_timing_slot``
+     - ``(now_next == next_q)``
+     - ``(now_next >= next_q)``
+     - ``top_tim_now_wrap``
+     - fails (the egress slots of the first symbol, which start past the
+       wrap, are pulsed on consecutive cycles, caught by
+       ``a_egr_two_apart`` on cycle 2,273)
+   * - ``asd_timing_slot``
+     - as above
+     - as above
+     - ``top_one_pe``
+     - passes
 
 Coverage
 --------
@@ -1185,6 +1241,9 @@ three case files, and the testbench reads only those.
      - interval in cycles of reads of LATE_SAMPLE, DUPLICATE, SEQUENCE and
        PAST_LIMIT from the first beat to 100 cycles after the last, each
        compared with the model's count of pulses before its setup cycle
+   * - ``tim_now_wrap``
+     - cycles from the first strobe to the cycle on which ``tim_now``
+       crosses 2^32 (see the cycle counter wrap above)
 
 .. list-table:: Symbol keys
    :header-rows: 1
