@@ -126,44 +126,133 @@ def test_qr(args, Checks):
 
 # SEARCH
 
+# The exhaustive reference below is written from the search section and shares no arithmetic
+# with search.py, so an error in the model's PED or leaf metric shows up as a mismatch.
+PED_MAX = (1 << 26) - 1
+E_LIMIT = 1 << 17
+
+
+def point_value(index, points):
+    return 2 * index - (points - 1)
+
+
+def label(index, points, j):
+    bits = points.bit_length() - 1
+    return ((index ^ (index >> 1)) >> (bits - 1 - j)) & 1
+
+
+class Reference:
+    """Interference, PED and leaf metric of every path of a job."""
+
+    def __init__(self, job):
+        self.job = job
+        self.layers = job["layers"]
+        self.points = [2 << job["level_mods"][level] for level in range(self.layers)]
+        self.used = [8 * level + 4 * axis + j
+                     for level in range(self.layers) for axis in (0, 1)
+                     for j in range(job["level_mods"][level] + 1)]
+
+    def bit_label(self, b, symbol):
+        level = b // 8
+        return label(symbol[(b % 8) // 4], self.points[level], b % 4)
+
+    def cancelled(self, level, path):
+        b_re, b_im = self.job["y"][level]["i"], self.job["y"][level]["q"]
+        for column in range(level + 1, self.layers):
+            entry = self.job["r"]["upper"][column * (column - 1) // 2 + level]
+            v_re = point_value(path[column][0], self.points[column])
+            v_im = point_value(path[column][1], self.points[column])
+            b_re -= entry["i"] * v_re - entry["q"] * v_im
+            b_im -= entry["i"] * v_im + entry["q"] * v_re
+        return b_re, b_im
+
+    def residuals(self, level, path):
+        b = self.cancelled(level, path)
+        r = self.job["r"]["diag"][level]
+        return [b[axis] - r * point_value(path[level][axis], self.points[level]) for axis in (0, 1)]
+
+    def increment(self, level, path):
+        e_re, e_im = self.residuals(level, path)
+        if abs(e_re) >= E_LIMIT or abs(e_im) >= E_LIMIT:
+            return PED_MAX
+        return min(PED_MAX, (e_re * e_re + e_im * e_im + 128) >> 8)
+
+    def ped(self, level, path):
+        """PED of the node at level 1 or above on path, summed from the top level down."""
+        total = 0
+        for above in range(self.layers - 1, level - 1, -1):
+            total = min(PED_MAX, total + self.increment(above, path))
+        return total
+
+    def bias_sum(self, path, lowest):
+        total = 0
+        for level in range(lowest, self.layers):
+            points = self.points[level]
+            total += self.job["bias"][level] * (point_value(path[level][0], points) ** 2
+                                               + point_value(path[level][1], points) ** 2)
+        return total
+
+    def leaf_metric(self, path):
+        ped = self.ped(1, path) if self.layers > 1 else 0
+        b = self.cancelled(0, path)
+        r, beta, points = self.job["r"]["diag"][0], self.job["bias"][0], self.points[0]
+        cost = 0
+        for axis in (0, 1):
+            v = point_value(path[0][axis], points)
+            cost += (b[axis] - r * v) ** 2 - 256 * beta * v * v
+        return min(PED_MAX, ped - self.bias_sum(path, 1) + (cost + 128) // 256)
+
+
 def exhaustive_integer(job):
-    """Every leaf of a job with the search's own integer metric; returns (lambda, symbols) sorted."""
+    """Every leaf of a job with the specified integer metric, as (lambda, symbols)."""
+    reference = Reference(job)
     layers = job["layers"]
-    points = [search.points_per_axis(job["level_mods"][level]) for level in range(layers)]
-    axes = [list(itertools.product(range(m), range(m))) for m in points]
-    probe = search.Search({"job": job, "budget": 1, "search_mode": 0, "kbest_k": 1})
-    r, beta = job["r"]["diag"][0], job["bias"][0]
+    axes = [list(itertools.product(range(m), range(m))) for m in reference.points]
     leaves = []
     for combo in itertools.product(*reversed(axes)):
         path = [(0, 0)] * 4
         for offset, symbol in enumerate(combo):
             path[layers - 1 - offset] = symbol
-        ped = 0
-        for level in range(layers - 1, 0, -1):
-            node = probe.enter(level, path)
-            ped = min(search.PED_MAX, ped + node.increment(path[level]))
+        leaves.append((reference.leaf_metric(path), path[:layers]))
+    return leaves, reference
 
-        # Level-0 cost written as the residual less the bias of the point
-        b = probe.interference_cancelled(0, path)
-        cost = 0
-        for axis in (0, 1):
-            v = search.value(path[0][axis], points[0])
-            cost += (b[axis] - r * v) ** 2 - 256 * beta * v * v
-        metric = min(search.PED_MAX, ped - probe.bias_sum(path, 1) + (cost + 128) // 256)
-        leaves.append((metric, path[:layers]))
-    return leaves, probe
+
+def best_leaf_residuals(leaves, reference):
+    path = min(leaves, key=lambda leaf: leaf[0])[1] + [(0, 0)] * (4 - reference.layers)
+    return reference.residuals(1, path)
+
+
+def tie_on_best_leaf(job):
+    """Moves y_1 by at most 8 LSB per axis so that the level-1 residuals of the best leaf sum to a
+    rounding tie of the PED (128 mod 256), and returns the new exhaustive reference."""
+    errors = best_leaf_residuals(*exhaustive_integer(job))
+
+    # A residual of 8 mod 16 squares to 64 mod 256, so two of them give the tie
+    shifts = [(8 - error) % 16 - 16 * ((8 - error) % 16 > 8) for error in errors]
+    job["y"][1] = {"i": job["y"][1]["i"] + shifts[0], "q": job["y"][1]["q"] + shifts[1]}
+    return exhaustive_integer(job)
+
+
+def best_leaf_tied(leaves, reference):
+    errors = best_leaf_residuals(leaves, reference)
+    return (errors[0] ** 2 + errors[1] ** 2) % 256 == 128 and max(map(abs, errors)) < E_LIMIT
+
+
+def visited_peds_agree(run, reference):
+    """Every visit above level 0 against the PED of its path."""
+    return all(visit.ped == reference.ped(visit.level, visit.path) for visit in run.visits if visit.level >= 1)
 
 
 def leaf_axis_reference(b, r, c, points, bits):
     """Least cost of the axis and of each flipped label bit by enumeration, ties to the larger index."""
-    cost = [b * b - 2 * r * b * search.value(n, points) + c * search.value(n, points) ** 2 for n in range(points)]
+    cost = [b * b - 2 * r * b * point_value(n, points) + c * point_value(n, points) ** 2 for n in range(points)]
 
     def least(candidates):
         return max(candidates, key=lambda n: (-cost[n], n))
 
     best = least(range(points))
     flips = [least([n for n in range(points)
-                    if search.label_bit(n, bits, j) != search.label_bit(best, bits, j)]) for j in range(bits)]
+                    if label(n, points, j) != label(best, points, j)]) for j in range(bits)]
     return best, cost[best], [(flip, cost[flip]) for flip in flips]
 
 
@@ -221,28 +310,36 @@ def test_search(args, Checks):
             original[info["group"]["perm"][level]] = decided[level]
         checks.check(original == [int(i) for i in ml], f"case {case} hard decision {original}, ML {list(ml)}")
 
-    # Max-log against an exhaustive search with the same integer metric
+    # Max-log against an exhaustive search with the same integer metric. Every other two-layer job
+    # has its best leaf moved onto a rounding tie of the level-1 PED.
+    ties = 0
     for case in range(60):
         layers = int(rng.integers(1, 3))
         ports = int(rng.integers(2, 9))
         mods = [int(rng.integers(0, 2)) for _ in range(4)]
         job, _ = gen_vectors.realistic_job(rng, layers, ports, mods, snr=float(rng.uniform(0, 25)),
                                            search_clip=int(rng.choice([0x01, 0x08, 0x20, 0xFF])))
-        leaves, probe = exhaustive_integer(job)
+        leaves, reference = exhaustive_integer(job)
+        if layers == 2 and case % 2:
+            leaves, reference = tie_on_best_leaf(job)
+            ties += best_leaf_tied(leaves, reference)
         result, _, run = search.run_search({"job": job, "budget": 511, "search_mode": 0, "kbest_k": 1})
+        checks.check(visited_peds_agree(run, reference), f"maxlog case {case} PED of a visit")
         best = min(leaves, key=lambda leaf: leaf[0])[0]
         first_best = [leaf for leaf in leaves if leaf[0] == best]
         checks.check(result["nodes"] < 511, f"maxlog case {case} ran out of budget")
         checks.check(any(leaf[1] == [tuple(x) for x in result["x_ml"][:layers]] for leaf in first_best),
                      f"maxlog case {case} hard decision not a minimum leaf")
         x_ml = [tuple(x) for x in result["x_ml"][:layers]]
-        for b in probe.used:
+        checks.check(run.lambda_ml == best, f"maxlog case {case} lambda_ML {run.lambda_ml}, least leaf {best}")
+        for b in reference.used:
             level = b // 8
-            own = probe.label(level, x_ml[level], b)
-            others = [leaf[0] for leaf in leaves if probe.label(level, leaf[1][level], b) != own]
+            own = reference.bit_label(b, x_ml[level])
+            others = [leaf[0] for leaf in leaves if reference.bit_label(b, leaf[1][level]) != own]
             expected = min(min(others) - best, job["clip"]) if others else job["clip"]
             checks.check(result["diff"][b] == min(expected, search.DIFF_MAX),
                          f"maxlog case {case} bit {b}: {result['diff'][b]} expected {expected}")
+    checks.check(ties >= 10, f"only {ties} max-log jobs with the best leaf on a PED tie")
 
     # Invariants of every walk
     for case in range(120):
@@ -253,6 +350,7 @@ def test_search(args, Checks):
         checks.check(cycles == 4 * result["nodes"] + 12, f"walk {case} cycle count")
         walked = sum(len(node.visits) for node in run.entered) + len(run.completion) + (job["layers"] == 1)
         checks.check(walked == result["nodes"], f"walk {case} visits")
+        checks.check(visited_peds_agree(run, Reference(job)), f"walk {case} PED of a visit")
         for node in run.entered:
             checks.check(enumeration_ordered(node), f"walk {case} children out of distance order")
         if job["layers"] == 1:
