@@ -83,8 +83,6 @@ Weaknesses
 - In K-best mode the need of a job is K times max(1, L - 1) visits, although with one or two layers a single visit gives a hard decision. At K = 8, two layers and a time limit of 5 visits the RE is erased and counted as a search deadline miss, and a floor_nodes below 8 is refused at the strobe.
 - With a search clip of 0 every bit is open at every completion test, so completion spends up to 48 visits per RE (four layers of 256-QAM) on differences that are all 0. Those nodes do not return to the pool.
 - In K-best mode completion flips each bit against the sliced point below the first survivor of the level above, which need not lie on x_ML. In 400 random K-best jobs of the review, 67 of 455 completion paths started on x_ML's own bit value and spent their visits without a counter-hypothesis. Depth-first mode is not affected, because its completion runs on the first descent, which is x_ML's path.
-- The max-log part of ``model-search`` takes the node increments of its exhaustive reference from the model's own ``search.Search``, so it cannot see an error in them. With the rounding of the node increment in ``dv/model/search.py`` changed from +128 to +127 in a copy, ``model-search`` passed, and only ``model-unlimited``, whose reference is written from the search section alone, failed, on 1 of 2,926 checks.
-- ``dv/tb/run_top.py`` refuses a definition with an unknown top-level key, but the keys inside ``symbols``, ``samples`` and ``events`` are not checked. A misspelled one is ignored by the model, and a check or stimulus that it names is dropped without a word.
 - ``top_rob_parity_burst`` takes the length of its parity burst (45 words against the 30 it requires) from the reference model's order of results. The testbench compares every word, its cycle and the node counters with the model, so a different order in the RTL would show there, but it does not record the cycles on which words enter the reorder buffer, so the burst itself is not observed in the RTL.
 - ``syn/pnr_checks.tcl`` counts a signal net as unrouted only when it has no wire at all. A net that is routed in part relies on the detailed router's own check, which the DRC count reads.
 - The port delays of a layout are referred to the unit's own clock pins after clock tree synthesis (``syn/pnr_port_delays.tcl``). The clock pins of the RAM macros count among them, so a macro with a late clock sets the output reference, and a feedthrough from an input to an output must hold for the whole skew of the unit (about 90 ps of BC hold repair on the ``m_axis_llr_tready`` to ``egr_regs_word`` path of ``asd_egress`` after global route).

@@ -324,6 +324,21 @@ the model's leaf set and search and share no code with them.
        lambda_ML. Of several leaves with the least metric any one is
        accepted as x_ML, and the diffs are taken against it.
 
+``model-search`` (``dv/model/selftest_fixed.py``) has an exhaustive
+reference of its own, also written from the search section, with the
+interference, the PED increments and the leaf metric computed without the
+model's search code. Its 60 max-log jobs have one or two layers of QPSK or
+16-QAM at 0 to 25 dB. In every other two-layer job y_1 is moved by up to 8
+LSB per axis so that the level-1 residuals of the best leaf sum to 128 mod
+256, the rounding tie of the PED, and at least 10 jobs must end with the
+best leaf on such a tie. The search must end within its budget of 511 with
+lambda_ML equal to the least leaf metric, x_ML among the least leaves and
+every diff as in ``model-unlimited``. The PED of every visit of these jobs
+and of 120 random walks (depth-first and K-best, with raw and rotated jobs)
+must equal the reference PED of its path. The test takes about 4 seconds.
+With the rounding constant of the node increment in ``search.py`` changed
+from 128 to 127 in a copy of the model, it fails 48 of its 6,374 checks.
+
 Top-level tests
 ~~~~~~~~~~~~~~~
 
@@ -1254,6 +1269,29 @@ offset of ``arrival_offsets`` does not occur, when the run of
 ``parity_burst`` is shorter, when a case of ``model_counts`` occurs fewer
 times than intended, or when a beat named in ``at`` is not both offered and
 taken on its cycle.
+
+The keys of a definition are checked at every level before anything else
+(``dv/model/top_definition.py``). A key that neither the model nor the
+runner reads, a missing key that one of them needs, an unknown counter name,
+a strobe object with more than one rule and a word outside its set (``nr``,
+``ahead``, ``reuse``, ``none``, ``paced``, ``fast``, the channel models and
+sequences, the ``during`` cases and ``abandon``) are refused. The runner
+then prints every error with its place, for example
+``definition.symbols[0].samples: unknown key 'omitt'``, and fails the test
+with exit status 2 before the model runs. The case writer refuses such a
+definition in the same way. The names of ``model_counts`` are made by the
+model at run time, so they are not checked against a list. A count below 1
+is refused, and a name that the model never counts fails the intent check.
+
+The self-test ``tb-definition-keys`` (``dv/tb/selftest_definition.py``)
+requires that every definition of ``dv/tests/top/`` and ``dv/tests/cases/``,
+the long-run definition of ``gen_long_runs.py`` and the accuracy definition
+pass the check. In each of them it renames every key, at the first place of
+each kind, and requires the check to name the renamed key at that place. It
+then runs the runner and the case writer on the definitions of
+``dv/tests/cases/definition/``, each with one misspelled inner key, and
+requires exit status 2, the place of the key in the message and no case
+written.
 
 The model counts these cases, per run, in ``model_counts`` of its summary.
 Most of them describe entry histories of the RE buffer (entries of 1,024 by

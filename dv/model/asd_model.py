@@ -17,6 +17,7 @@ import schedule
 import search
 import timing
 import top_plan as plan
+from top_definition import DefinitionError, check_definition
 from top_plan import Unsupported
 
 X_ING = 8
@@ -123,6 +124,7 @@ class SymbolState:
 
 class TopModel:
     def __init__(self, definition):
+        check_definition(definition)
         self.definition = definition
         self.num_pe = int(definition.get("num_pe", 24))
         self.rng = np.random.default_rng(int(definition.get("seed", 1)))
@@ -1168,6 +1170,9 @@ def main():
     definition = json.loads(Path(args.scenario).read_text())
     try:
         model = TopModel(definition).run()
+    except DefinitionError as reason:
+        print(f"asd_model: refused definition {args.scenario}:\n{reason}", file=sys.stderr)
+        return 2
     except Unsupported as reason:
         print(f"asd_model: cannot predict this scenario: {reason}", file=sys.stderr)
         return 2

@@ -13,6 +13,9 @@ from pathlib import Path
 from asd_case import CASE_FILES, check_case
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+from top_definition import definition_errors  # noqa: E402
+
 DEFINITIONS = ROOT / "dv" / "tests" / "top"
 CASE_WRITER = ROOT / "dv" / "model" / "top_case.py"
 TOP_FILES = ROOT / "rtl" / "asd_top.f"
@@ -34,13 +37,6 @@ DESC_PUSH_OFFSET = 0x0D0
 FIFO_DEPTH = 64
 SEARCHES_IN_FLIGHT = 24
 PASSED = re.compile(r"^TEST PASSED \((\d+) checks\)$")
-# Top-level keys of a definition that the model or this runner reads. A misspelled key would
-# otherwise drop its check without a word.
-DEFINITION_KEYS = {
-    "description", "num_pe", "seed", "mem_seed", "symbols", "events", "memory", "counters",
-    "counter_reads", "model_counts", "parity_burst", "arrival_offsets", "sink_ready", "llr_stall",
-    "llr_check", "input_lead",
-}
 ERROR_LINE = re.compile(r"%Error|%Fatal|%Warning|Assertion failed")
 
 
@@ -279,9 +275,13 @@ def main():
     if not definition_path.exists():
         fail(test, f"no definition {definition_path}")
     definition = json.loads(definition_path.read_text())
-    unknown = sorted(set(definition) - DEFINITION_KEYS)
-    if unknown:
-        fail(test, f"unknown keys in the definition: {', '.join(unknown)}")
+
+    # Keys at every level are checked before the model runs, because a misspelled key would
+    # otherwise drop its check or stimulus without a word.
+    errors = definition_errors(definition)
+    if errors:
+        print("\n".join(errors))
+        fail(test, f"{len(errors)} errors in the keys of {definition_path.name}")
     num_pe = int(definition.get("num_pe", 24))
 
     if args.top_files == TOP_FILES and not (ROOT / "rtl" / "asd_top.sv").exists():
