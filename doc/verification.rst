@@ -1270,29 +1270,6 @@ offset of ``arrival_offsets`` does not occur, when the run of
 times than intended, or when a beat named in ``at`` is not both offered and
 taken on its cycle.
 
-The keys of a definition are checked at every level before anything else
-(``dv/model/top_definition.py``). A key that neither the model nor the
-runner reads, a missing key that one of them needs, an unknown counter name,
-a strobe object with more than one rule and a word outside its set (``nr``,
-``ahead``, ``reuse``, ``none``, ``paced``, ``fast``, the channel models and
-sequences, the ``during`` cases and ``abandon``) are refused. The runner
-then prints every error with its place, for example
-``definition.symbols[0].samples: unknown key 'omitt'``, and fails the test
-with exit status 2 before the model runs. The case writer refuses such a
-definition in the same way. The names of ``model_counts`` are made by the
-model at run time, so they are not checked against a list. A count below 1
-is refused, and a name that the model never counts fails the intent check.
-
-The self-test ``tb-definition-keys`` (``dv/tb/selftest_definition.py``)
-requires that every definition of ``dv/tests/top/`` and ``dv/tests/cases/``,
-the long-run definition of ``gen_long_runs.py`` and the accuracy definition
-pass the check. In each of them it renames every key, at the first place of
-each kind, and requires the check to name the renamed key at that place. It
-then runs the runner and the case writer on the definitions of
-``dv/tests/cases/definition/``, each with one misspelled inner key, and
-requires exit status 2, the place of the key in the message and no case
-written.
-
 The model counts these cases, per run, in ``model_counts`` of its summary.
 Most of them describe entry histories of the RE buffer (entries of 1,024 by
 k) and the reorder buffer (entries of 512 by seq) that break a scheme which
@@ -1367,6 +1344,29 @@ on that cycle, so the model expects the beat to be taken three cycles later
 and dropped as past-limit, the strobe to have no effect, and the register
 write to complete once the block leaves reset. The runner checks that every
 one of these records is on that cycle.
+
+The keys of a definition are checked at every level before anything else
+(``dv/model/top_definition.py``). A key that neither the model nor the
+runner reads, a missing key that one of them needs, an unknown counter name,
+a strobe object with more than one rule and a word outside its set (``nr``,
+``ahead``, ``reuse``, ``none``, ``paced``, ``fast``, the channel models and
+sequences, the ``during`` cases and ``abandon``) are refused. The runner
+then prints every error with its place, for example
+``definition.symbols[0].samples: unknown key 'omitt'``, and fails the test
+with exit status 2 before the model runs. The case writer refuses such a
+definition in the same way. The names of ``model_counts`` are made by the
+model at run time, so they are not checked against a list. A count below 1
+is refused, and a name that the model never counts fails the intent check.
+
+The self-test ``tb-definition-keys`` (``dv/tb/selftest_definition.py``)
+requires that every definition of ``dv/tests/top/`` and ``dv/tests/cases/``,
+the long-run definition of ``gen_long_runs.py`` and the accuracy definition
+pass the check. In each of them it renames every key, at the first place of
+each kind, and requires the check to name the renamed key at that place. It
+then runs the runner and the case writer on the definitions of
+``dv/tests/cases/definition/``, each with one misspelled inner key, and
+requires exit status 2, the place of the key in the message and no case
+written.
 
 File formats
 ------------
