@@ -16,7 +16,7 @@ CASES = ROOT / "dv" / "tests" / "cases"
 WORK = ROOT / "build" / "definition_check"
 
 # Stored definitions with one misspelled key: the object that holds it, the key as written and
-# the key the model reads
+# the key that was meant
 MISSPELLED = {
     "samples_key.json": (["symbols", 0, "samples"], "omitt", "omit"),
     "symbol_key.json": (["symbols", 0], "chanel", "channel"),
