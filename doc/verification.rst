@@ -367,7 +367,7 @@ from 128 to 127 in a copy of the model, it fails 48 of its 6,374 checks.
 Top-level tests
 ~~~~~~~~~~~~~~~
 
-Each test is defined in ``dv/tests/top/<test>.json`` and fails on any
+Each test is defined in ``dv/tests/cases/top/<test>.json`` and fails on any
 mismatch of value or cycle. Unless the table says otherwise a test runs at 4
 layers, 8 ports and 256-QAM with the register defaults, a per-symbol channel
 and strobes at NR spacing. The last column names the design review finding
@@ -1438,7 +1438,7 @@ model at run time, so they are not checked against a list. A count below 1
 is refused, and a name that the model never counts fails the intent check.
 
 The self-test ``tb-definition-keys`` (``dv/tb/selftest_definition.py``)
-requires that every definition of ``dv/tests/top/`` and ``dv/tests/cases/``,
+requires that every definition in ``dv/tests/cases/top/``, ``model_smoke.json``,
 the long-run definition of ``gen_long_runs.py`` and the accuracy definition
 pass the check. In each of them it renames every key, at the first place of
 each kind, and requires the check to name the renamed key at that place. It

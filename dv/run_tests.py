@@ -21,7 +21,7 @@ COVERAGE_DATA = ROOT / "build" / "coverage" / "data"
 COVERAGE_FLAGS = "--coverage-line --coverage-user -Wno-SYNCASYNCNET"
 KNOWN_LINE = re.compile(r"^\s*-\s+``([^`]+)``\s*:\s*(.+)$")
 TOP_COMMAND = re.compile(r"^python3 dv/tb/run_top\.py (\S+)$")
-TOP_DEFINITIONS = ROOT / "dv" / "tests" / "top"
+TOP_DEFINITIONS = ROOT / "dv" / "tests" / "cases" / "top"
 TRACEBACK = "Traceback (most recent call last)"
 RUNNING = set()
 

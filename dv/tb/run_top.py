@@ -16,7 +16,7 @@ ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 from top_definition import definition_errors  # noqa: E402
 
-DEFINITIONS = ROOT / "dv" / "tests" / "top"
+DEFINITIONS = ROOT / "dv" / "tests" / "cases" / "top"
 CASE_WRITER = ROOT / "dv" / "model" / "top_case.py"
 TOP_FILES = ROOT / "rtl" / "asd_top.f"
 TB_FILES = ROOT / "dv" / "tb" / "files.f"
@@ -286,7 +286,7 @@ def main():
                         help="file list of the design, for example a netlist")
     parser.add_argument("--case", type=Path, help="replay this case directory instead of the model's")
     parser.add_argument("--definition", type=Path, help="definition written by a generator, instead of "
-                        "the one in dv/tests/top/")
+                        "the one in dv/tests/cases/top/")
     args = parser.parse_args()
     test = args.test
 

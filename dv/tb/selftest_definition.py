@@ -63,7 +63,7 @@ def project_definitions():
     generated = WORK / "top_ingest_long_run.json"
     status = subprocess.run([sys.executable, "dv/tests/gen_long_runs.py", "ingest", "--out", str(generated)],
                             cwd=ROOT, capture_output=True, text=True).returncode
-    paths = sorted((ROOT / "dv" / "tests" / "top").glob("*.json")) + sorted(CASES.glob("*.json"))
+    paths = sorted((ROOT / "dv" / "tests" / "cases" / "top").glob("*.json")) + sorted(CASES.glob("*.json"))
     definitions = {path.relative_to(ROOT).as_posix(): json.loads(path.read_text()) for path in paths}
     if status == 0:
         definitions["gen_long_runs.py ingest"] = json.loads(generated.read_text())
