@@ -33,12 +33,16 @@ class Dispatcher:
         self.pool_max = 0
         self.credits = {}
         self.budgets = {}
+        self.last_abort = None
         self.log = []
 
     def present(self, cycle, job):
         self.queue.append((cycle, job))
 
     def take_result(self, cycle, seq, nodes):
+        # Results taken up to the cycle after an abort belong to aborted symbols, so they return no credit
+        if self.last_abort is not None and cycle <= self.last_abort + 1:
+            return
         self.credits[cycle] = self.budgets[seq % BUDGET_TABLE] - nodes
 
     def cycle(self, t, cfg_of, entry_before, free_before, abort=False):
@@ -90,7 +94,8 @@ class Dispatcher:
             self.queue.clear()
             self.surplus = 0
             self.pool_max = 0
-            self.credits = {cycle: value for cycle, value in self.credits.items() if cycle > t}
+            self.credits = {}
+            self.last_abort = t
         if event:
             self.log.append((t,) + event)
         return event
