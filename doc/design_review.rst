@@ -458,7 +458,9 @@ case, with its status in the test plan.
        and no job leaves before the first rotation slot of a strobe sampled
        on a - 1 or later, at least 64 cycles on, so the credit is clipped
        to 0.
-     - ``top_abort_strobe_same_cycle``, ``model-collect`` (abort case)
+     - ``top_abort_strobe_same_cycle``, ``model-collect`` (abort case),
+       ``unit-dispatch-abort-ready`` (fails, the RTL still returns the
+       credit of a result taken on a + 1)
    * - 40
      - The stand-in array of the dispatcher vectors still follows the old
        abort rule: on abort cycle a it hands over no result, discards a start
@@ -467,10 +469,10 @@ case, with its status in the test plan.
        so ``unit-dispatch`` never gives the dispatcher a result on a + 1.
      - minor
      - The stand-in now follows the abort rows of the flush and abort table
-       of the search section. No vector case has a result ready on its abort
-       cycle yet, which is listed in the known issues.
-     - ``unit-dispatch`` (abort case), ``top_abort_strobe_same_cycle`` at
-       the top level
+       of the search section. The ``abort_ready`` vector case hands over a
+       result on a + 1 on four seeds.
+     - ``unit-dispatch`` (abort case), ``unit-dispatch-abort-ready``,
+       ``top_abort_strobe_same_cycle`` at the top level
    * - 41
      - The reorder-buffer write bounds of the writer's tag change use the
        previous collector. With COLLECT_MAX = 128, a search finished on D_k

@@ -779,8 +779,11 @@ take without a limit). A start on cycle t with budget B visits
 min(n, B) nodes, and its result is ready on cycle t + 4 min(n, B) + 12. The
 stand-in hands over at most one result per cycle, the earliest ready first
 and the lowest context index among equals, and a context shows free again
-from the cycle after its result is handed over. Cycle numbers equal
-``tim_now``.
+from the cycle after its result is handed over. On an abort pulsed on cycle
+a the stand-in follows the abort rows of the flush and abort table in the
+search section. It takes a start on a and drops it, hands over on a + 1 only
+a result that was ready on a, and frees every context from a + 2. Cycle
+numbers equal ``tim_now``.
 
 .. list-table:: Dispatch vector lines, in cycle order
    :header-rows: 1
@@ -823,7 +826,10 @@ REs with n of 20 followed by a run with n of 400, at one job every two
 cycles), ``tight`` (deadlines that leave time limits below the need for
 some jobs), ``flush`` (a live limit lowered while jobs of the tag are
 queued, and a tag reused with a new seq_base), ``abort`` (an abort with
-jobs queued and searches in flight), ``nocarry`` (carry-over disabled) and
+jobs queued and searches in flight), ``abort_ready`` (an abort on a cycle
+a that leaves a result with unused nodes ready behind its hand-over, so the
+result is handed over on a + 1 and returns no credit, while a job of a new
+symbol leaves by a + 4), ``nocarry`` (carry-over disabled) and
 ``need`` (every job has a time limit of exactly its need on its first turn
 and is dispatched with that budget, or one less and is erased).
 

@@ -450,8 +450,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=100)
     parser.add_argument("--case", default="random",
-                        choices=["random", "easy_hard", "tight", "flush", "abort", "nocarry", "need", "corner",
-                                 "sweep"])
+                        choices=["random", "easy_hard", "tight", "flush", "abort", "abort_ready", "nocarry", "need",
+                                 "corner", "sweep"])
     parser.add_argument("--out")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)

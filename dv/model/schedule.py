@@ -164,6 +164,9 @@ def dispatch_case(rng, case):
         window = 160
     elif case == "abort":
         spacing, count = 3, 100
+    elif case == "abort_ready":
+        spacing, count = 3, 80
+        nodes = lambda: int(rng.integers(2, 31))
     elif case == "need":
         spacing, count = 16, 96
     elif case == "nocarry":
@@ -204,16 +207,7 @@ def dispatch_case(rng, case):
     if case == "abort":
         abort = jobs[len(jobs) // 2]["cycle"] + 3
         aborts.append(abort)
-        cfgs[2], cfgs[3] = dict(cfgs[0]), dict(cfgs[1])
-        entries += [(abort, 0, 1, 100, 0), (abort, 1, 1, 4000, 0),
-                    (abort + 1, 2, 1, 7000, 3276), (abort + 1, 3, 1, 8000, 3276)]
-        renumbered = {2: 0, 3: 0}
-        for job in jobs:
-            if job["cycle"] > abort + 1:
-                job["tag"] += 2
-                job["k"] = renumbered[job["tag"]]
-                job["seq"] = (7000 if job["tag"] == 2 else 8000) + job["k"]
-                renumbered[job["tag"]] += 1
+        new_symbols_after_abort(abort, abort + 2, cfgs, entries, jobs)
     end = cycle + window + 200
     return cfgs, entries, jobs, aborts, end
 
@@ -229,8 +223,88 @@ def check_need(log, jobs, cfgs):
             raise RuntimeError(f"need case: job {job['seq']} got {event and event[:2]}, expected {expected}")
 
 
-def generate_dispatch(rng, case, out, num_pe=2):
-    cfgs, entries, jobs, aborts, end = dispatch_case(rng, case)
+def new_symbols_after_abort(abort, first_new, cfgs, entries, jobs):
+    """Tags 0 and 1 lose their live limits on the abort cycle, and tags 2 and 3 take over from
+    a + 1 with their own seq_base. Jobs presented on first_new or later move to the new tags."""
+    cfgs[2], cfgs[3] = dict(cfgs[0]), dict(cfgs[1])
+    entries += [(abort, 0, 1, 100, 0), (abort, 1, 1, 4000, 0),
+                (abort + 1, 2, 1, 7000, 3276), (abort + 1, 3, 1, 8000, 3276)]
+    renumbered = {2: 0, 3: 0}
+    for job in jobs:
+        if job["cycle"] >= first_new:
+            job["tag"] += 2
+            job["k"] = renumbered[job["tag"]]
+            job["seq"] = (7000 if job["tag"] == 2 else 8000) + job["k"]
+            renumbered[job["tag"]] += 1
+
+
+def place_ready_abort(rng, cfgs, entries, jobs, num_pe):
+    """Abort cycle of the abort_ready case and the jobs of the new symbols after it.
+
+    A probe run without the abort finds the cycles on which a result is still ready after that
+    cycle's hand-over. Jobs presented later do not change what happens up to that hand-over, so
+    an abort on such a cycle a leaves that result for a + 1."""
+    first, last = jobs[len(jobs) // 2]["cycle"], jobs[-1]["cycle"]
+    smallest_credit = 1 << max(cfg["share_shift"] for cfg in cfgs.values())
+    for _ in range(20):
+        probe = run_dispatch(cfgs, entries, jobs, [], last, num_pe)
+        candidates = [t for t, (_, nodes, budget) in sorted(probe["waiting"].items())
+                      if first <= t <= last and budget - nodes >= smallest_credit]
+        if candidates:
+            break
+
+        # Two searches made to finish together, since chance gives one such cycle in about two runs
+        starts = [(event[0], event[2], event[4]) for event in probe["dispatcher"].log
+                  if event[1] == "dispatch" and event[0] >= first]
+        pairs = []
+        for index, (start, job, budget) in enumerate(starts):
+            ready = start + SEARCH_FIXED_LAT + 4 * min(job["n"], budget)
+            if ready > last or budget - min(job["n"], budget) < smallest_credit:
+                continue
+            for later_start, later_job, later_budget in starts[index + 1:]:
+                nodes = (ready - later_start - SEARCH_FIXED_LAT) // 4
+                if (later_start - start) % 4 == 0 and 2 <= nodes <= later_budget - smallest_credit:
+                    pairs.append((later_job, nodes))
+                    break
+        if not pairs:
+            break
+        later_job, nodes = pairs[int(rng.integers(len(pairs)))]
+        later_job["n"] = nodes
+    if not candidates:
+        raise RuntimeError("abort_ready case: no cycle leaves a result ready behind its hand-over")
+    abort = candidates[int(rng.integers(len(candidates)))]
+
+    # New symbols from a + 1 or a + 2, so a job leaves by a + 4 and M is set when C_(a+1) is due
+    kept = [job for job in jobs if job["cycle"] <= abort]
+    cycle = abort + int(rng.integers(1, 3))
+    k = {0: 0, 1: 0}
+    for _ in range(40):
+        tag = int(rng.random() < 0.3)
+        deadline = cycle - 9 + 600 - 128  # as in the random case
+        kept.append({"cycle": cycle, "seq": 0, "tag": tag, "k": k[tag], "deadline": deadline,
+                     "layers": int(rng.integers(1, 5)), "n": int(rng.integers(2, 31))})
+        k[tag] += 1
+        cycle += int(rng.integers(2, 6))
+    new_symbols_after_abort(abort, abort + 1, cfgs, entries, kept)
+    return kept, [abort], cycle + 800
+
+
+def check_ready_abort(run, aborts, cfgs):
+    """Each abort of the abort_ready case hands over a result with unused nodes on a + 1, and a job
+    of a new symbol leaves by a + 4."""
+    smallest_credit = 1 << max(cfg["share_shift"] for cfg in cfgs.values())
+    for abort in aborts:
+        handed = run["handed"].get(abort + 1)
+        if handed is None or handed[2] - handed[1] < smallest_credit:
+            raise RuntimeError(f"abort_ready case: no result with unused nodes on cycle {abort + 1}")
+        if not any(abort + 2 <= event[0] <= abort + 4 and event[1] in ("dispatch", "erase")
+                   for event in run["dispatcher"].log):
+            raise RuntimeError(f"abort_ready case: no job leaves between {abort + 2} and {abort + 4}")
+
+
+def run_dispatch(cfgs, entries, jobs, aborts, end, num_pe):
+    """Vector lines of one run, the dispatcher, the result handed over on each cycle and the result
+    left ready after each cycle's hand-over, both as (seq, nodes, budget)."""
     contexts = num_pe * 4
     dispatcher = Dispatcher(num_pe)
     stand_in = StandIn(contexts)
@@ -241,9 +315,10 @@ def generate_dispatch(rng, case, out, num_pe=2):
     lines = [f"cfg {tag} {c['allowance']} {c['floor_nodes']} {c['cap_nodes']} {c['window']} "
              f"{c['share_shift']} {c['carry_over']} {c['search_mode']} {c['kbest_k']}"
              for tag, c in sorted(cfgs.items())]
+    handed_at = {}
+    waiting = {}
     free_mask_before = None
     previous_table = {tag: dict(value) for tag, value in table.items()}
-    taken_before = {}
     for t in range(end + 1):
         # Inputs on cycle t
         while pending_entries and pending_entries[0][0] == t:
@@ -261,7 +336,12 @@ def generate_dispatch(rng, case, out, num_pe=2):
             stand_in.cut(t)
         if handed:
             lines.append(f"result {t} {handed[0]} {handed[1]}")
+            handed_at[t] = handed + (dispatcher.budgets[handed[0] % BUDGET_TABLE],)
             dispatcher.take_result(t, handed[0], handed[1])
+        ready = sorted((entry[0], context) for context, entry in stand_in.busy.items() if entry[0] <= t)
+        if ready:
+            _, seq, nodes = stand_in.busy[ready[0][1]]
+            waiting[t] = (seq, nodes, dispatcher.budgets[seq % BUDGET_TABLE])
         while pending_jobs and pending_jobs[0]["cycle"] == t:
             job = pending_jobs.popleft()
             dispatcher.present(t, job)
@@ -282,7 +362,19 @@ def generate_dispatch(rng, case, out, num_pe=2):
         free_mask_before = free_now
         previous_table = {tag: dict(value) for tag, value in table.items()}
     lines.append(f"end {end}")
+    return {"lines": lines, "dispatcher": dispatcher, "handed": handed_at, "waiting": waiting}
+
+
+def generate_dispatch(rng, case, out, num_pe=2):
+    cfgs, entries, jobs, aborts, end = dispatch_case(rng, case)
+    if case == "abort_ready":
+        jobs, aborts, end = place_ready_abort(rng, cfgs, entries, jobs, num_pe)
+    run = run_dispatch(cfgs, entries, jobs, aborts, end, num_pe)
     if case == "need":
-        check_need(dispatcher.log, jobs, cfgs)
+        check_need(run["dispatcher"].log, jobs, cfgs)
+    if case == "abort_ready":
+        check_ready_abort(run, aborts, cfgs)
+    after_abort = sum(1 for abort in aborts if abort + 1 in run["handed"])
     out.write(f"# written by dv/model/gen_vectors.py dispatch --case {case}\n")
-    out.write("\n".join(lines) + "\n")
+    out.write(f"# results handed over on the cycle after an abort: {after_abort}\n")
+    out.write("\n".join(run["lines"]) + "\n")
