@@ -454,13 +454,13 @@ case, with its status in the test plan.
        result of the aborted symbol that enters the output buffer on a is
        taken on a + 1, and its credit C_(a+1) reaches S_(a+5).
      - minor
-     - The paragraph now says "a + 1 or earlier". No word changes, because M_(a+2) is 0
-       and no job leaves before the first rotation slot of a strobe sampled
-       on a - 1 or later, at least 64 cycles on, so the credit is clipped
-       to 0.
+     - The paragraph now says "a + 1 or earlier", and the dispatcher drops
+       a result taken on the cycle after an abort as well as one taken on
+       it. No word changes at the top level, because M_(a+2) is 0 and no
+       job leaves before the first rotation slot of a strobe sampled on
+       a - 1 or later, at least 64 cycles on, so the credit is clipped to 0.
      - ``top_abort_strobe_same_cycle``, ``model-collect`` (abort case),
-       ``unit-dispatch-abort-ready`` (fails, the RTL still returns the
-       credit of a result taken on a + 1)
+       ``unit-dispatch-abort-ready``
    * - 40
      - The stand-in array of the dispatcher vectors still follows the old
        abort rule: on abort cycle a it hands over no result, discards a start

@@ -79,7 +79,6 @@ Weaknesses
 - ``.ci/run`` has been timed on a clean clone limited to two cores of this 8-core machine (``taskset -c 0,1``, so ``JOBS`` is 2), not on a real 2-core machine, and other jobs ran on the remaining six cores meanwhile. At commit 859a834, with 39 top-level tests, it took 41 minutes (2,441 s): lint 73 s, coverage 1,645 s, elab 69 s, formal 244 s and mutants 410 s. The same run at commit e955367, before the build changes, took 77 minutes (4,649 s): lint 81 s, coverage 3,258 s, elab 79 s, formal 258 s and mutants 973 s. Most of the time is the coverage run, in which the model's top-level case writer runs for about 740 s, the top-level simulations take about 590 s of CPU time and the accuracy test about 180 s, and the builds most of the rest. The dispatcher's bounded proof takes most of the formal run. The last clean run, with 65 top-level tests and 99 tests in all, took 36 minutes (2,133 s) on all eight cores while synthesis runs shared them, and the suite has not been timed on two cores since commit 859a834. Since that run ``make mutants`` also runs each of the 10 tests of the table once without a fault, and the PE unit tests are built and run like the other unit tests, which no full run has timed.
 - The array registers the flush and abort pulses once per group, but Yosys merges the four copies into one set of 16 flops, so in ``make syn-unit UNIT=asd_pe_array FILES=syn/shell/asd_pe_array.f`` a single copy drives all 24 PEs and the four group buffers. A ``keep`` attribute on the registers did not stop the merge. That run's worst setup path is no longer on the flush inputs but from ``pe_llr_result_ready`` into the output buffer, with 1.72 ns of slack (1.27 ns before the change, from the dispatch and flush inputs into the PEs).
 - ``a_ready_registered`` in the array's checker compares every ``result_ready`` at the clock edge with the round-robin pick over the previous cycle's candidates. It cannot see a combinational path that gives the same value, so that ``result_ready`` is driven straight from the grant flops is shown by reading the RTL only.
-- ``unit-dispatch-abort-ready``: the dispatcher returns the credit of a result taken on the cycle after an abort, although the abort paragraph of the dispatcher section says that results taken on a + 1 or earlier return none. With seed 1 the abort is on cycle 298, seq 4004 is taken on 299 with 26 nodes, and a job of the new symbol leaves on 302. The model expects seq 7001 on cycle 306 with a budget of 24 and the RTL gives 28. The RTL drops a result taken on the abort cycle but keeps one taken on a + 1. All four seeds pass with vectors from a copy of the model that keeps the credit of a + 1, so no other difference was found. At the top level no job leaves that soon after an abort, M is 0 and the credit is clipped away. The test fails through ``make`` with status 2, so the runner counts it as a failure and not as a known one.
 - In K-best mode the need of a job is K times max(1, L - 1) visits, although with one or two layers a single visit gives a hard decision. At K = 8, two layers and a time limit of 5 visits the RE is erased and counted as a search deadline miss, and a floor_nodes below 8 is refused at the strobe.
 - With a search clip of 0 every bit is open at every completion test, so completion spends up to 48 visits per RE (four layers of 256-QAM) on differences that are all 0. Those nodes do not return to the pool.
 - In K-best mode completion flips each bit against the sliced point below the first survivor of the level above, which need not lie on x_ML. In 400 random K-best jobs of the review, 67 of 455 completion paths started on x_ML's own bit value and spent their visits without a counter-hypothesis. Depth-first mode is not affected, because its completion runs on the first descent, which is x_ML's path.

@@ -256,16 +256,21 @@ module asd_dispatch
   logic result_valid_q;
   logic [BUDGET_W-1:0] result_nodes_q;
   logic [BUDGET_W-1:0] table_budget;
+  logic abort_q;
 
+  // A result taken on the cycle after an abort still belongs to the aborted jobs.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      abort_q <= 1'b0;
       result_valid_q <= 1'b0;
       credit_valid_q <= 1'b0;
     end else if (tim_abort) begin
+      abort_q <= 1'b1;
       result_valid_q <= 1'b0;
       credit_valid_q <= 1'b0;
     end else begin
-      result_valid_q <= pe_llr_result_valid;
+      abort_q <= 1'b0;
+      result_valid_q <= pe_llr_result_valid && !abort_q;
       credit_valid_q <= result_valid_q;
     end
   end
