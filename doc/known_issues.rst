@@ -46,7 +46,7 @@ Weaknesses
 - ``make syn-unit`` reports the setup slack at the end of the flow's floorplan stage, after its timing repair, and not that of the raw synthesized netlist.
 - The ready queue keeps whole jobs (671 bits) in its RAM, 512 entries, instead of compact entries with a group cache, so it is large.
 - The reference model stops its case when a reorder-buffer read finds its entry last written by another RE, so it predicts no word for such a read. The search-window check keeps every accepted symbol inside the bound of the timing section, so no test reaches it.
-- Beats of a refused strobe are told apart only by their symbol index. Beats of a live symbol that carry the index of a later refused strobe are dropped with them, and beats of a refused symbol that arrive after the same index is strobed again and accepted are taken as samples of that symbol. The timing section makes the source responsible for the order.
+- A source that breaks the order rule of the timing section (the last beat of a symbol before the next strobe of its index) is not detected. Beats that carry the index of a refused strobe are dropped and counted in PAST_LIMIT, even when they belong to an older symbol of that index that is still live, whose REs then leave as erasures. Beats of a refused symbol that arrive after the same index is strobed again and accepted are taken as samples of the new symbol, because the block tells the beats apart by their index alone.
 - The timing and register unit tests compare the RTL against cycle models written from the specification together with the RTL, with different algorithms (a direct scan over k for the overlap cut, a direct product for every slot cycle). The top-level reference model is the independent check.
 - The reference model follows the channel fetch exactly only for the first load of a test with a fixed-latency memory, and there it assumes windows for two delays the channel section leaves open (claim to first read, 0 or 1 cycle, and last beat of a group to its offer to the QR, 1 to 5 cycles). With the random-latency memory it bounds when each group reaches the store, and its case writer stops when a descriptor binding or a rotation read falls between the bounds.
 - The stored sigma^2 (UQ4.12) is about one LSB at 35 dB, so the clip distance of the search is 6.2 instead of 8.0 natural-log units there (25 instead of 32 LSB at the default LLR scale). The accuracy reference clips where the search clips, so this error is not counted in the LLR figure.
@@ -78,6 +78,8 @@ Weaknesses
 - ``.ci/run`` has been timed on a clean clone limited to two cores of this 8-core machine (``taskset -c 0,1``, so ``JOBS`` is 2), not on a real 2-core machine, and other jobs ran on the remaining six cores meanwhile. At commit 859a834, with 39 top-level tests, it took 41 minutes (2,441 s): lint 73 s, coverage 1,645 s, elab 69 s, formal 244 s and mutants 410 s. The same run at commit e955367, before the build changes, took 77 minutes (4,649 s): lint 81 s, coverage 3,258 s, elab 79 s, formal 258 s and mutants 973 s. Most of the time is the coverage run, in which the model's top-level case writer runs for about 740 s, the top-level simulations take about 590 s of CPU time and the accuracy test about 180 s, and the builds most of the rest. The dispatcher's bounded proof takes most of the formal run. The last clean run, with 65 top-level tests and 99 tests in all, took 36 minutes (2,133 s) on all eight cores while synthesis runs shared them, and the suite has not been timed on two cores since commit 859a834. Since that run ``make mutants`` also runs each of the 10 tests of the table once without a fault, and the PE unit tests are built and run like the other unit tests, which no full run has timed.
 - The array registers the flush and abort pulses once per group, but Yosys merges the four copies into one set of 16 flops, so in ``make syn-unit UNIT=asd_pe_array FILES=syn/shell/asd_pe_array.f`` a single copy drives all 24 PEs and the four group buffers. A ``keep`` attribute on the registers did not stop the merge. That run's worst setup path is no longer on the flush inputs but from ``pe_llr_result_ready`` into the output buffer, with 1.72 ns of slack (1.27 ns before the change, from the dispatch and flush inputs into the PEs).
 - ``a_ready_registered`` in the array's checker compares every ``result_ready`` at the clock edge with the round-robin pick over the previous cycle's candidates. It cannot see a combinational path that gives the same value, so that ``result_ready`` is driven straight from the grant flops is shown by reading the RTL only.
+- The allowance is pooled as a surplus capped at A times N (the budget rule of the results section), not over a sliding window of REs. Unused nodes stay in the pool until they are spent, so a run of easy REs can raise the budgets of hard REs that come long after it, by at most N allowances in all.
+- The radius of one node can rise when x_ML moves, because the set of path levels that differ from x_ML changes with it (the search section). What never grows is every metric that forms the radius (each lambda_bar and lambda_ML), and pruning stays exact, which ``model-unlimited`` and the PE checker test.
 - In K-best mode the need of a job is K times max(1, L - 1) visits, although with one or two layers a single visit gives a hard decision. At K = 8, two layers and a time limit of 5 visits the RE is erased and counted as a search deadline miss, and a strobe with floor_nodes below 8 is ignored.
 - With a search clip of 0 every bit is open at every completion test, so completion spends up to 48 visits per RE (four layers of 256-QAM) on differences that are all 0. Those nodes do not return to the pool.
 - In K-best mode completion flips each bit against the sliced point below the first survivor of the level above, which need not lie on x_ML. Such a completion path can start on x_ML's own bit value and spend its visits without a counter-hypothesis. Depth-first mode is not affected, because its completion runs on the first descent, which is x_ML's path.
