@@ -36,9 +36,7 @@ Not built or not run
 Weaknesses
 ----------
 
-- The port checker counts the 256-cycle quiet time before the first channel read from the first edge with ``rst_n`` high, so it accepts a read up to two cycles early, and it checks ``rready`` from one cycle after the other ports leave reset.
-- The port checker and the LLR sink judge nothing on the first clock edge of a run, because flops whose reset is low from time zero see no falling ``rst_n`` edge in simulation and keep random values until that edge. A port that is active on that edge alone is not caught.
-- ``unit-topchk`` raises ``rready`` in the reset that plants ``a_quiet_in_reset`` but does not require ``a_r_ready_low_in_reset`` to fire there, so that assertion has not been shown to catch a violation.
+- The top-level testbench judges nothing on the first clock edge of a run (``JUDGE_FIRST_EDGE`` off in the port checker and the LLR sink), so a port that is active on that edge alone is not caught there. A register behind the block's reset synchronizer sees no falling reset edge in simulation when the synchronizer starts at 0, and keeps its random value until that edge (``m_axi_ch_rready`` was high on it in ``top_context_burst``). The checker and the sink judge the first edge in ``unit-topchk`` and ``unit-bfm``.
 - The sink's cycle rule under backpressure assumes no word is dropped, so random backpressure runs are kept below the rate that fills the egress FIFO, and overflow is tested only with scheduled ``ready`` levels.
 - Only ``top_ingest_error_mix_3`` makes a rotation read of an empty RE buffer entry meet an ingest write of that entry on the same cycle, and only once. The ingest registers that the entry was written on the read cycle and counts the read as a miss with a zero sample, so the RAM's undefined word for that read is not used. The test expects an erasure for the RE that is read, so a hit there would fail it.
 - The RE ingest unit test checks the RTL against a cycle model in its own testbench, written by the designer of the unit, and its random error mix runs on one seed. The top-level reference model has its own ingest rules (``dv/model/ingest.py``), written from the specification, and every top-level test compares the take cycle of every beat, the erasures and the four ingest counters at the end with them. Only the ``top_ingest_error_mix_*`` tests (three fixed seeds) read the ingest counters during the run. The two models are not compared with each other, and no test reads the STATUS register.

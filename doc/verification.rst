@@ -58,8 +58,8 @@ model that makes it, so a run is repeated exactly by its seeds. The memory
 model keeps its pending responses across a reset of the block, as the
 interconnect of a real system would. Its own reset is asserted only at the
 start of a run. The block's ``rst_n`` falls before the first clock edge, so
-every asynchronous reset acts, and the design starts from random register
-contents (``--x-initial unique`` and ``+verilator+rand+reset+2``).
+every asynchronous reset on it acts, and the design starts from random
+register contents (``--x-initial unique`` and ``+verilator+rand+reset+2``).
 
 Cycle numbering
 ~~~~~~~~~~~~~~~
@@ -106,8 +106,24 @@ Port checker
 ~~~~~~~~~~~~
 
 ``asd_tb_top_chk`` is bound to ``asd_top`` by ``dv/tb/asd_tb_top_bind.sv``.
-A port counts as out of reset once ``rst_n`` has been high at the current
-edge and the two before it.
+We call R the first edge at which ``rst_n`` is high after a reset. A port
+counts as out of reset from edge R + 2, once ``rst_n`` has been high at the
+current edge and the two before it. ``rready`` is a register that is set on
+edge R + 2, so it must be low up to that edge and high from R + 3 on.
+
+The quiet time before the first channel read is counted as the fetch unit
+counts it. Cycles with ``rvalid`` low are counted from R + 2, and a cycle
+with ``rvalid`` high starts the count again. The read is issued on the cycle
+after the 256th quiet cycle and ``arvalid`` is high one cycle later, so with
+no stale beat the first read address is on R + 259.
+
+The checker and the LLR sink judge the first edge of a run as well, unless
+their parameter ``JUDGE_FIRST_EDGE`` is off. The reset terms of the checker
+include the level of ``rst_n``, because its flops keep their random start
+until the first edge when ``rst_n`` is low from time zero. The top-level
+testbench turns the first edge off in both. A register behind the block's
+reset synchronizer sees no falling reset edge when the synchronizer starts
+at 0, so the block's ports can hold random values on that edge.
 
 .. list-table:: Port assertions
    :header-rows: 1
@@ -134,10 +150,10 @@ edge and the two before it.
    * - ``a_ar_at_most_eight``
      - no read address while eight bursts are outstanding on the bus
    * - ``a_ar_after_quiet_time``
-     - no read address before ``rvalid`` has been low for 256 cycles after
-       reset
+     - no read address before the quiet time above has passed
    * - ``a_r_ready_low_in_reset``, ``a_r_ready_after_reset``
-     - ``rready`` low in reset and high on every cycle after it
+     - ``rready`` low up to edge R + 2 and high on every cycle from R + 3
+       until the next reset
    * - ``a_r_valid_held``, ``a_r_payload_stable``
      - the memory model's own response rules
    * - ``a_llr_valid_held``, ``a_llr_payload_stable``
@@ -202,6 +218,8 @@ counterparts written for the test:
 - Four more sinks watch the same stream, each against an expected file with
   one planted fault (a wrong data bit, a cycle moved by three, a missing
   word, an extra word), and each must report exactly its fault.
+- One more sink expects no word and sees ``tvalid`` high on the first edge
+  of the run alone, and it must report that one extra word.
 - The AXI memory answers 300 random bursts from a master that keeps up to 12
   in flight with random ``rready``. The master checks every beat's data,
   ``rresp`` and ``rlast``, the minimum latency, per-ID order, that at most
@@ -221,21 +239,26 @@ Port checker self-test
 ~~~~~~~~~~~~~~~~~~~~~~
 
 ``tb_topchk`` (``dv/unit/topchk/``, ``make unit-topchk``) drives the
-checker's inputs directly from a script. A first phase of legal traffic (a
-stalled RE beat, single, back-to-back and error APB accesses, eight bursts
-after the quiet time, LLR words on their cycles with a stall) must raise no
-failure. Then 30 violations are planted, one for each assertion but
-``a_lost_word_not_taken`` and ``a_r_ready_low_in_reset``, and each must fire
-within ten cycles of its start. ``rready`` is raised in the reset that
-plants ``a_quiet_in_reset``, where ``a_r_ready_low_in_reset`` may fire but
-is not required to. A violation that cannot be made without breaking a
-second rule (an APB access with a wait state, a stalled read beat) may also
-fire that rule and no other. A second checker instance expects two more
-words than are sent and must report exactly one as missing, and a third
-marks a word that is sent and taken as lost at a reset and must report
-``a_lost_word_not_taken`` for it. In this test the checker records its
-failures instead of stopping (parameter ``COUNT_ONLY``). The expected files
-are in ``dv/tests/cases/topchk/``.
+checker's inputs directly from a script. ``rst_n`` is low from time zero,
+and ``s_axis_re_tready`` is high on the first edge alone, where
+``a_quiet_in_reset`` must fire. A first phase of legal traffic (``rready``
+from R + 3, a stalled RE beat, single, back-to-back and error APB accesses,
+eight bursts from R + 259, LLR words on their cycles with a stall) must
+raise no failure. Then 32 violations are planted, one for each assertion but
+``a_lost_word_not_taken`` and a second one for ``a_r_ready_low_in_reset``,
+and each must fire within ten cycles of its start. In the reset that plants
+``a_quiet_in_reset``, ``rready`` is raised for one cycle while ``rst_n`` is
+low and again from R + 2, and both must fire ``a_r_ready_low_in_reset``.
+After that reset a read address on R + 258 must fire
+``a_ar_after_quiet_time``, and one on R + 259 must raise no failure. A
+violation that cannot be made without breaking a second rule (an APB access
+with a wait state, a stalled read beat) may also fire that rule and no
+other. A second checker instance expects two more words than are sent and
+must report exactly one as missing, and a third marks a word that is sent
+and taken as lost at a reset and must report ``a_lost_word_not_taken`` for
+it. In this test the checker records its failures instead of stopping
+(parameter ``COUNT_ONLY``). The expected files are in
+``dv/tests/cases/topchk/``.
 
 Case files
 ~~~~~~~~~~

@@ -3,7 +3,8 @@ module asd_tb_llr_sink
 #(
     parameter bit STOP_ON_ERROR = 1'b1,
     parameter int unsigned STALL_PERCENT = 0,
-    parameter logic [31:0] STALL_SEED = 32'h1
+    parameter logic [31:0] STALL_SEED = 32'h1,
+    parameter bit JUDGE_FIRST_EDGE = 1'b1
 ) (
     input  logic                clk,
     input  tb_cycle_t           cycle,
@@ -153,9 +154,7 @@ module asd_tb_llr_sink
       if (log_fd == 0) $fatal(1, "cannot write %s", log_path);
     end
 
-    // Flops whose internal reset starts low at time zero get no falling edge in simulation, so
-    // they are reset by the first clock edge rather than by the level. Nothing is sampled there.
-    @(posedge clk);
+    if (!JUDGE_FIRST_EDGE) @(posedge clk);
     forever begin
       @(posedge clk);
       if (tvalid && tready && log_fd != 0)

@@ -1,4 +1,8 @@
-bind asd_top asd_tb_top_chk u_tb_top_chk (
+// The design's flops behind its reset synchronizer get no falling reset edge in simulation
+// when the synchronizer starts at 0, so its ports can hold random values on the first edge.
+bind asd_top asd_tb_top_chk #(
+    .JUDGE_FIRST_EDGE(1'b0)
+) u_tb_top_chk (
     .clk(clk),
     .rst_n(rst_n),
     .s_apb_paddr(s_apb_paddr),

@@ -2,7 +2,8 @@ module asd_tb_top_chk
   import asd_tb_pkg::*;
 #(
     parameter bit COUNT_ONLY = 1'b0,  // record failures for the checker's own test instead of stopping
-    parameter string EXPECTED_PLUSARG = "expected"
+    parameter string EXPECTED_PLUSARG = "expected",
+    parameter bit JUDGE_FIRST_EDGE = 1'b1
 ) (
     input logic         clk,
     input logic         rst_n,
@@ -52,10 +53,8 @@ module asd_tb_top_chk
   string failure_names[$];
   tb_cycle_t failure_cycles[$];
 
-  // Flops whose internal reset starts low at time zero get no falling edge in simulation, so
-  // they are reset by the first clock edge rather than by the level. Nothing is judged there.
   function automatic void failed(string name);
-    if (check_cycle_q == 0) return;
+    if (!JUDGE_FIRST_EDGE && check_cycle_q == 0) return;
     if (COUNT_ONLY) begin
       failure_names.push_back(name);
       failure_cycles.push_back(check_cycle_q);
@@ -76,8 +75,10 @@ module asd_tb_top_chk
     else if (high_edges_q != 2'd3) high_edges_q <= high_edges_q + 2'd1;
   end
 
-  assign ports_live = high_edges_q >= 2'd2;
-  assign ports_settled = high_edges_q == 2'd3;
+  // A rst_n that is low from time zero has no falling edge, so the count keeps its random
+  // start until the first clock edge. Both terms include rst_n to judge that edge as well.
+  assign ports_live = rst_n && high_edges_q >= 2'd2;
+  assign ports_settled = rst_n && high_edges_q == 2'd3;
 
   a_quiet_in_reset :
   assert property (@(posedge clk) !ports_live |->
@@ -192,6 +193,7 @@ module asd_tb_top_chk
   // leaves its earlier bursts outstanding in the memory.
   int unsigned bus_outstanding;
   int unsigned quiet_cycles;
+  logic read_allowed_q;
 
   initial begin
     bus_outstanding = 0;
@@ -202,12 +204,19 @@ module asd_tb_top_chk
     end
   end
 
-  // Quiet cycles are counted from the first edge with rst_n high, one or two cycles before
-  // the block itself starts counting, so the check can only be lenient by those cycles.
+  // Quiet cycles count from the first cycle out of reset, as in the fetch unit. A read is
+  // issued on the cycle after the 256th quiet cycle and arvalid rises one cycle later, so the
+  // count is registered once more before it allows a read address.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) quiet_cycles <= 0;
+    else if (!ports_live) quiet_cycles <= 0;
     else if (m_axi_ch_rvalid && quiet_cycles < MEM_LATENCY_MAX) quiet_cycles <= 0;
     else if (quiet_cycles < MEM_LATENCY_MAX) quiet_cycles <= quiet_cycles + 1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) read_allowed_q <= 1'b0;
+    else read_allowed_q <= quiet_cycles >= MEM_LATENCY_MAX;
   end
 
   a_ar_at_most_eight :
@@ -215,13 +224,13 @@ module asd_tb_top_chk
   else failed("a_ar_at_most_eight");
 
   a_ar_after_quiet_time :
-  assert property (@(posedge clk) m_axi_ch_arvalid |-> quiet_cycles >= MEM_LATENCY_MAX)
+  assert property (@(posedge clk) m_axi_ch_arvalid |-> read_allowed_q)
   else failed("a_ar_after_quiet_time");
 
-  // A registered rready may rise one cycle after the other ports, so it is checked from the
-  // cycle after.
+  // rready is a register set on the first edge out of reset, so it is low one cycle longer
+  // than the other ports are quiet.
   a_r_ready_low_in_reset :
-  assert property (@(posedge clk) high_edges_q == 2'd0 |-> !m_axi_ch_rready)
+  assert property (@(posedge clk) !ports_settled |-> !m_axi_ch_rready)
   else failed("a_r_ready_low_in_reset");
 
   a_r_ready_after_reset :
@@ -357,34 +366,34 @@ module asd_tb_top_chk
     word_due_q = expected_cycle.size() != 0 ? expected_cycle[0] : 0;
     word_re_q = expected_cycle.size() != 0 ? expected_re[0] : '0;
 
-    // The first edge is skipped as in failed(), because tvalid can still hold its random
-    // initial value there and would otherwise take the place of the first expected word.
+    if (!JUDGE_FIRST_EDGE) begin
+      @(posedge clk);
+      check_cycle_q <= 1;
+    end
     forever begin
       @(posedge clk);
       check_cycle_q <= check_cycle_q + 1;
-      if (check_cycle_q != 0) begin
-        if (m_axis_llr_tvalid && m_axis_llr_tready && !word_pending_q) begin
-          word_started_q <= 1'b0;
-        end else if (m_axis_llr_tvalid && m_axis_llr_tready) begin
-          word_index_q   <= word_index_q + 1;
-          word_started_q <= 1'b0;
-          word_pending_q <= word_index_q + 1 < expected_cycle.size();
-          last_taken_q   <= check_cycle_q;
-          if (word_index_q + 1 < expected_cycle.size()) begin
-            word_due_q <= due_after(word_index_q + 1, check_cycle_q);
-            word_re_q  <= expected_re[word_index_q+1];
-          end
-        end else if (!m_axis_llr_tvalid && word_started_q && expected_lost[word_index_q]) begin
-          word_index_q   <= word_index_q + 1;
-          word_started_q <= 1'b0;
-          word_pending_q <= word_index_q + 1 < expected_cycle.size();
-          if (word_index_q + 1 < expected_cycle.size()) begin
-            word_due_q <= due_after(word_index_q + 1, last_taken_q);
-            word_re_q  <= expected_re[word_index_q+1];
-          end
-        end else if (m_axis_llr_tvalid) begin
-          word_started_q <= 1'b1;
+      if (m_axis_llr_tvalid && m_axis_llr_tready && !word_pending_q) begin
+        word_started_q <= 1'b0;
+      end else if (m_axis_llr_tvalid && m_axis_llr_tready) begin
+        word_index_q   <= word_index_q + 1;
+        word_started_q <= 1'b0;
+        word_pending_q <= word_index_q + 1 < expected_cycle.size();
+        last_taken_q   <= check_cycle_q;
+        if (word_index_q + 1 < expected_cycle.size()) begin
+          word_due_q <= due_after(word_index_q + 1, check_cycle_q);
+          word_re_q  <= expected_re[word_index_q+1];
         end
+      end else if (!m_axis_llr_tvalid && word_started_q && expected_lost[word_index_q]) begin
+        word_index_q   <= word_index_q + 1;
+        word_started_q <= 1'b0;
+        word_pending_q <= word_index_q + 1 < expected_cycle.size();
+        if (word_index_q + 1 < expected_cycle.size()) begin
+          word_due_q <= due_after(word_index_q + 1, last_taken_q);
+          word_re_q  <= expected_re[word_index_q+1];
+        end
+      end else if (m_axis_llr_tvalid) begin
+        word_started_q <= 1'b1;
       end
     end
   end

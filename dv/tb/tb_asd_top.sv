@@ -185,7 +185,10 @@ module tb_asd_top
       .rid(m_axi_ch_rid)
   );
 
-  asd_tb_llr_sink u_sink (
+  // The first edge is left to the design's reset, as in the bound port checker
+  asd_tb_llr_sink #(
+      .JUDGE_FIRST_EDGE(1'b0)
+  ) u_sink (
       .clk(clk),
       .cycle(cycle),
       .tvalid(m_axis_llr_tvalid),

@@ -100,6 +100,7 @@ def main():
     write_expected("expected_bad_cycle.txt", bad_cycle)
     write_expected("expected_missing.txt", words + [[end_cycle - 100, 0x1ffff, 1, 0xffffffff, 0]])
     write_expected("expected_extra.txt", words[:-1])
+    write_expected("expected_none.txt", [])
 
     # MEMORY IMAGE
     mem = [HEADER, f"lat {LATENCY_MIN} {LATENCY_MAX}\n", f"err {ERROR_FIRST:08x} {ERROR_LAST:08x} 2\n"]

@@ -108,6 +108,43 @@ module tb_bfm;
       .words_taken(llr_words)
   );
 
+  // This sink expects no word and sees tvalid on the first edge alone, where it must report
+  // one extra word.
+  logic first_edge_tvalid;
+  int unsigned first_edge_errors;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic first_edge_ready;
+  int unsigned first_edge_checks;
+  int unsigned first_edge_words;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  asd_tb_llr_sink #(
+      .STOP_ON_ERROR(1'b0)
+  ) u_first_edge_sink (
+      .clk(clk),
+      .cycle(cycle),
+      .tvalid(first_edge_tvalid),
+      .tready(1'b0),
+      .tdata(llr_tdata),
+      .tkeep(llr_tkeep),
+      .tuser(llr_tuser),
+      .tlast(llr_tlast),
+      .ready_drive(first_edge_ready),
+      .checks(first_edge_checks),
+      .errors(first_edge_errors),
+      .words_taken(first_edge_words)
+  );
+
+  initial begin
+    string case_dir;
+    first_edge_tvalid = 1'b1;
+    case_dir = DEFAULT_CASE;
+    void'($value$plusargs("case=%s", case_dir));
+    u_first_edge_sink.load_expected({case_dir, "/expected_none.txt"});
+    @(negedge clk);
+    first_edge_tvalid = 1'b0;
+  end
+
   for (genvar sink = 0; sink < FAULT_SINKS; sink++) begin : g_fault_sink
     asd_tb_llr_sink #(
         .STOP_ON_ERROR(1'b0)
@@ -376,6 +413,10 @@ module tb_bfm;
             llr_words
         );
     end
+    u_first_edge_sink.finish();
+    if (first_edge_errors != 1)
+      $fatal(1, "sink reported %0d errors for a word on the first edge alone, expected 1",
+             first_edge_errors);
     if (llr_errors != 0 || llr_words != u_sink.expected_count())
       $fatal(
           1, "sink: %0d errors, %0d of %0d words", llr_errors, llr_words, u_sink.expected_count()
@@ -404,6 +445,7 @@ module tb_bfm;
 
     checks = llr_checks + apb_checks + axi_checks + strobes_seen + SYMBOLS_PER_SLOT;
     foreach (fault_checks[sink]) checks += fault_checks[sink];
+    checks += 1;
     $display("TEST PASSED (%0d checks)", checks);
     $finish;
   end

@@ -6,6 +6,8 @@ module tb_topchk;
   localparam tb_cycle_t CLEAN_END = 2000;
   localparam tb_cycle_t RUN_END = 3510;
   localparam int WINDOW = 10;
+  localparam tb_cycle_t FIRST_READ = 264;  // rst_n rises on cycle 5
+  localparam tb_cycle_t FIRST_READ_AFTER_RESET = 3264;  // rst_n rises again on cycle 3005
 
   // Each planted violation starts on its cycle and must make its assertion fire within
   // WINDOW cycles. Some violations cannot be made without breaking a second rule, and those
@@ -16,7 +18,7 @@ module tb_topchk;
     string     allowed;
   } violation_t;
 
-  localparam int VIOLATIONS = 30;
+  localparam int VIOLATIONS = 32;
   violation_t violations[VIOLATIONS];
 
   initial begin
@@ -49,8 +51,10 @@ module tb_topchk;
         '{2350, "a_llr_keep_contiguous", ""},
         '{2360, "a_llr_unused_bytes_zero", ""},
         '{2370, "a_no_extra_word", "a_word_in_order"},
-        '{3000, "a_quiet_in_reset", "a_r_ready_low_in_reset"},
-        '{3020, "a_ar_after_quiet_time", ""}
+        '{3000, "a_quiet_in_reset", ""},
+        '{3003, "a_r_ready_low_in_reset", ""},
+        '{3007, "a_r_ready_low_in_reset", ""},
+        '{3263, "a_ar_after_quiet_time", ""}
     };
   end
 
@@ -276,7 +280,7 @@ module tb_topchk;
   task automatic clean_phase();
     at(5);
     rst_n = 1'b1;
-    at(6);
+    at(8);
     rready = 1'b1;
     at(10);
     re_tready = 1'b1;
@@ -322,14 +326,14 @@ module tb_topchk;
     at(222);
     apb_idle();
 
-    // eight bursts after the quiet time, the first one stalled
-    at(400);
+    // eight bursts from the first cycle after the quiet time, the first one stalled
+    at(FIRST_READ);
     ar_legal(32'h1000, 1'b0);
     for (int burst = 0; burst < 8; burst++) begin
-      at(401 + tb_cycle_t'(burst));
+      at(FIRST_READ + 1 + tb_cycle_t'(burst));
       ar_legal(32'h1000 + 32'h200 * burst, 1'b1);
     end
-    at(409);
+    at(FIRST_READ + 9);
     arvalid = 1'b0;
     arready = 1'b0;
     for (int beat = 0; beat < 128; beat++) begin
@@ -540,7 +544,7 @@ module tb_topchk;
     at(2371);
     llr_tvalid = 1'b0;
 
-    // reset
+    // reset, then rready one cycle early
     at(3000);
     rst_n = 1'b0;
     re_tready = 1'b0;
@@ -554,11 +558,15 @@ module tb_topchk;
     rready = 1'b0;
     at(3005);
     rst_n = 1'b1;
-    at(3006);
+    at(3007);
     rready = 1'b1;
-    at(3020);
+
+    // reads one cycle early and on the first allowed cycle
+    at(FIRST_READ_AFTER_RESET - 1);
     ar_legal(32'h1000, 1'b1);
-    at(3021);
+    at(FIRST_READ_AFTER_RESET);
+    ar_legal(32'h1200, 1'b1);
+    at(FIRST_READ_AFTER_RESET + 1);
     arvalid = 1'b0;
   endtask
 
@@ -576,10 +584,14 @@ module tb_topchk;
   initial begin
     int unsigned checks;
     int unsigned fired[VIOLATIONS];
+    int unsigned first_edge_fired;
     int unsigned stray;
     int unsigned late_reports;
+    int lost_report;
 
-    rst_n = 1'b1;
+    // rst_n is low from time zero, so the checker's flops get no falling edge before the
+    // first clock edge, where re_tready is planted high.
+    rst_n = 1'b0;
     apb_idle();
     pwrite = 1'b0;
     pwdata = '0;
@@ -610,7 +622,9 @@ module tb_topchk;
     llr_tkeep = '0;
     llr_tuser = '0;
     llr_tlast = 1'b0;
-    #1 rst_n = 1'b0;
+    re_tready = 1'b1;
+    at(1);
+    re_tready = 1'b0;
 
     clean_phase();
     violation_phase();
@@ -618,13 +632,18 @@ module tb_topchk;
 
     checks = 0;
     stray  = 0;
+    first_edge_fired = 0;
     foreach (fired[index]) fired[index] = 0;
     foreach (u_chk.failure_names[failure]) begin
       automatic string name = u_chk.failure_names[failure];
       automatic tb_cycle_t when = u_chk.failure_cycles[failure];
       automatic int index = window_of(when);
-      if (when < CLEAN_END || index < 0 ||
-          (name != violations[index].target && name != violations[index].allowed))
+      // The read on the first allowed cycle after the reset lies inside the window of the
+      // early read, so any failure on that cycle is counted as stray.
+      if (when == 0 && name == "a_quiet_in_reset") begin
+        first_edge_fired++;
+      end else if (when < CLEAN_END || when == FIRST_READ_AFTER_RESET || index < 0 ||
+                   (name != violations[index].target && name != violations[index].allowed))
       begin
         $display("stray failure %s at cycle %0d", name, when);
         stray++;
@@ -642,6 +661,9 @@ module tb_topchk;
             violations[index].start
         );
     end
+    checks++;
+    if (first_edge_fired == 0)
+      $fatal(1, "a_quiet_in_reset did not fire for re_tready high on the first edge only");
     if (stray != 0) $fatal(1, "%0d failures outside the planted violations", stray);
     checks++;
     if (u_chk.words_missing() != 0)
@@ -659,9 +681,11 @@ module tb_topchk;
       late_reports++;
     if (late_reports == 0) $fatal(1, "second checker did not report the missing word as late");
     checks++;
-    if (u_lost_chk.failure_names.size() == 0 ||
-        u_lost_chk.failure_names[0] != "a_lost_word_not_taken" ||
-        u_lost_chk.failure_cycles[0] != 1004)
+    lost_report = -1;
+    foreach (u_lost_chk.failure_names[failure])
+    if (lost_report < 0 && u_lost_chk.failure_cycles[failure] != 0) lost_report = failure;
+    if (lost_report < 0 || u_lost_chk.failure_names[lost_report] != "a_lost_word_not_taken" ||
+        u_lost_chk.failure_cycles[lost_report] != 1004)
       $fatal(1, "third checker did not report the lost word taken at cycle 1004 first");
     $display("TEST PASSED (%0d checks)", checks);
     $finish;
