@@ -415,8 +415,11 @@ module tb_bfm;
     end
     u_first_edge_sink.finish();
     if (first_edge_errors != 1)
-      $fatal(1, "sink reported %0d errors for a word on the first edge alone, expected 1",
-             first_edge_errors);
+      $fatal(
+          1,
+          "sink reported %0d errors for a word on the first edge alone, expected 1",
+          first_edge_errors
+      );
     if (llr_errors != 0 || llr_words != u_sink.expected_count())
       $fatal(
           1, "sink: %0d errors, %0d of %0d words", llr_errors, llr_words, u_sink.expected_count()

@@ -631,7 +631,7 @@ module tb_topchk;
     at(RUN_END);
 
     checks = 0;
-    stray  = 0;
+    stray = 0;
     first_edge_fired = 0;
     foreach (fired[index]) fired[index] = 0;
     foreach (u_chk.failure_names[failure]) begin
