@@ -108,8 +108,9 @@ Port checker
 ``asd_tb_top_chk`` is bound to ``asd_top`` by ``dv/tb/asd_tb_top_bind.sv``.
 We call R the first edge at which ``rst_n`` is high after a reset. A port
 counts as out of reset from edge R + 2, once ``rst_n`` has been high at the
-current edge and the two before it. ``rready`` is a register that is set on
-edge R + 2, so it must be low up to that edge and high from R + 3 on.
+current edge and the two before it. ``rready`` rises on the cycle after the
+first edge out of reset, so it must be low up to edge R + 2 and high from
+R + 3 on.
 
 The quiet time before the first channel read is counted as the fetch unit
 counts it. Cycles with ``rvalid`` low are counted from R + 2, and a cycle

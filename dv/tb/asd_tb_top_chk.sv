@@ -227,8 +227,8 @@ module asd_tb_top_chk
   assert property (@(posedge clk) m_axi_ch_arvalid |-> read_allowed_q)
   else failed("a_ar_after_quiet_time");
 
-  // rready is a register set on the first edge out of reset, so it is low one cycle longer
-  // than the other ports are quiet.
+  // rready rises on the cycle after the first edge out of reset, so it stays low one cycle
+  // longer than the other ports are quiet.
   a_r_ready_low_in_reset :
   assert property (@(posedge clk) !ports_settled |-> !m_axi_ch_rready)
   else failed("a_r_ready_low_in_reset");
