@@ -114,9 +114,10 @@ R + 3 on.
 
 The quiet time before the first channel read is counted as the fetch unit
 counts it. Cycles with ``rvalid`` low are counted from R + 2, and a cycle
-with ``rvalid`` high starts the count again. The read is issued on the cycle
-after the 256th quiet cycle and ``arvalid`` is high one cycle later, so with
-no stale beat the first read address is on R + 259.
+with ``rvalid`` high starts the count again. A read can be issued from the
+cycle after the 256th quiet cycle and ``arvalid`` is high one cycle after
+the issue, so with no stale beat the first read address is allowed from
+R + 259.
 
 The checker and the LLR sink judge the first edge of a run as well, unless
 their parameter ``JUDGE_FIRST_EDGE`` is off. The reset terms of the checker

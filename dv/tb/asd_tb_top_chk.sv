@@ -204,9 +204,9 @@ module asd_tb_top_chk
     end
   end
 
-  // Quiet cycles count from the first cycle out of reset, as in the fetch unit. A read is
-  // issued on the cycle after the 256th quiet cycle and arvalid rises one cycle later, so the
-  // count is registered once more before it allows a read address.
+  // Quiet cycles count from the first cycle out of reset, as in the fetch unit. A read can be
+  // issued from the cycle after the 256th quiet cycle and arvalid rises one cycle after the
+  // issue, so the count is registered once more before it allows a read address.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) quiet_cycles <= 0;
     else if (!ports_live) quiet_cycles <= 0;
