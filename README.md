@@ -149,7 +149,7 @@ floorplan stage, before placement). The Budget column gives the cell
 budget of each unit, besides the RAM macros. The three rows marked as
 measured before the last change to their RTL are not figures of this
 release. The full-size table below gives every unit on the RTL of this
-release (`make synth-unit`).
+release but `asd_dispatch` (`make synth-unit`).
 
 | Unit | Worst setup slack | Cells | Budget |
 |---|---|---|---|
@@ -161,7 +161,7 @@ release (`make synth-unit`).
 | `asd_qr_diag` (diagonal cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.70 ns | 21,236 | |
 | `asd_qr_rot` (24-bit R rotation cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.64 ns | 28,364 | |
 | `asd_rotate` | +0.83 ns | 79,665 | 100,000 |
-| `asd_dispatch` | +0.34 ns | 31,489 and 48 RAM macros | |
+| `asd_dispatch` | +0.28 ns | 31,667 and 48 RAM macros | |
 | `asd_pe` (one PE, with K-best and the leaf set, `make synth-unit UNIT=asd_pe`) | +0.20 ns | 169,819 and 4 RAM macros (missed) | 160,000 |
 | `asd_pe_leaf` (leaf set, merge and soft-output state, `FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1`) | +0.87 ns | 119,401, of which 54,034 in `asd_pe_leafset` | |
 | `asd_pe_array` at `NUM_PE` = 24 with port shells for the PEs (`syn/shell/asd_pe_array.f`) | +1.72 ns | 121,423 | |
@@ -243,7 +243,7 @@ The whole-design row adds up every unit times its instance count.
 |---|---|---|---|---|---|---|---|---|---|
 | `asd_regs` | 1 | 7,645 | 1,046 | 0 | +1.428 ns | 0.8 | 0.3 | 0.2 | 0.24 GB |
 | `asd_timing` | 1 | 39,018 | 5,208 | 0 | +0.703 ns | 10.6 | 7.1 | 1.3 | 0.37 GB |
-| `asd_dispatch` | 1 | 31,441 | 4,077 | 48 | +0.335 ns | 13.7 | 1.9 | 14.6 | 0.36 GB |
+| `asd_dispatch` (before the fix of its abort credit) | 1 | 31,441 | 4,077 | 48 | +0.335 ns | 13.7 | 1.9 | 14.6 | 0.36 GB |
 | `asd_chan_fetch` | 1 | 33,160 | 4,818 | 4 | +0.538 ns | 1.9 | 0.6 | 2.9 | 0.35 GB |
 | `asd_chan_store` | 1 | 27,556 | 3,491 | 54 | +0.382 ns | 1.5 | 0.7 | 0.3 | 0.35 GB |
 | `asd_re_ingest` | 1 | 20,477 | 2,436 | 48 | +0.419 ns | 4.6 | 0.5 | 1.0 | 0.31 GB |
@@ -472,8 +472,10 @@ netlist, and `make gate GATE_ONLY=<modules>` checks some units again and
 reports the others as not run. Netlists, flattened netlists and libraries
 are reused while they are up to date.
 
-We ran the gate-level check on the RTL of this release, with
-`BUILD_JOBS=2` on a machine shared with two layouts. The eleven netlists
+We ran the gate-level check on the RTL of this release before the fix of
+the dispatcher's abort credit, which adds one flop to `asd_dispatch`. The
+netlists have not been built again since. The run used `BUILD_JOBS=2` on a
+machine shared with two layouts. The eleven netlists
 were synthesized with `make gate-netlist`, two units at a time, because
 `make gate` synthesizes them one after another (102 minutes together). The
 model libraries were built two at a time, with one job each, by the library
