@@ -130,7 +130,7 @@ as does `make pnr` (place and route, described below).
 | 4x4 16-QAM hard decision, gap to exhaustive ML at VER 1e-2 | <= 0.5 dB | -0.008 dB | `make accuracy` |
 | 4-layer 256-QAM hard decision, gap to a floating-point sphere decoder | <= 1.0 dB | 0.000 dB | `make accuracy` |
 | Default-budget LLRs within 2 LSB of clipped max-log, 15 to 35 dB pooled | >= 95% of bits | 93.7% (missed) | `make accuracy` |
-| Channel fetch rate with bursts outstanding 256 cycles | 0.5 beat per cycle | 0.500 (0.469 with 256 cycles to the first beat) | `make unit-chan_fetch` |
+| Channel fetch rate with eight 16-beat bursts covering 256 cycles of memory latency | 0.5 beat per cycle | 0.469 with 256 cycles from the address handshake to the first beat (missed), 0.500 with each burst outstanding 256 cycles | `make unit-chan_fetch` |
 | Line and branch coverage of `rtl/` over the whole suite | 90% each | 95.9% of 2,211 lines, 97.6% of 1,030 branches | `make coverage` |
 | Cover points of the test plan | every one hit | 8 of 8 | `make coverage` |
 | Dispatcher and egress proofs | every property | all pass, to 16 (dispatcher) and 20 (egress) cycles from reset, three properties of the dispatcher and four of the egress without a bound | `make formal` |
