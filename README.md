@@ -473,9 +473,9 @@ reports the others as not run. Netlists, flattened netlists and libraries
 are reused while they are up to date.
 
 We ran the gate-level check on the RTL of this release before the fix of
-the dispatcher's abort credit, which adds one flop to `asd_dispatch`. The
-netlists have not been built again since. The run used `BUILD_JOBS=2` on a
-machine shared with two layouts. The eleven netlists
+the dispatcher's abort credit, which adds one flop to `asd_dispatch`, with
+`BUILD_JOBS=2` on a machine shared with two layouts. Only the dispatcher
+was checked again after the fix (see below). The eleven netlists
 were synthesized with `make gate-netlist`, two units at a time, because
 `make gate` synthesizes them one after another (102 minutes together). The
 model libraries were built two at a time, with one job each, by the library
@@ -513,3 +513,11 @@ libraries (18 of them the modules of `asd_qr`) took 40 minutes of build time
 together before that run. The largest was `asd_pe_array` with 6.7 minutes and
 2.82 GB, and the modules of `asd_qr` took 17.2 minutes together and 0.91 GB
 at most.
+
+After the fix of its abort credit, `asd_dispatch` alone was checked again
+with `make gate GATE_ONLY=asd_dispatch`, which reports the ten other units
+as not run and so exits with a failure. The new netlist has 31,274 cells
+(2.2 minutes, 0.23 GB). Its reset check passes on the same 3 control
+outputs, and `top_one_pe` passes with this one netlist in place of its RTL
+(1,063 checks). `top_one_pe` with all eleven netlists has not been run on
+the fixed dispatcher.
