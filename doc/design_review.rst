@@ -147,7 +147,6 @@ the case. A test in ``dv/`` has its status in the test plan.
        of one parity overflows any buffer of useful depth (the egress part
        of the results section derives the bound).
      - ``top_late_burst``, ``unit-egress``, ``top_rob_parity_burst``
-       (fails, its stimulus no longer forms the burst)
    * - 13
      - In per-slot mode an ignored or aborted symbol 0 discarded the slot's
        load. Symbol 1 was not a reload strobe and reused the previous slot's

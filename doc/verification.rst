@@ -750,8 +750,7 @@ tag.
        of that symbol, and the next strobe, after the wrap, cuts its tail
        (three symbols, one flush)
      -
-     - passes alone (``python3 dv/tb/run_top.py top_tim_now_wrap``), not
-       yet run in ``make coverage``
+     - passes
 
 Finding 11 (the PE loop timing) is checked only by synthesis and timing
 of one PE at the floorplan stage, with 0.9 ns of delay on every input
@@ -1026,7 +1025,7 @@ written to ``build/coverage/missed.txt``.
      - Measured
    * - lines of ``rtl/``
      - 90 percent
-     - 95.9 percent of 2,211
+     - 95.9 percent of 2,214
    * - branches of ``rtl/``
      - 90 percent
      - 97.6 percent of 1,030
@@ -1034,9 +1033,8 @@ written to ``build/coverage/missed.txt``.
      - every one hit
      - 8 of 8
 
-In that run 95 tests passed and none failed, and ``accuracy``,
-``top_pool_15db``, ``top_pool_20db`` and ``top_rob_parity_burst`` were
-reported as known failures. ``top_reset_fetch`` hits the cover point of a
+In that run 104 tests passed and none failed, and ``accuracy``,
+``top_pool_15db`` and ``top_pool_20db`` were reported as known failures. ``top_reset_fetch`` hits the cover point of a
 reset with channel bursts outstanding. The RAM wrappers have the lowest
 line figures (24 and 30 percent), because they choose their macro with
 constant functions that run at elaboration, which Verilator counts as lines

@@ -74,6 +74,52 @@ review with the test that covers each case is in `doc/design_review.rst`.
 Known failures, missed targets and open weaknesses are listed in
 `doc/known_issues.rst`.
 
+## Release 1.0
+
+Release 1.0 is the RTL, testbench, reference model and the synthesis,
+layout and gate-level scripts of this repository, with every feature listed
+above. No line of `doc/known_issues.rst` describes a wrong word or a lost
+RE in operation within the interface rules of the specification, or a hang.
+
+In the last clean run of `.ci/run` (`make lint coverage elab formal
+mutants`, at commit 32e33ac), 104 of its 107 tests passed, and `accuracy`,
+`top_pool_15db` and `top_pool_20db` were reported as known failures.
+Coverage, the cover points, the proofs and the mutants met their targets,
+with the figures given under measured results.
+
+### What 1.0 does not meet
+
+These targets are missed. The reasons are in `doc/known_issues.rst`.
+
+| Figure | Target | Measured | How |
+|---|---|---|---|
+| Default-budget LLRs within 2 LSB of clipped max-log, 15 to 35 dB pooled | at least 95% of bits | 93.7% (78.5% at 15 dB, 90.4% at 20 dB) | `make accuracy` |
+| Channel fetch rate with 256 cycles of memory latency to the first beat | 0.5 beat per cycle | 0.469 | `make unit-chan_fetch` |
+| One PE with K-best and the leaf set | at most 160,000 cells | 169,819 cells | `make synth-unit UNIT=asd_pe` |
+| Place and route of `asd_egress` | no DRC, no unrouted net, no negative slack | stopped in detailed route with 15,291 violations after its first iteration | `make pnr-unit UNIT=asd_egress` |
+| Place and route of `asd_re_ingest` | as above | stopped in detailed placement (181 of 26,891 instances without a legal site) | `make pnr-unit UNIT=asd_re_ingest` |
+
+These runs were not made on the RTL of 1.0, or not at all:
+
+- Place and route of `asd_chan_fetch` and `asd_pe_array_pe4`, which were
+  stopped in detailed route with no failed check, and of `asd_chan_store`,
+  `asd_dispatch`, `asd_timing` and `asd_qr_rot`, which were not started
+  (`make pnr`, see place and route).
+- `top_one_pe` with all eleven netlists (`make gate`) on the fixed
+  dispatcher. The dispatcher's own netlist passes its reset check and
+  `top_one_pe` alone (`make gate GATE_ONLY=asd_dispatch`).
+- The accuracy figures in RTL. `make accuracy` runs the bit-exact model,
+  which matches the RTL word for word in the top-level tests.
+- `.ci/run` on a machine of two cores. It was last timed with two cores
+  with 39 top-level tests.
+- Place and route of the full design, of `asd_pe`, of `asd_pe_array` at
+  `NUM_PE` = 24, of `asd_llr`, of the products and sums of the rotation
+  unit, of the QR column sort and of the top level of `asd_qr`, each past
+  the 40,000 cells of a layout on the build machine.
+
+Most properties of the dispatcher and egress proofs hold to a bound only,
+16 and 20 cycles from reset (`make formal`).
+
 ## Running the tests
 
 ```
@@ -84,9 +130,10 @@ This is the command that CI runs through `.ci/run`. It needs Verilator 5,
 slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, Verible and
 Python 3 with NumPy, and uses ccache when it is installed. On a clean clone
 limited to two cores (`taskset -c 0,1`), `.ci/run` took 41 minutes with 39
-top-level tests. The last clean run, with 65 top-level tests and 99 tests in
-all, took 36 minutes (2,133 s) on eight cores that synthesis runs shared,
-and the suite has not been timed on two cores since.
+top-level tests. The last clean run, at commit 32e33ac with 66 top-level
+tests and 107 tests in all, took 29 minutes (1,714 s) on eight cores, which
+two layouts shared for its first 26 minutes. The suite has not been timed
+on two cores since.
 
 - `make lint` runs Verilator `-Wall` and slang on each shipped build.
 - `make coverage` runs every line of `dv/tests.list` once with coverage
@@ -125,13 +172,13 @@ as does `make pnr` (place and route, described below).
 
 | Figure | Target | Measured | How |
 |---|---|---|---|
-| Top-level tests, every word, cycle and `tuser` as the model gives | all pass | 62 of 65 pass, 3 known failures of test stimulus (see known issues) | `make coverage` |
+| Top-level tests, every word, cycle and `tuser` as the model gives | all pass | 64 of 66 pass, and `top_pool_15db` and `top_pool_20db` stop at their own check of budgets raised from the pool (see known issues) | `make coverage` |
 | Throughput at 4 layers, 8 ports, 256-QAM, 20 symbols at NR strobe spacing, four per SNR point from 15 to 35 dB | 91.7 M RE/s, zero deadline misses | no deadline miss, no flush, no erasure at P = 3.625 | `make coverage` (`top_throughput`) |
 | 4x4 16-QAM hard decision, gap to exhaustive ML at VER 1e-2 | <= 0.5 dB | -0.008 dB | `make accuracy` |
 | 4-layer 256-QAM hard decision, gap to a floating-point sphere decoder | <= 1.0 dB | 0.000 dB | `make accuracy` |
 | Default-budget LLRs within 2 LSB of clipped max-log, 15 to 35 dB pooled | >= 95% of bits | 93.7% (missed) | `make accuracy` |
 | Channel fetch rate with eight 16-beat bursts covering 256 cycles of memory latency | 0.5 beat per cycle | 0.469 with 256 cycles from the address handshake to the first beat (missed), 0.500 with each burst outstanding 256 cycles | `make unit-chan_fetch` |
-| Line and branch coverage of `rtl/` over the whole suite | 90% each | 95.9% of 2,211 lines, 97.6% of 1,030 branches | `make coverage` |
+| Line and branch coverage of `rtl/` over the whole suite | 90% each | 95.9% of 2,214 lines, 97.6% of 1,030 branches | `make coverage` |
 | Cover points of the test plan | every one hit | 8 of 8 | `make coverage` |
 | Dispatcher and egress proofs | every property | all pass, to 16 (dispatcher) and 20 (egress) cycles from reset, three properties of the dispatcher and four of the egress without a bound | `make formal` |
 | Whole QR engine at 3.0 ns, ASAP7 slow corner, floorplan stage | at most 1,000,000 cells, positive setup slack | 949,973 cells, no RAM macro, +1.05 ns | `make synth-unit UNIT=asd_qr` |
@@ -337,92 +384,99 @@ section, an unparsed line, DRC violations, an unrouted net and a negative
 setup or hold slack at each corner. It needs no flow tools.
 
 A run writes to `build/pnr/<run>`, and a layout takes its time mostly in
-detailed route. `asd_regs` took 77 minutes in all, 62 of them in detailed
-route at a peak of 4.4 GB, on four cores of a shared machine
-(`make pnr-unit UNIT=asd_regs`).
+detailed route (see the times below).
 
 ### Results
 
-The table holds the runs of `make pnr` that have ended, with the figures
-that `make pnr-report` printed. Slack is the worst at each corner, and the
-total negative slack of every passing run is zero at both. Cells are counted
-after layout, with buffers and tie cells and without fill, tap cells and RAM
-macros.
+The table holds every run of `syn/pnr.list` that ended, with the figures
+that `make pnr-report` printed for it. Slack is the worst at each corner,
+and the total negative slack of every passing run is zero at both. Cells
+are counted after layout, with buffers and tie cells and without fill, tap
+cells and RAM macros. The layouts ran on the RTL of this release, on three
+or four cores (`PNR_CORES`) of a machine shared with other builds, so their
+times are only a guide.
 
 | Run | Cells | RAM macros | Cell area (um2) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted nets | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `asd_regs` | 9,312 | 0 | 1,165 | 45.6% | +1.220 ns | +0.068 ns | +1.686 ns | +0.019 ns | 0 | 0 | PASS |
-| `asd_egress` | | 33 | | | | | | | | | not finished, stopped in detailed route |
-| `asd_qr_noise` | 2,714 | 0 | 305 | 40.3% | +1.016 ns | +0.107 ns | +1.618 ns | +0.053 ns | 0 | 0 | PASS |
+| `asd_regs` | 8,791 | 0 | 1,127 | 44.1% | +1.131 ns | +0.049 ns | +1.631 ns | +0.016 ns | 0 | 0 | PASS |
+| `asd_qr_diag` | 20,276 | 0 | 2,520 | 40.1% | +0.339 ns | +0.020 ns | +1.294 ns | +0.006 ns | 0 | 0 | PASS |
+| `asd_qr_rot_q` | 17,151 | 0 | 2,187 | 40.5% | +0.560 ns | +0.052 ns | +1.370 ns | +0.021 ns | 0 | 0 | PASS |
+| `asd_qr_noise` | 2,714 | 0 | 305 | 40.3% | +0.933 ns | +0.096 ns | +1.573 ns | +0.043 ns | 0 | 0 | PASS |
+| `asd_rotate_group` | 16,033 | 0 | 2,043 | 41.5% | +0.311 ns | +0.012 ns | +1.263 ns | +0.002 ns | 0 | 0 | PASS |
 
-`asd_qr_noise`, the noise table of the QR front end, was laid out with the
-layout SDC in 12.9 minutes, 7.8 of them in detailed route, at a peak of
-2.5 GB (`make pnr-unit UNIT=asd_qr_noise`). It has no reset, so it has no
-recovery or removal check.
+`asd_qr_noise`, `asd_qr_rot_q` and `asd_qr_diag` were laid out before the
+port delays were referred to the clock tree, and their figures are those
+of `make pnr-retime` on the finished layouts, with the constraints of this
+release. The flow's own checks of the same layouts, under the older port
+delays, had no negative slack either. The logs of the `asd_rotate_group`
+run were not kept, so its time and peak memory are not known.
 
-`asd_egress` was laid out on the RTL of this release with the layout SDC
-(`make pnr-unit UNIT=asd_egress`), and the run was stopped in detailed route
-after 126 minutes, so `make pnr-report` has no figures for it. Synthesis gave
-31,444 cells besides the 33 RAM macros. The hold repair after clock tree
-synthesis found 855 endpoints with hold violations and fixed them with 2,128
-buffers. After global route the flow's own report gave +0.594 ns of setup
-slack and +0.019 ns of hold slack, each the worst over both corners, and no
-routing overflow. The steps took these times:
+These runs took the following times and peak memory (wall clock, from the
+flow's logs):
 
-| Step | Time | Peak memory |
-|---|---|---|
-| Synthesis | 2.6 min | 0.38 GB |
-| Floorplan and macro placement | 5.5 min | 0.50 GB |
-| Placement | 15.1 min | 1.0 GB |
-| Clock tree synthesis and hold repair | 4.3 min | 0.84 GB |
-| Global route | 20.1 min | 1.5 GB |
-| Detailed route, stopped | 78.8 min | 15.4 GB |
+| Run | Whole run | Detailed route | Peak memory |
+|---|---|---|---|
+| `asd_regs` | 63.7 min | 42.1 min | 4.2 GB |
+| `asd_qr_diag` | 76.5 min | 54.4 min | 6.4 GB |
+| `asd_qr_rot_q` | 67.5 min | 47.1 min | 5.6 GB |
+| `asd_qr_noise` | 12.9 min | 7.8 min | 2.5 GB |
 
-The first iteration of detailed route took 58 minutes and left 15,291
-violations, and the run was stopped four minutes into the second. The
-router used 15.4 GB for this unit of 31,000 cells, far more than the 4.4 GB
-of `asd_regs`. Its four threads shared the eight cores with other builds at
-a load of 12 to 20, so the times are long. The unit needs a run of more than
-two hours on this machine.
+Two lines of `syn/pnr.list` missed after two attempts each, and we list
+their best figures here:
 
-The earlier run of `asd_egress`, with a 0 ns minimum input delay, stopped in
-clock tree synthesis. Its hold repair reached the buffer limit after 5,056
-buffers and left -0.394 ns at the write data inputs of the RAM macros. The
-worst path before repair ran from the input port `llr_egr_word[225]` to
-`wdata_in[33]` of the macro in `g_bank[1].u_ram` row 1, column 3, with
--0.439 ns at WC, because the port was launched at the ideal edge and the
-macro clock pin had 0.462 ns of insertion delay. The removal checks from
-`rst_n` failed in the same way (-0.370 ns at `u_fifo.write_ptr_q[1]`). This
-is why the layout SDC now has the 0.40 ns minimum input delay. `asd_regs`
-was laid out with the 0 ns minimum input delay, which only makes its hold
-figures more pessimistic.
+- `asd_egress` (31,444 cells and 33 RAM macros after synthesis). With a
+  0 ns minimum input delay and the port delays on the ideal edge, the hold
+  repair after clock tree synthesis reached its buffer limit after 5,056
+  buffers and left -0.394 ns at the write data inputs of the RAM macros,
+  whose clock pins had 0.462 ns of insertion delay. With a 0.40 ns minimum
+  input delay the run passed clock tree synthesis and global route, where
+  the flow's own report gave +0.594 ns of setup and +0.019 ns of hold
+  slack over both corners and no overflow. Its first iteration of detailed
+  route then took 58 minutes and left 15,291 violations at a peak of
+  15.4 GB, and the run was stopped after 126 minutes
+  (`make pnr-unit UNIT=asd_egress`). It has not been run with the port
+  delays referred to the clock tree.
+- `asd_re_ingest` (20,525 cells and 48 RAM macros). The first run, with
+  the port delays on the ideal edge, left -0.262 ns of hold slack at
+  `abort_q` after the hold repair of clock tree synthesis. The second, with
+  the delays referred to the tree, stopped in detailed placement
+  (`DPL-0036`): 181 of its 26,891 instances, glue cells between the RAM
+  macros, found no legal site in the 203 um die
+  (`make pnr-unit UNIT=asd_re_ingest`).
 
-`asd_re_ingest`, run with the 0 ns minimum input delay, found 3,660
-endpoints with hold violations in its clock tree step and left -0.262 ns of
-hold slack at `abort_q` after repair. It was stopped and has not been run
-with the layout SDC of this release. Nor have these lines of
-`syn/pnr.list`:
+Two runs were started on this release and stopped in detailed route, to
+leave the machine's memory and cores to the tests at the end of the work.
+Neither had failed a check when it was stopped:
 
-- whole units: `asd_re_ingest`, `asd_chan_store`, `asd_chan_fetch` and
-  `asd_timing`
-- cells of the QR array at levels 1 to 3: the diagonal cell (`asd_qr_diag`),
-  the 24-bit R rotation cell (`asd_qr_rot`) and the 18-bit Q cell
-  (`asd_qr_rot_q`)
-- the collector of `asd_pe_array` at `NUM_PE` = 4 with port shells for
-  the PEs (`asd_pe_array_pe4`)
-- `asd_dispatch` and the group cell of the rotation unit
-  (`asd_rotate_group`), whose RTL is being changed
+- `asd_chan_fetch` (33,164 cells and 4 RAM macros after synthesis). The
+  hold repair after clock tree synthesis fixed 522 endpoints with 1,884
+  buffers, and global route gave +0.160 ns of setup slack (the flow's own
+  report, worst over both corners) and no overflow. The first iteration of
+  detailed route took about an hour and left 8,144 violations, at 11.2 GB
+  and rising, and the run was stopped 123 minutes in
+  (`make pnr-unit UNIT=asd_chan_fetch`).
+- `asd_pe_array_pe4` (30,551 cells after synthesis). The hold repair fixed
+  3,575 endpoints with 1,343 buffers, global route gave +1.147 ns of setup
+  slack, and the run was stopped 58 minutes in, a fifth of the way through
+  the first iteration of detailed route with no violation so far, at 7.4 GB
+  (`make pnr-unit UNIT=asd_pe_array_pe4`).
+
+`asd_chan_store` (27,556 cells and 54 RAM macros), `asd_dispatch` (31,667
+cells and 48 RAM macros), `asd_timing` (39,018 cells) and the 24-bit R
+rotation cell `asd_qr_rot` (28,364 cells) have not been laid out on the RTL
+of this release, for machine time. At the rates above each needs two hours
+or more.
 
 These units are not laid out:
 
 | Unit | Reason |
 |---|---|
-| `asd_pe` | Its search is to be reworked for the LLR accuracy target first. |
+| `asd_pe` | 169,819 cells with the leaf set (`make synth-unit UNIT=asd_pe`). Its parts that are modules of their own are past 40,000 cells too: `asd_pe_leaf` has 119,401, of which 54,034 in `asd_pe_leafset` and the rest in the merge and soft-output state (`make syn-unit UNIT=asd_pe_leaf FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1`). Its loop is not a module of its own. |
 | `asd_pe_array` at `NUM_PE` = 24 | Past 40,000 cells with port shells for the PEs (see the unit synthesis table). It runs at `NUM_PE` = 4 instead. |
-| `asd_llr` | Past 40,000 cells, and it has no lane parameter or lane module to lay out at a reduced size. |
+| `asd_llr` | 77,206 cells, and it has no lane parameter or lane module to lay out at a reduced size. |
 | `asd_rotate_mac` (products and sums of the rotation unit) | Its synthesis in `make pnr-unit UNIT=asd_rotate_mac` gave 58,909 cells, past 40,000, so the run was stopped and the line taken out of `syn/pnr.list`. |
-| `asd_qr_sort` (column sort of the QR engine) | About 48,000 cells in the hierarchical run of `make synth-unit UNIT=asd_qr`, and it has no parameter to reduce it. |
-| Top level of `asd_qr` (input buffer, masking, start schedule, row feed and output stage) | Not a module of its own. It comes to about 69,000 cells in the same run. |
+| `asd_qr_sort` (column sort of the QR engine) | 46,570 cells (`make syn-unit UNIT=asd_qr_sort FILES=rtl/asd_qr.f`), and it has no parameter to reduce it. |
+| Top level of `asd_qr` (input buffer, masking, start schedule, row feed and output stage) | Not a module of its own. It comes to about 69,000 cells in the hierarchical run of `make synth-unit UNIT=asd_qr`. |
 | Level-0 cells of the QR array | The runs take the cells of levels 1 to 3. At level 0 the gain constant differs and the Q cells turn one constant. |
 
 ## Gate-level check
