@@ -17,6 +17,7 @@ Missed targets
 - ``asd_pe`` synthesizes to 169,819 cells and 4 RAM macros with +0.197 ns of setup slack (``make synth-unit UNIT=asd_pe``), above its cell budget of 160,000 (the unit synthesis table of the README). The first version of the leaf set gave 191,576 cells and +0.232 ns (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``). Its arithmetic (``asd_pe_leafset``) was then redesigned, down to 54,034 cells, with +0.872 ns for the leaf set, the merge and the soft-output state together (``make syn-unit UNIT=asd_pe_leaf FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1``, 119,401 cells). What is left in the leaf set is mostly its pipeline registers (about 3,400 flops), the two products R_00 b and the two squares b^2, the multiples of c and eleven 54-bit sums. Further cuts need a binary search for the best point and one subtraction per flip point that gives both the choice and the cost. Without the leaf set the PE was 118,908 cells (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``) against the earlier budget of 80,000.
 - The layout of ``asd_egress`` missed after two attempts (``make pnr-unit UNIT=asd_egress``). With the port delays on the ideal edge and a 0 ns minimum input delay, the hold repair after clock tree synthesis reached its buffer limit and left -0.394 ns at the write data inputs of the RAM macros. With a 0.40 ns minimum input delay the run passed clock tree synthesis and global route, where the flow's own report gave +0.594 ns of setup and +0.019 ns of hold slack over both corners, but its first iteration of detailed route took 58 minutes and left 15,291 violations at a peak of 15.4 GB, and the run was stopped 126 minutes in. It has not been run with the port delays referred to the clock tree.
 - The layout of ``asd_re_ingest`` missed after two attempts (``make pnr-unit UNIT=asd_re_ingest``). With the port delays on the ideal edge it left -0.262 ns of hold slack at ``abort_q`` after the hold repair of clock tree synthesis. With the delays referred to the tree it stopped in detailed placement (``DPL-0036``), where 181 of its 26,891 instances, glue cells between its 48 RAM macros, found no legal site in the 203 um die.
+- ``.ci/run`` took 33 minutes (1,951 s) in its last clean run, at commit 4e8524a with 66 top-level tests and 107 tests in all, on all eight cores of the build machine with no other job, above the half hour that CI aims at. A run at commit 32e33ac took 29 minutes (1,714 s) with two layouts on the machine for its first 26 minutes, so the time varies by some minutes from run to run. Most of the time is the coverage run, in which the model's top-level case writer and the top-level builds and simulations take the largest part. The suite has not been timed on two cores since commit 859a834, when it took 41 minutes (2,441 s) with 39 top-level tests on a clean clone limited to two cores (``taskset -c 0,1``, so ``JOBS`` is 2).
 
 Not built or not run
 --------------------
@@ -30,7 +31,6 @@ Not built or not run
 - The full design has 5,431,951 cells and 283 RAM macros (``make synth``), 4.08 million of them in the 24 PEs and 0.95 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` lays out units and cells of up to about 40,000 cells instead.
 - Of the lines of ``syn/pnr.list``, ``asd_chan_fetch`` and ``asd_pe_array_pe4`` were stopped in detailed route on their first attempt to free the machine, with no failed check by then, and ``asd_chan_store``, ``asd_dispatch``, ``asd_timing`` and ``asd_qr_rot`` have not been laid out on the RTL of this release, for machine time (``make pnr-unit UNIT=<run>``). The figures of the stopped runs are in the README under place and route. ``asd_rotate_group`` passed, but the logs of its run were not kept, so its time and peak memory are not known.
 - ``top_one_pe`` with all eleven netlists in place (``make gate``) ran before the fix of the dispatcher's abort credit, which adds one flop to ``asd_dispatch``. Only the dispatcher's netlist has been checked since (``make gate GATE_ONLY=asd_dispatch``), alone in ``top_one_pe``.
-- ``.ci/run`` has not been timed on two cores since commit 859a834, when it took 41 minutes (2,441 s) with 39 top-level tests on a clean clone limited to two cores of the 8-core build machine (``taskset -c 0,1``, so ``JOBS`` is 2). The last clean run, at commit 32e33ac with 66 top-level tests and 107 tests in all, took 29 minutes (1,714 s) on all eight cores, which two layouts shared for its first 26 minutes. Most of the time is the coverage run, in which the model's top-level case writer and the top-level builds and simulations take the largest part.
 
 Weaknesses
 ----------

@@ -82,7 +82,7 @@ above. No line of `doc/known_issues.rst` describes a wrong word or a lost
 RE in operation within the interface rules of the specification, or a hang.
 
 In the last clean run of `.ci/run` (`make lint coverage elab formal
-mutants`, at commit 32e33ac), 104 of its 107 tests passed, and `accuracy`,
+mutants`, at commit 4e8524a), 104 of its 107 tests passed, and `accuracy`,
 `top_pool_15db` and `top_pool_20db` were reported as known failures.
 Coverage, the cover points, the proofs and the mutants met their targets,
 with the figures given under measured results.
@@ -96,6 +96,7 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | Default-budget LLRs within 2 LSB of clipped max-log, 15 to 35 dB pooled | at least 95% of bits | 93.7% (78.5% at 15 dB, 90.4% at 20 dB) | `make accuracy` |
 | Channel fetch rate with 256 cycles of memory latency to the first beat | 0.5 beat per cycle | 0.469 | `make unit-chan_fetch` |
 | One PE with K-best and the leaf set | at most 160,000 cells | 169,819 cells | `make synth-unit UNIT=asd_pe` |
+| `.ci/run` on a clean clone | about half an hour | 33 minutes (1,951 s) on eight cores | `.ci/run` |
 | Place and route of `asd_egress` | no DRC, no unrouted net, no negative slack | stopped in detailed route with 15,291 violations after its first iteration | `make pnr-unit UNIT=asd_egress` |
 | Place and route of `asd_re_ingest` | as above | stopped in detailed placement (181 of 26,891 instances without a legal site) | `make pnr-unit UNIT=asd_re_ingest` |
 
@@ -130,10 +131,11 @@ This is the command that CI runs through `.ci/run`. It needs Verilator 5,
 slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, Verible and
 Python 3 with NumPy, and uses ccache when it is installed. On a clean clone
 limited to two cores (`taskset -c 0,1`), `.ci/run` took 41 minutes with 39
-top-level tests. The last clean run, at commit 32e33ac with 66 top-level
-tests and 107 tests in all, took 29 minutes (1,714 s) on eight cores, which
-two layouts shared for its first 26 minutes. The suite has not been timed
-on two cores since.
+top-level tests. The last clean run, at commit 4e8524a with 66 top-level
+tests and 107 tests in all, took 33 minutes (1,951 s) on eight cores and no
+other job, and one at commit 32e33ac, with two layouts on the machine for
+its first 26 minutes, took 29 minutes (1,714 s). The suite has not been
+timed on two cores since.
 
 - `make lint` runs Verilator `-Wall` and slang on each shipped build.
 - `make coverage` runs every line of `dv/tests.list` once with coverage
