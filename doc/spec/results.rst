@@ -50,7 +50,8 @@ On a turn t of job J:
 
 1. Drop. Let E be ``tim_sym_table[J.tag]`` on cycle t - 1. If E.valid is 0,
    or J.k >= E.live_limit, or J.seq differs from (E.seq_base + J.k) mod
-   2^16, J leaves on cycle t with no output and no change to the pool. This
+   2^16, J leaves on cycle t with no output and does not join the budget
+   window. This
    is how jobs of a flushed or aborted symbol are dropped, and the sequence
    test catches a job whose tag has since been given to a newer symbol.
 
@@ -70,7 +71,8 @@ On a turn t of job J:
 3. Erasure. If TL(t) < need, J leaves on cycle t as an erasure. The
    dispatcher drives ``disp_egr_erase_valid`` on cycle t with {J.seq, J.tag,
    J.k, ``ERASE_SEARCH``} and pulses ``disp_regs_deadline_miss``. The RE
-   counts as a search deadline miss. The pool change is delta = A.
+   counts as a search deadline miss. Its window entry starts with the
+   balance A.
 
 4. Dispatch. Otherwise, let phase = t mod 4 (``tim_now[1:0]`` on cycle t).
    The candidate contexts are c = pe * 4 + phase for pe = 0 to NUM_PE - 1,
@@ -78,8 +80,7 @@ On a turn t of job J:
    candidate is free, J is dispatched on cycle t to the free candidate with
    the lowest index. ``disp_pe_start_valid`` is high on cycle t with
    ``disp_pe_ctx`` = c and ``disp_pe_start`` = {J, B, search mode,
-   K}. The pool change is delta = A - B, which is negative when the share
-   raised B above A.
+   K}. Its window entry starts with the balance A - B.
 
 5. Wait. Otherwise J stays at the head, and cycle t + 1 is its next turn.
 
@@ -89,47 +90,78 @@ until its search has ended and its result has left the context.
 Budget
 ^^^^^^
 
-The surplus pool S holds nodes that earlier REs left unused. S_t is its
-value for a turn on cycle t. The budget of a job dispatched on cycle t is
+Each job brings its own allowance A, and the allowance is pooled over a
+sliding window of the last N REs to leave the ready queue. An RE joins the
+window when it leaves dispatched or erased. A dropped job never joins it.
+Every RE in the window holds one entry with a signed balance, and the
+pool S is the sum of the balances held. The budget of a job J dispatched
+on cycle t is
 
 .. code-block:: text
 
-   share = carry_over ? (S_t >> s) : 0
+   share = carry_over ? (max(0, S) >> s) : 0
    want  = max(FLOOR, A + share)
    B     = min(CAP, TL(t), want)
 
-The unused part of a budget returns to the pool when the search's result
-is taken by the LLR unit. The dispatcher keeps B of every dispatched job in
-a 512-entry table addressed by seq mod 512 and watches the collector's
-output (``pe_llr_result_valid`` with the result's ``seq`` and ``nodes``).
-For a result taken on cycle e, C_e = B - nodes of its job, and C_e = 0 on a
-cycle without a result. A search killed by a flush or an abort returns
-nothing. The pool is updated on every cycle:
+with S the value that step 3 below sees. The entry of a dispatched RE
+starts with the balance A - B, which is negative when the share raised B
+above A. The entry of an erased RE starts with A, because its whole
+allowance is unused.
 
-.. code-block:: text
+The unused part of a budget is credited to its entry when the search's
+result is taken by the LLR unit. The dispatcher keeps B of every
+dispatched job in a 512-entry table addressed by seq mod 512 and watches
+the collector's output (``pe_llr_result_valid`` with the result's ``seq``
+and ``nodes``). A result taken on cycle e carries the credit C = B - nodes
+of its job, and the credit is applied on cycle e + 3. A search killed by a
+flush or an abort returns no result and so no credit, and its entry keeps
+A - B until it leaves.
 
-   delta_t = A - B         J dispatched on cycle t
-             A             J erased on cycle t (the whole allowance is unused)
-             0             no job left on cycle t, or J was dropped
-   M_(t+1) = (carry_over ? A * N : 0)    a job was dispatched or erased on t
-             M_t                         otherwise
-   S_(t+1) = min(M_(t+1), max(0, S_t + delta_t + C_(t-3)))
+The window also records A_w, N_w and carry_w, the values of A, N and
+carry-over of the RE that joined it last. Every cycle t applies these steps
+in order:
 
-So the credit of a result taken on cycle e is first seen by a turn on cycle
-e + 4.
+1. Clear. The window is emptied (no entries, S = 0) on cycle a + 1 after
+   an abort pulsed on cycle a, and on a cycle t on which a job J leaves
+   dispatched or erased with A, N or carry-over of its symbol other than
+   A_w, N_w or carry_w.
+2. Credit. If a credit is due on cycle t and its entry was in the window
+   at the start of cycle t and was not cleared in step 1, the credit is
+   added to the entry's balance and to S. Otherwise the credit is dropped.
+   This holds also for an entry that leaves in step 5 of the same cycle.
+3. Budget. A job J dispatched on cycle t takes its budget B from S as it
+   stands after steps 1 and 2.
+4. Join. A job J that leaves dispatched or erased on cycle t joins the
+   window as its newest entry, its starting balance is added to S, and
+   A_w, N_w and carry_w take J's values.
+5. Leave. If the window then holds more than N_w entries, the oldest entry
+   leaves, and its balance, with any credit of step 2, is taken out of S.
 
-Nodes cut by the time limit reach the pool through delta, because B < A
-then gives a positive delta. With carry-over disabled M is 0, so S stays 0.
-After a job of a carry-over symbol, S never exceeds that symbol's A times
-N. S and M reset to 0. S is 17 bits and never wraps.
+The window grows by at most one entry per cycle, and N_w changes only with
+a clear, so at most one entry leaves per cycle. Unused nodes thus serve
+only the next N REs, and an RE that took a share is charged against the
+next N REs too. A credit for an entry that has left is dropped. A change of
+A, N or carry-over on a strobe clears the window on the first RE of the new
+symbol to leave, so balances of two allowances never mix and N never
+shrinks under a full window.
+
+N takes every value of its 8-bit field. With N = 0 an entry leaves on the
+cycle it joins, so S stays 0 and the share is 0. A balance lies between
+-256 and 511 and is held as a 10-bit signed number. S lies between
+-256 * N and A * N and is held as an 18-bit signed number, which never
+wraps. At reset the window is empty, S is 0 and A_w, N_w and carry_w are
+0. With carry-over disabled the window is kept as above, but the share is
+0.
 
 An abort (``tim_abort`` on cycle a) empties the ready queue on cycle a,
 including a job presented on cycle a, so no job leaves on cycle a + 1, and
 later only jobs presented after a leave. The turn on cycle a itself runs as
-usual, because it was decided on the cycle before. A start on cycle a is
-accepted by the PE array and dropped there on a + 1, when the abort reaches
-the array, so it returns no result. Every context is free from a + 2. It also sets S_(a+2) = 0 and
-M_(a+2) = 0, and results taken on cycle a + 1 or earlier return no credit.
+usual, because it was decided on the cycle before, and its job joins the
+window on cycle a. A start on cycle a is accepted by the PE array and
+dropped there on a + 1, when the abort reaches the array, so it returns no
+result. Every context is free from a + 2. The window is empty at the start
+of cycle a + 2, and results taken on cycle a + 1 or earlier return no
+credit.
 
 Queue bound
 ^^^^^^^^^^^
