@@ -26,10 +26,10 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
 .PHONY: help lint elab test coverage mutants accuracy formal format format-check syn-unit synth \
-  synth-unit synth-report gate gate-netlist pnr pnr-unit pnr-retime pnr-report
+  synth-unit synth-report gate gate-netlist pnr pnr-unit pnr-retime pnr-floorplan pnr-report
 
 help:
-	@echo "targets: lint elab test coverage formal mutants unit-<name> accuracy format format-check syn-unit UNIT=<module> FILES=<list> [HIERARCHICAL=1] synth synth-unit UNIT=<module> synth-report gate [GATE_ONLY=<modules>] gate-netlist UNIT=<module> pnr pnr-unit UNIT=<run> pnr-retime UNIT=<run> pnr-report"
+	@echo "targets: lint elab test coverage formal mutants unit-<name> accuracy format format-check syn-unit UNIT=<module> FILES=<list> [HIERARCHICAL=1] synth synth-unit UNIT=<module> synth-report gate [GATE_ONLY=<modules>] gate-netlist UNIT=<module> pnr pnr-unit UNIT=<run> pnr-retime UNIT=<run> pnr-floorplan UNIT=<run> pnr-report"
 
 # LINT
 # Each line of the units list is '<top> <file list> [PARAMETER=value ...]'.
@@ -328,7 +328,7 @@ pnr-unit:
 	echo "pnr-unit $$run: layout, log in $$work/flow.log"; \
 	$(MAKE) --no-print-directory -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$$work SYN_UNIT=$$module SYN_DIR=$(CURDIR)/syn SYN_VERILOG_FILES="$$verilog" \
-	  SYN_TOP_PARAMS="$$(tr '=' ' ' <<< "$$params")" SYN_STAGE=pnr NUM_CORES=$(PNR_CORES) \
+	  SYN_TOP_PARAMS="$$(tr '=' ' ' <<< "$$params")" SYN_STAGE=pnr PNR_RUN=$$run NUM_CORES=$(PNR_CORES) \
 	  $$work/logs/asap7/$$module/base/6_report.log > $$work/flow.log 2>&1 \
 	  || { tail -30 $$work/flow.log; echo "pnr-unit $$run: flow FAIL"; exit 1; }; \
 	$(PYTHON) syn/pnr_report.py $(PNR_HOME) $(PNR_RUNS) $$run
@@ -347,10 +347,32 @@ pnr-retime:
 	verilog=$$(grep -v -E '^\s*(#|$$|\+define|rtl/chk/|dv/bind/|rtl/sim_models/)' $$files | sed 's#^#$(CURDIR)/#' | tr '\n' ' '); \
 	$(MAKE) --no-print-directory -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$$work SYN_UNIT=$$module SYN_DIR=$(CURDIR)/syn SYN_VERILOG_FILES="$$verilog" \
-	  SYN_TOP_PARAMS="$$(tr '=' ' ' <<< "$$params")" SYN_STAGE=pnr NUM_CORES=1 \
+	  SYN_TOP_PARAMS="$$(tr '=' ' ' <<< "$$params")" SYN_STAGE=pnr PNR_RUN=$$run NUM_CORES=1 \
 	  RUN_SCRIPT=$(CURDIR)/syn/pnr_retime.tcl RUN_LOG_NAME_STEM=6_retime run > $$work/retime.log 2>&1 \
 	  || { tail -30 $$work/retime.log; echo "pnr-retime $$run: FAIL"; exit 1; }; \
 	$(PYTHON) syn/pnr_report.py $(PNR_HOME) $(PNR_RUNS) $$run
+
+# A run's floorplan alone, through macro placement and the tap cells, which cut the rows
+# round the macros. It writes to build/floorplan/<run> and leaves the layout's own folder.
+FLOORPLAN_HOME = $(abspath $(BUILD))/floorplan
+
+pnr-floorplan:
+	@test -n "$$FLOW_HOME" -a -d "$$FLOW_HOME" || { echo "pnr-floorplan: FLOW_HOME is not set FAIL"; exit 1; }
+	@line=$$(awk -v run="$(UNIT)" '$$1 == run' $(PNR_RUNS)); \
+	test -n "$$line" || { echo "pnr-floorplan: '$(UNIT)' is not a line of $(PNR_RUNS) FAIL"; exit 1; }; \
+	read -r run module files params <<< "$$line"; \
+	test -f "$$files" || { echo "pnr-floorplan $$run: file list $$files missing FAIL"; exit 1; }; \
+	work=$(FLOORPLAN_HOME)/$$run; rm -rf $$work; mkdir -p $$work; \
+	verilog=$$(grep -v -E '^\s*(#|$$|\+define|rtl/chk/|dv/bind/|rtl/sim_models/)' $$files | sed 's#^#$(CURDIR)/#' | tr '\n' ' '); \
+	$(MAKE) --no-print-directory -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$$work SYN_UNIT=$$module SYN_DIR=$(CURDIR)/syn SYN_VERILOG_FILES="$$verilog" \
+	  SYN_TOP_PARAMS="$$(tr '=' ' ' <<< "$$params")" SYN_STAGE=pnr PNR_RUN=$$run NUM_CORES=$(JOBS) \
+	  $$work/results/asap7/$$module/base/2_3_floorplan_tapcell.odb > $$work/flow.log 2>&1 \
+	  || { tail -30 $$work/flow.log; echo "pnr-floorplan $$run: flow FAIL"; exit 1; }; \
+	FLOORPLAN_ODB=$$work/results/asap7/$$module/base/2_3_floorplan_tapcell.odb \
+	  openroad -no_init -no_splash -exit syn/floorplan_report.tcl > $$work/floorplan.rpt 2>&1 \
+	  || { cat $$work/floorplan.rpt; echo "pnr-floorplan $$run: report FAIL"; exit 1; }; \
+	grep -v -E '^(OpenROAD|Features|This program|license|$$)' $$work/floorplan.rpt
 
 pnr-report:
 	@$(PYTHON) syn/pnr_report.py $(PNR_HOME) $(PNR_RUNS)

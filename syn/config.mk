@@ -77,3 +77,10 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.6
+
+# FLOORPLAN
+# A layout of a unit with many RAM macros takes its die and its macro places from a file of its
+# own, syn/floorplan/<run>.mk, in place of the utilization above.
+ifneq ($(PNR_RUN),)
+-include $(SYN_DIR)/floorplan/$(PNR_RUN).mk
+endif
