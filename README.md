@@ -335,7 +335,17 @@ and the flow's final report:
   synthesis, with `SYN_STAGE=pnr`. The clock period is 3.0 ns. Every port
   but the clock has a minimum and a maximum delay, and setup and hold are
   timed at both corners (WC and BC).
-- The fakeram macros are placed by the flow with a 2 um halo.
+- A unit with many RAM macros has a floorplan file of its own,
+  `syn/floorplan/<run>.mk`, which `syn/config.mk` reads for that run. It
+  gives the die and core in place of the 40% utilization of the other runs,
+  sized from the macros, and `syn/macro_place.tcl` places the macros in a
+  ring at the core edges: a column down each side, with the left one
+  mirrored so that the pins, all on a macro's left edge, face the core, and
+  a row along the bottom and the top in stacks of one or two, each with a
+  pin channel on its left. The tiles of one RAM are placed side by side, and
+  the standard cells fill the middle and the channels. The pins of the unit
+  are kept off the left and right edges, which the columns cover. The flow
+  places the macros of the other runs with a 2 um halo.
 - The reset is timed from placement on. The false path on `rst_n` is kept
   for the floorplan-stage runs of `make syn-unit` and `make synth` only, and
   a layout checks recovery and removal on every async reset pin. The layout
@@ -372,6 +382,12 @@ DRC violations, unrouted nets and the result. It fails on a missing report
 or section, an unparsed line or a failing run. The router's DRC report is
 empty on a clean run, so its count must match the last count in the router's
 log. A slack that rounds to -0.0 ps counts as negative.
+
+`make pnr-floorplan UNIT=<run>` runs a line through synthesis, floorplan,
+macro placement and tap cells only, in `build/floorplan/<run>`, and prints
+the die, the place of every macro, the rows and the share of the rows that
+the cells take. It checks a floorplan file in a few minutes, before a
+layout is started.
 
 `make pnr-retime UNIT=<run>` times a finished layout again from its routed
 database and parasitics with the SDC of the repository and the port delays
@@ -445,6 +461,12 @@ their best figures here:
   (`DPL-0036`): 181 of its 26,891 instances, glue cells between the RAM
   macros, found no legal site in the 203 um die
   (`make pnr-unit UNIT=asd_re_ingest`).
+
+`asd_egress` and `asd_re_ingest` now have floorplans of their own, with
+the macros in a ring and the cells in the middle (a 210 by 150 um die for
+the 33 macros of `asd_egress`, 190 by 195 um for the 48 of
+`asd_re_ingest`). Both were checked through tap cells with
+`make pnr-floorplan`, and neither layout has been run on them yet.
 
 Two runs were started on this release and stopped in detailed route, to
 leave the machine's memory and cores to the tests at the end of the work.
