@@ -45,6 +45,29 @@ module asd_chan_store
   // The 256x256 macro is taken for the wide RAMs although the 128x64 tiling is a little
   // smaller, because 28 tiles per RAM left the read address with a fanout of 147 macros.
   localparam int WIDE_MACRO = 0;
+  localparam int QH_TILE_DEPTH = 256;  // words of the 256x256 macro
+  localparam int QH_TILE_ADDR_W = $clog2(QH_TILE_DEPTH);
+  localparam int QH_WORDS = MAX_LAYERS * MAX_GROUPS;
+  localparam int QH_TILES = (QH_WORDS + QH_TILE_DEPTH - 1) / QH_TILE_DEPTH;
+  localparam int QH_WORD_ADDR_W = $clog2(QH_TILES * QH_TILE_DEPTH);
+
+  // Tiles that hold some group of a level
+  function automatic int qh_first_tile(int level);
+    return level * MAX_GROUPS / QH_TILE_DEPTH;
+  endfunction
+
+  function automatic int qh_last_tile(int level);
+    return ((level + 1) * MAX_GROUPS - 1) / QH_TILE_DEPTH;
+  endfunction
+
+  function automatic int qh_last_level(int tile);
+    for (int level = MAX_LAYERS - 1; level >= 0; level--) begin
+      if (tile >= qh_first_tile(level)) begin
+        return level;
+      end
+    end
+    return 0;
+  endfunction
 
   typedef logic [NUM_SYM_TAGS-1:0][K_W:0] tag_count_t;
 
@@ -183,19 +206,78 @@ module asd_chan_store
     assign ram_enable = bank_read || write_ready_q[bank];
     assign ram_addr = bank_read ? GROUP_ADDR_W'(rot_store_rd_group) : GROUP_ADDR_W'(write_buffer_q.group);
 
-    for (genvar level = 0; level < MAX_LAYERS; level++) begin : g_qh
+    // Q^H TILES
+    // Level L of group g is word L * MAX_GROUPS + g of one RAM cut into tiles of QH_TILE_DEPTH
+    // words. The levels of a group are more than a tile apart, so each lands in a tile of its
+    // own and a group is read or written in one cycle.
+    logic [MAX_LAYERS-1:0][QH_WORD_ADDR_W-1:0] qh_word;
+    logic [MAX_LAYERS-1:0][QH_TILES-1:0] qh_level_tile;
+    logic [MAX_LAYERS-1:0][QH_TILES-1:0] qh_level_tile_q;
+    logic [QH_TILES-1:0][WORD_W-1:0] qh_tile_rdata;
+
+    for (genvar level = 0; level < MAX_LAYERS; level++) begin : g_qh_word
+      assign qh_word[level] = QH_WORD_ADDR_W'(level * MAX_GROUPS) + QH_WORD_ADDR_W'(ram_addr);
+      for (genvar tile = 0; tile < QH_TILES; tile++) begin : g_tile_hit
+        if (tile >= qh_first_tile(level) && tile <= qh_last_tile(level)) begin : g_reach
+          assign qh_level_tile[level][tile] = (qh_word[level][QH_WORD_ADDR_W-1:QH_TILE_ADDR_W] ==
+              (QH_WORD_ADDR_W - QH_TILE_ADDR_W)'(tile));
+        end else begin : g_out_of_reach
+          assign qh_level_tile[level][tile] = 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (bank_read) begin
+        qh_level_tile_q <= qh_level_tile;
+      end
+    end
+
+    for (genvar tile = 0; tile < QH_TILES; tile++) begin : g_qh_tile
+      logic tile_enable;
+      logic [QH_TILE_ADDR_W-1:0] tile_addr;
+      logic [WORD_W-1:0] tile_wdata;
+
+      // The last level that reaches the tile needs no select, so most tiles take their data
+      // straight from the write buffer.
+      always_comb begin
+        tile_enable = 1'b0;
+        tile_addr   = qh_word[qh_last_level(tile)][QH_TILE_ADDR_W-1:0];
+        tile_wdata  = write_buffer_q.qh[qh_last_level(tile)];
+        for (int level = 0; level < MAX_LAYERS; level++) begin
+          if (qh_level_tile[level][tile]) begin
+            tile_enable = ram_enable;
+            if (level != qh_last_level(tile)) begin
+              tile_addr  = qh_word[level][QH_TILE_ADDR_W-1:0];
+              tile_wdata = write_buffer_q.qh[level];
+            end
+          end
+        end
+      end
+
       asd_ram_1p #(
-          .DEPTH(MAX_GROUPS),
+          .DEPTH(QH_TILE_DEPTH),
           .WIDTH(WORD_W),
           .MACRO(WIDE_MACRO)
       ) u_qh_ram (
           .clk  (clk),
-          .ce   (ram_enable),
+          .ce   (tile_enable),
           .we   (bank_write),
-          .addr (ram_addr),
-          .wdata(write_buffer_q.qh[level]),
-          .rdata(qh_rdata[bank][level])
+          .addr (tile_addr),
+          .wdata(tile_wdata),
+          .rdata(qh_tile_rdata[tile])
       );
+    end
+
+    always_comb begin
+      for (int level = 0; level < MAX_LAYERS; level++) begin
+        qh_rdata[bank][level] = '0;
+        for (int tile = 0; tile < QH_TILES; tile++) begin
+          if (qh_level_tile_q[level][tile]) begin
+            qh_rdata[bank][level] = qh_tile_rdata[tile];
+          end
+        end
+      end
     end
 
     asd_ram_1p #(

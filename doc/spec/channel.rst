@@ -195,12 +195,17 @@ Channel store
 ~~~~~~~~~~~~~
 
 The store has two banks. Each bank holds, per group g (0 to 818), four
-Q^H words (one 256-bit RAM of 819 words per sorted level, so a whole group
-is read or written in one cycle), the R triangle (819 x 256) and a 40-bit
+Q^H words, the R triangle (819 x 256) and a 40-bit
 word with 1/sigma^2, sigma^2 and the permutation (819 x 40). All of it sits
 in ``asd_ram_1p`` macros. A valid bit per group and bank is held in reset
 flops. The bank also keeps the layer count, port count and regularization
 flag of its load.
+
+The Q^H words of a bank form one RAM of 3,276 words of 256 bits, with
+sorted level L of group g at word 819 L + g, cut into 13 tiles of 256
+words. The four words of a group are 819 words apart, more than a tile, so
+each lies in a tile of its own and a whole group is read or written in one
+cycle.
 
 Writes
 ^^^^^^

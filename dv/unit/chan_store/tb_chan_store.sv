@@ -287,6 +287,20 @@ module tb_chan_store;
     repeat (2) step();
   endtask
 
+  // Every group of a bank, so that every word of every level and every tile boundary is
+  // written and read back.
+  task automatic case_every_group();
+    claim_bank(1'b1, 3'd4, 4'd8, 1'b0);
+    for (int group = 0; group < MAX_GROUPS; group++) begin
+      write_group(1'b1, group_t'(group), 1'b0);
+    end
+    repeat (4) step();
+    for (int group = 0; group < MAX_GROUPS; group++) begin
+      read_group(1'b1, group_t'(group));
+    end
+    repeat (2) step();
+  endtask
+
   // The read on the write's first cycle wins, the write lands one cycle later.
   task automatic case_read_wins();
     claim_bank(1'b1, 3'd2, 4'd4, 1'b1);
@@ -456,6 +470,7 @@ module tb_chan_store;
     rst_n = 1'b1;
 
     case_write_read();
+    case_every_group();
     case_read_wins();
     case_release();
     random_traffic();

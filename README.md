@@ -206,7 +206,7 @@ release but `asd_dispatch` (`make synth-unit`).
 | `asd_timing` (before the last change to its RTL) | +0.73 ns | 39,584 | |
 | `asd_re_ingest` (before the last change to its RTL) | +0.40 ns | 20,456 and 48 RAM macros | 40,000 |
 | `asd_chan_fetch` | +0.54 ns | 33,164 and 4 RAM macros | |
-| `asd_chan_store` | +0.38 ns | 27,610 and 54 RAM macros | |
+| `asd_chan_store` | +1.13 ns | 35,681 and 48 RAM macros | |
 | `asd_qr_diag` (diagonal cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.70 ns | 21,236 | |
 | `asd_qr_rot` (24-bit R rotation cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.64 ns | 28,364 | |
 | `asd_rotate` | +0.83 ns | 79,665 | 100,000 |
