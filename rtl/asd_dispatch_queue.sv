@@ -1,4 +1,4 @@
-// Ready queue of the dispatcher: a two-port RAM behind a four-entry prefetch buffer.
+// Ready queue of the dispatcher: two single-port RAM banks behind a four-entry prefetch buffer.
 module asd_dispatch_queue
   import asd_pkg::*;
 #(
@@ -20,6 +20,11 @@ module asd_dispatch_queue
 );
 
   localparam int PTR_W = $clog2(DEPTH);
+  localparam int NUM_BANKS = 2;
+  localparam int BANK_DEPTH = DEPTH / NUM_BANKS;
+  localparam int ROW_W = PTR_W - 1;
+  // Three 256x256 tiles per bank, where the smallest area would take 22 of the 128x64 macro
+  localparam int BANK_MACRO = 0;
   localparam int PREFETCH_DEPTH = 4;
   localparam int PREFETCH_PTR_W = $clog2(PREFETCH_DEPTH);
   localparam int PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
@@ -138,17 +143,79 @@ module asd_dispatch_queue
   assign count = ram_count_q + COUNT_W'(prefetch_count_q) + COUNT_W'(read_pending_q);
 
   // STORAGE
-  asd_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH($bits(job_t))
-  ) u_ram (
-      .clk  (clk),
-      .re   (ram_read),
-      .raddr(read_ptr_q),
-      .rdata(ram_rdata),
-      .we   (ram_write),
-      .waddr(write_ptr_q),
-      .wdata(in_job)
-  );
+  // Entries alternate between the banks, and a read takes its bank before a write. A write that
+  // meets a read of its bank waits one cycle in the write buffer. The next read is on the other
+  // bank, so the buffer always drains on the following cycle, and it never holds the entry
+  // that read wants, because a read is at least two entries behind a write of its bank.
+  logic write_buffer_valid_q;
+  logic write_buffer_bank_q;
+  logic [ROW_W-1:0] write_buffer_row_q;
+  job_t write_buffer_job_q;
+  logic write_meets_read;
+  logic read_bank_q;
+  job_t [NUM_BANKS-1:0] bank_rdata;
+
+  assign write_meets_read = ram_write && ram_read && (write_ptr_q[0] == read_ptr_q[0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_buffer_valid_q <= 1'b0;
+    end else if (clear) begin
+      write_buffer_valid_q <= 1'b0;
+    end else begin
+      write_buffer_valid_q <= write_meets_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_meets_read) begin
+      write_buffer_bank_q <= write_ptr_q[0];
+      write_buffer_row_q  <= write_ptr_q[PTR_W-1:1];
+      write_buffer_job_q  <= in_job;
+    end
+    if (ram_read) begin
+      read_bank_q <= read_ptr_q[0];
+    end
+  end
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    logic bank_read;
+    logic bank_drain;
+    logic bank_write;
+    logic [ROW_W-1:0] bank_row;
+    job_t bank_wdata;
+
+    assign bank_read = ram_read && (read_ptr_q[0] == bank[0]);
+    assign bank_drain = write_buffer_valid_q && (write_buffer_bank_q == bank[0]);
+    assign bank_write = bank_drain ||
+        (ram_write && !write_meets_read && (write_ptr_q[0] == bank[0]));
+
+    always_comb begin
+      if (bank_read) begin
+        bank_row = read_ptr_q[PTR_W-1:1];
+      end else if (bank_drain) begin
+        bank_row = write_buffer_row_q;
+      end else begin
+        bank_row = write_ptr_q[PTR_W-1:1];
+      end
+    end
+
+    assign bank_wdata = bank_drain ? write_buffer_job_q : in_job;
+
+    asd_ram_1p #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH($bits(job_t)),
+        .MACRO(BANK_MACRO)
+    ) u_ram (
+        .clk  (clk),
+        .ce   (bank_read || bank_write),
+        .we   (!bank_read && bank_write),
+        .addr (bank_row),
+        .wdata(bank_wdata),
+        .rdata(bank_rdata[bank])
+    );
+  end
+
+  assign ram_rdata = bank_rdata[read_bank_q];
 
 endmodule

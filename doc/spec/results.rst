@@ -18,9 +18,11 @@ Ready queue
 
 The rotation unit presents a job (``job_t``) on ``rot_disp_job_valid`` with
 no ready signal. The job enters the ready queue on that cycle. The queue
-holds ``READY_QUEUE_DEPTH`` (512) jobs in a two-port RAM with a small
-prefetch buffer and a head register in front of it, so an enqueue never
-blocks a dequeue and the queue behaves as an ideal first-in first-out list.
+holds ``READY_QUEUE_DEPTH`` (512) jobs in two single-port RAM banks, even
+and odd entries, with a one-entry write buffer, a small prefetch buffer and
+a head register in front of them, so an enqueue never blocks a dequeue and
+the queue behaves as an ideal first-in first-out list. A read takes its bank
+first, and a write that meets it waits one cycle in the write buffer.
 
 Let c_J be the cycle on which job J was presented. Jobs leave in the order
 they arrived, at most one per cycle. J can leave on cycle t only when

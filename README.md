@@ -210,7 +210,7 @@ release but `asd_dispatch` (`make synth-unit`).
 | `asd_qr_diag` (diagonal cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.70 ns | 21,236 | |
 | `asd_qr_rot` (24-bit R rotation cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.64 ns | 28,364 | |
 | `asd_rotate` | +0.83 ns | 79,665 | 100,000 |
-| `asd_dispatch` | +0.28 ns | 31,667 and 48 RAM macros | |
+| `asd_dispatch` | +0.35 ns | 34,932 and 10 RAM macros | |
 | `asd_pe` (one PE, with K-best and the leaf set, `make synth-unit UNIT=asd_pe`) | +0.20 ns | 169,819 and 4 RAM macros (missed) | 160,000 |
 | `asd_pe_leaf` (leaf set, merge and soft-output state, `FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1`) | +0.87 ns | 119,401, of which 54,034 in `asd_pe_leafset` | |
 | `asd_pe_array` at `NUM_PE` = 24 with port shells for the PEs (`syn/shell/asd_pe_array.f`) | +1.72 ns | 121,423 | |
