@@ -119,7 +119,6 @@ module asd_ram_1p #(
     logic [ROWS-1:0][COLS*TILE_WIDTH-1:0] tile_rdata;
     logic [ROWS-1:0] row_select;
     logic [TILE_ADDR_W-1:0] tile_addr;
-    logic [ROWS-1:0] row_select_q;
 
     assign tile_wdata = (COLS * TILE_WIDTH)'(wdata);
     assign tile_addr  = TILE_ADDR_W'(addr);
@@ -134,12 +133,6 @@ module asd_ram_1p #(
       always_comb begin
         row_select = '0;
         row_select[row] = 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (ce && !we) begin
-        row_select_q <= row_select;
       end
     end
 
@@ -201,11 +194,25 @@ module asd_ram_1p #(
     end
 
     // READ MUX
-    always_comb begin
-      rdata = '0;
-      for (int row = 0; row < ROWS; row++) begin
-        if (row_select_q[row]) begin
-          rdata = tile_rdata[row][WIDTH-1:0];
+    // A single row of tiles drives the read data directly. The registered select would
+    // otherwise gate every bit with a flop that only ever holds one.
+    if (ROWS == 1) begin : g_one_row_read
+      assign rdata = tile_rdata[0][WIDTH-1:0];
+    end else begin : g_row_read
+      logic [ROWS-1:0] row_select_q;
+
+      always_ff @(posedge clk) begin
+        if (ce && !we) begin
+          row_select_q <= row_select;
+        end
+      end
+
+      always_comb begin
+        rdata = '0;
+        for (int row = 0; row < ROWS; row++) begin
+          if (row_select_q[row]) begin
+            rdata = tile_rdata[row][WIDTH-1:0];
+          end
         end
       end
     end

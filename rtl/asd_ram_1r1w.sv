@@ -119,7 +119,6 @@ module asd_ram_1r1w #(
     logic [ROWS-1:0] write_select;
     logic [TILE_ADDR_W-1:0] tile_raddr;
     logic [TILE_ADDR_W-1:0] tile_waddr;
-    logic [ROWS-1:0] read_select_q;
 
     assign tile_wdata = (COLS * TILE_WIDTH)'(wdata);
     assign tile_raddr = TILE_ADDR_W'(raddr);
@@ -140,12 +139,6 @@ module asd_ram_1r1w #(
         write_select = '0;
         read_select[read_row] = 1'b1;
         write_select[write_row] = 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (re) begin
-        read_select_q <= read_select;
       end
     end
 
@@ -208,11 +201,25 @@ module asd_ram_1r1w #(
     end
 
     // READ MUX
-    always_comb begin
-      rdata = '0;
-      for (int row = 0; row < ROWS; row++) begin
-        if (read_select_q[row]) begin
-          rdata = tile_rdata[row][WIDTH-1:0];
+    // A single row of tiles drives the read data directly. The registered select would
+    // otherwise gate every bit with a flop that only ever holds one.
+    if (ROWS == 1) begin : g_one_row_read
+      assign rdata = tile_rdata[0][WIDTH-1:0];
+    end else begin : g_row_read
+      logic [ROWS-1:0] read_select_q;
+
+      always_ff @(posedge clk) begin
+        if (re) begin
+          read_select_q <= read_select;
+        end
+      end
+
+      always_comb begin
+        rdata = '0;
+        for (int row = 0; row < ROWS; row++) begin
+          if (read_select_q[row]) begin
+            rdata = tile_rdata[row][WIDTH-1:0];
+          end
         end
       end
     end
