@@ -1,2 +1,3 @@
 rtl/asd_pkg.sv
+rtl/asd_llr_lane.sv
 rtl/asd_llr.sv

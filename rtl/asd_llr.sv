@@ -22,19 +22,9 @@ module asd_llr
 );
 
   localparam int GAIN_W = INV_NOISE_W + 8;  // 1/sigma^2 times scale, LSB 2^-8
-  localparam int SUM_W = DIFF_W + 9;  // product modulo 2^33
-  localparam int ROUND_BIT = DIFF_W - 1;
-  localparam int HIGH_W = SUM_W - ROUND_BIT;  // sum bits from the rounding bit up
-  localparam int SHORT_W = 16;  // narrower operand of a non-saturating product
-  localparam int DIGITS = SHORT_W / 2 + 1;  // radix-4 digits of the narrower operand
-  localparam int ROWS = DIGITS + 1;
-  localparam int CSA_LEVELS = 5;
+  localparam int SHORT_W = 16;  // a gain below 2^SHORT_W is the Booth-coded operand
   localparam int MAG_W = 7;
   localparam int BYTES = AXI_DATA_W / 8;
-
-  // Rows left after each carry-save level, and the 3:2 groups taken at each level
-  localparam int LEVEL_ROWS[CSA_LEVELS+1] = '{10, 7, 5, 4, 3, 2};
-  localparam int LEVEL_GROUPS[CSA_LEVELS] = '{3, 2, 1, 1, 1};
 
   typedef logic [MAX_LAYERS-1:0][1:0][3:0] point_vec_t;
 
@@ -125,25 +115,11 @@ module asd_llr
   end
 
   // STAGE 2: PRODUCTS
-  // A product whose operands have bit lengths summing to 33 or more is at least 2^31 and
-  // saturates, which the leading-one test below catches. Every other product is below
-  // 2^32 and has one operand of at most 16 bits: g when the gain is below 2^16, else d.
-  // That operand is Booth-coded and the sum is formed modulo 2^33, which is then exact.
-  // Only the carry into the rounding bit is kept from the low 23 bits, by a ripple chain
-  // that fits the cycle.
   logic s2_valid;
   side_t s2_side;
   logic [MAG_W-1:0] s2_clip;
-  logic [MAX_BITS-1:0][HIGH_W-1:0] s2_sum;
-  logic [MAX_BITS-1:0][HIGH_W-1:0] s2_carry;
-  logic [MAX_BITS-1:0] s2_carry_in;
-  logic [MAX_BITS-1:0] s2_saturate;
   logic [GAIN_W-1:0] gain_above;  // bit k: the gain has a set bit at k or higher
   logic gain_long;
-  logic [MAX_BITS-1:0][HIGH_W-1:0] sum_high;
-  logic [MAX_BITS-1:0][HIGH_W-1:0] carry_high;
-  logic [MAX_BITS-1:0] carry_in;
-  logic [MAX_BITS-1:0] saturate;
 
   always_comb begin
     gain_above[GAIN_W-1] = s1_gain[GAIN_W-1];
@@ -151,72 +127,6 @@ module asd_llr
       gain_above[k] = gain_above[k+1] || s1_gain[k];
     end
     gain_long = gain_above[SHORT_W];
-  end
-
-  always_comb begin
-    for (int b = 0; b < MAX_BITS; b++) begin
-      logic [SHORT_W-1:0] short_operand;
-      logic [DIFF_W-1:0] long_operand;
-      logic [SHORT_W+2:0] padded;
-      logic [SUM_W-1:0] tree[CSA_LEVELS+1][ROWS];
-      logic carry;
-
-      // Booth rows and their negation bits, with the rounding half in the last row
-      short_operand = gain_long ? s1_diff[b][SHORT_W-1:0] : s1_gain[SHORT_W-1:0];
-      long_operand = gain_long ? s1_gain : s1_diff[b];
-      padded = {2'b00, short_operand, 1'b0};
-      tree = '{default: '0};
-      tree[0][ROWS-1][ROUND_BIT] = 1'b1;
-      for (int k = 0; k < DIGITS; k++) begin
-        logic [2:0] triple;
-        logic one;
-        logic two;
-        logic negative;
-        logic [GAIN_W:0] multiple;
-        triple = padded[2*k+:3];
-        one = triple[1] ^ triple[0];
-        two = (triple == 3'b011) || (triple == 3'b100);
-        negative = triple[2] && (triple != 3'b111);
-        multiple = one ? {1'b0, long_operand} : (two ? {long_operand, 1'b0} : '0);
-        tree[0][k] = (SUM_W'(multiple) ^ {SUM_W{negative}}) << (2 * k);
-        tree[0][ROWS-1][2*k] = negative;
-      end
-
-      // Carry-save reduction to two rows
-      for (int level = 0; level < CSA_LEVELS; level++) begin
-        for (int group = 0; group < LEVEL_GROUPS[level]; group++) begin
-          logic [SUM_W-1:0] x;
-          logic [SUM_W-1:0] y;
-          logic [SUM_W-1:0] z;
-          x = tree[level][3*group];
-          y = tree[level][3*group+1];
-          z = tree[level][3*group+2];
-          tree[level+1][2*group] = x ^ y ^ z;
-          tree[level+1][2*group+1] = ((x & y) | (x & z) | (y & z)) << 1;
-        end
-        for (int row = 3 * LEVEL_GROUPS[level]; row < LEVEL_ROWS[level]; row++) begin
-          tree[level+1][row-LEVEL_GROUPS[level]] = tree[level][row];
-        end
-      end
-
-      carry = 1'b0;
-      for (int i = 0; i < ROUND_BIT; i++) begin
-        logic x;
-        logic y;
-        x = tree[CSA_LEVELS][0][i];
-        y = tree[CSA_LEVELS][1][i];
-        carry = (x && y) || (x && carry) || (y && carry);
-      end
-      sum_high[b]   = tree[CSA_LEVELS][0][SUM_W-1:ROUND_BIT];
-      carry_high[b] = tree[CSA_LEVELS][1][SUM_W-1:ROUND_BIT];
-      carry_in[b]   = carry;
-
-      // Bit lengths summing to 33 or more give a product of at least 2^31
-      saturate[b]   = 1'b0;
-      for (int i = SUM_W - 1 - GAIN_W; i < DIFF_W; i++) begin
-        saturate[b] = saturate[b] || (s1_diff[b][i] && gain_above[SUM_W-2-i]);
-      end
-    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -231,10 +141,6 @@ module asd_llr
     if (s1_valid) begin
       s2_side <= s1_side;
       s2_clip <= s1_clip;
-      s2_sum <= sum_high;
-      s2_carry <= carry_high;
-      s2_carry_in <= carry_in;
-      s2_saturate <= saturate;
     end
   end
 
@@ -242,38 +148,22 @@ module asd_llr
   logic s3_valid;
   pack_side_t s3_side;
   logic [MAX_BITS-1:0][LLR_W-1:0] s3_llr;
-  logic [MAX_BITS-1:0][LLR_W-1:0] llr;
+  logic [MAX_BITS-1:0] hard_bit;
 
+  // Hard decision of each label bit
   always_comb begin
     for (int b = 0; b < MAX_BITS; b++) begin
-      // The rounding bit itself is dropped by the shift.
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic [HIGH_W-1:0] high;
-      /* verilator lint_on UNUSEDSIGNAL */
-      logic [HIGH_W-2:0] rounded;
-      logic [MAG_W-1:0] magnitude;
       logic [1:0] level;
       logic axis;
       logic [1:0] label_bit;
       logic [2:0] bits;
       logic [3:0] point;
       logic [3:0] label;
-      logic hard_bit;
-      high = s2_sum[b] + s2_carry[b] + HIGH_W'(s2_carry_in[b]);
-      rounded = high[HIGH_W-1:1];
-      if (s2_saturate[b] || rounded > (HIGH_W - 1)'(s2_clip)) begin
-        magnitude = s2_clip;
-      end else begin
-        magnitude = rounded[MAG_W-1:0];
-      end
-
-      // Hard decision of the label bit
       {level, axis, label_bit} = 5'(b);
       bits = 3'(bits_per_axis(s2_side.level_mods[level]));
       point = s2_side.x_ml[level][axis];
       label = point ^ (point >> 1);
-      hard_bit = label[2'(bits-3'd1-{1'b0, label_bit})];
-      llr[b] = hard_bit ? {1'b0, magnitude} : -{1'b0, magnitude};
+      hard_bit[b] = label[2'(bits-3'd1-{1'b0, label_bit})];
     end
   end
 
@@ -296,8 +186,24 @@ module asd_llr
       s3_side.level_mods <= s2_side.level_mods;
       s3_side.perm <= s2_side.perm;
       s3_side.bit_order <= s2_side.bit_order;
-      s3_llr <= llr;
     end
+  end
+
+  // LANES
+  // Stages 2 and 3 of every LLR, one lane each
+  for (genvar b = 0; b < MAX_BITS; b++) begin : g_lane
+    asd_llr_lane u_lane (
+        .clk        (clk),
+        .s1_valid   (s1_valid),
+        .s1_gain    (s1_gain),
+        .gain_above (gain_above),
+        .gain_long  (gain_long),
+        .s1_diff    (s1_diff[b]),
+        .s2_valid   (s2_valid),
+        .s2_clip    (s2_clip),
+        .s2_hard_bit(hard_bit[b]),
+        .s3_llr     (s3_llr[b])
+    );
   end
 
   // STAGE 4: LABEL AND PACK

@@ -9,6 +9,7 @@ rtl/asd_dispatch_queue.sv
 rtl/asd_egress.sv
 rtl/asd_egress_fifo.sv
 rtl/asd_fifo.sv
+rtl/asd_llr_lane.sv
 rtl/asd_llr.sv
 rtl/asd_pe.sv
 rtl/asd_pe_array.sv
