@@ -1,0 +1,3 @@
+rtl/asd_pkg.sv
+syn/shell/asd_llr_lane.sv
+rtl/asd_llr.sv
