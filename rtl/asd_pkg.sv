@@ -107,6 +107,13 @@ package asd_pkg;
   typedef logic [MAX_LAYERS-1:0][1:0] perm_t;  // perm[l] = original layer at sorted level l
   typedef mod_e [MAX_LAYERS-1:0] mod_vec_t;  // indexed by original layer
 
+  // Radix-4 Booth digit
+  typedef struct packed {
+    logic neg;
+    logic two;
+    logic one;
+  } booth_digit_t;
+
   typedef struct packed {
     logic signed [IQ_W-1:0] q;
     logic signed [IQ_W-1:0] i;

@@ -1,5 +1,6 @@
 rtl/asd_pkg.sv
 rtl/asd_const_table.sv
+rtl/asd_rotate_mac_row.sv
 rtl/asd_rotate_mac.sv
 rtl/asd_rotate_group.sv
 rtl/asd_rotate.sv

@@ -20,72 +20,13 @@ module asd_rotate_mac
   localparam int HALF_LEVELS = MAX_LAYERS / 2;
   localparam int PRE_DIGITS = (PRE_W + 1) / 2;  // radix-4 digits of a pre-added sample
   localparam int B_DIGITS = (IQ_W + 1) / 2;
-  localparam int ACC_W = 36;  // eight products
-  localparam int SUM_W = 37;  // sixteen products and the rounding constant
-  localparam int ROUND_SHIFT = 15;  // LSB 2^-27 to 2^-12
 
-  typedef logic signed [ACC_W-1:0] acc_t;
-  typedef logic signed [SUM_W-1:0] sum_t;
-
-  typedef struct packed {
-    logic neg;
-    logic two;
-    logic one;
-  } digit_t;
-
-  typedef digit_t [PRE_DIGITS-1:0] pre_digits_t;
-  typedef digit_t [B_DIGITS-1:0] b_digits_t;
-
-  // The sign of every partial product is inverted and its weight subtracted once as a constant,
-  // so no row is sign-extended across the tree.
-  function automatic acc_t row_offset(input int multiplicand_w, input int digits);
-    acc_t offset;
-    offset = '0;
-    for (int digit = 0; digit < digits; digit++) begin
-      offset -= acc_t'(1) <<< (multiplicand_w + 2 * digit);
-    end
-    return offset;
-  endfunction
-
-  localparam acc_t PRE_OFFSET = acc_t'(MAX_PORTS) * row_offset(QH_W, PRE_DIGITS);
-  localparam acc_t B_OFFSET = acc_t'(MAX_PORTS) * row_offset(
-      PRE_W, B_DIGITS
-  ) + (acc_t'(1) <<< (ROUND_SHIFT - 1));
-
-  function automatic digit_t booth_digit(input logic [2:0] bits);
-    digit_t digit;
+  function automatic booth_digit_t booth_digit(input logic [2:0] bits);
+    booth_digit_t digit;
     digit.neg = bits[2];
     digit.one = bits[1] ^ bits[0];
     digit.two = (bits[2] & ~bits[1] & ~bits[0]) | (~bits[2] & bits[1] & bits[0]);
     return digit;
-  endfunction
-
-  function automatic logic [QH_W:0] select_qh(input digit_t digit, input logic [QH_W-1:0] value);
-    logic [QH_W:0] multiple;
-    multiple = ({(QH_W + 1) {digit.one}} & {value[QH_W-1], value}) |
-        ({(QH_W + 1) {digit.two}} & {value, 1'b0});
-    multiple ^= {(QH_W + 1) {digit.neg}};
-    return {~multiple[QH_W], multiple[QH_W-1:0]};
-  endfunction
-
-  function automatic logic [PRE_W:0] select_diff(input digit_t digit,
-                                                 input logic [PRE_W-1:0] value);
-    logic [PRE_W:0] multiple;
-    multiple = ({(PRE_W + 1) {digit.one}} & {value[PRE_W-1], value}) |
-        ({(PRE_W + 1) {digit.two}} & {value, 1'b0});
-    multiple ^= {(PRE_W + 1) {digit.neg}};
-    return {~multiple[PRE_W], multiple[PRE_W-1:0]};
-  endfunction
-
-  function automatic logic signed [YT_W-1:0] saturate_yt(input sum_t value);
-    sum_t shifted;
-    shifted = value >>> ROUND_SHIFT;
-    if (shifted > SUM_W'((1 <<< (YT_W - 1)) - 1)) begin
-      return YT_W'((1 <<< (YT_W - 1)) - 1);
-    end else if (shifted < -SUM_W'(1 <<< (YT_W - 1))) begin
-      return YT_W'(-(1 <<< (YT_W - 1)));
-    end
-    return YT_W'(shifted);
   endfunction
 
   // SAMPLE RECODING
@@ -93,9 +34,9 @@ module asd_rotate_mac
   // registered and held for the two product cycles. Registering the samples instead lets the
   // mapper fold the recoding into every partial-product gate, which loads each sample bit with
   // about a hundred gates.
-  pre_digits_t [MAX_PORTS-1:0] minus_digits;
-  pre_digits_t [MAX_PORTS-1:0] plus_digits;
-  b_digits_t   [MAX_PORTS-1:0] b_digits;
+  booth_digit_t [MAX_PORTS-1:0][PRE_DIGITS-1:0] minus_digits;
+  booth_digit_t [MAX_PORTS-1:0][PRE_DIGITS-1:0] plus_digits;
+  booth_digit_t [MAX_PORTS-1:0][  B_DIGITS-1:0] b_digits;
 
   always_ff @(posedge clk) begin
     if (sample_load) begin
@@ -117,13 +58,11 @@ module asd_rotate_mac
     end
   end
 
-  // PRODUCT SUMS
-  // One tree per sum of eight products, with the rounding constant in the common sum.
+  // PRODUCT CYCLES
   logic acc_first_q;
   logic acc_second_q;
-  acc_t [HALF_LEVELS-1:0] acc_real_q;  // c(a - b)
-  acc_t [HALF_LEVELS-1:0] acc_imag_q;  // d(a + b)
-  acc_t [HALF_LEVELS-1:0] acc_common_q;  // b(c - d)
+  logic total_first_q;
+  logic total_second_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -135,47 +74,6 @@ module asd_rotate_mac
     end
   end
 
-  // The coefficient difference is formed after the level select, once per product instead of once
-  // per stored coefficient.
-  always_ff @(posedge clk) begin
-    for (int half_level = 0; half_level < HALF_LEVELS; half_level++) begin
-      acc_t real_sum;
-      acc_t imag_sum;
-      acc_t common_sum;
-      int   level;
-      level = mac_second ? half_level + HALF_LEVELS : half_level;
-      real_sum = PRE_OFFSET;
-      imag_sum = PRE_OFFSET;
-      common_sum = B_OFFSET;
-      for (int port = 0; port < MAX_PORTS; port++) begin
-        qh_cplx_t coeff;
-        logic [PRE_W-1:0] coeff_diff;
-        coeff = set_qh[level][port];
-        coeff_diff = PRE_W'(coeff.i) - PRE_W'(coeff.q);
-        for (int digit = 0; digit < PRE_DIGITS; digit++) begin
-          real_sum += acc_t'(select_qh(minus_digits[port][digit], coeff.i)) <<< (2 * digit);
-          real_sum += acc_t'(minus_digits[port][digit].neg) <<< (2 * digit);
-          imag_sum += acc_t'(select_qh(plus_digits[port][digit], coeff.q)) <<< (2 * digit);
-          imag_sum += acc_t'(plus_digits[port][digit].neg) <<< (2 * digit);
-        end
-        for (int digit = 0; digit < B_DIGITS; digit++) begin
-          common_sum += acc_t'(select_diff(b_digits[port][digit], coeff_diff)) <<< (2 * digit);
-          common_sum += acc_t'(b_digits[port][digit].neg) <<< (2 * digit);
-        end
-      end
-      acc_real_q[half_level]   <= real_sum;
-      acc_imag_q[half_level]   <= imag_sum;
-      acc_common_q[half_level] <= common_sum;
-    end
-  end
-
-  // TOTALS
-  // The totals are rounded and saturated on the cycle they are added, and the results wait one
-  // cycle before they are kept per level.
-  logic total_first_q;
-  logic total_second_q;
-  yt_t [HALF_LEVELS-1:0] total_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       total_first_q  <= 1'b0;
@@ -186,30 +84,32 @@ module asd_rotate_mac
     end
   end
 
-  always_ff @(posedge clk) begin
+  // ROWS
+  // Row h takes level h on the first product cycle and level h + HALF_LEVELS on the second.
+  qh_row_t [HALF_LEVELS-1:0] row_qh;
+  yt_t [HALF_LEVELS-1:0] low_y;
+  yt_t [HALF_LEVELS-1:0] high_y;
+
+  always_comb begin
     for (int half_level = 0; half_level < HALF_LEVELS; half_level++) begin
-      total_q[half_level].i <= saturate_yt(
-          SUM_W'(acc_real_q[half_level]) + SUM_W'(acc_common_q[half_level])
-      );
-      total_q[half_level].q <= saturate_yt(
-          SUM_W'(acc_imag_q[half_level]) + SUM_W'(acc_common_q[half_level])
-      );
+      row_qh[half_level] = mac_second ? set_qh[half_level+HALF_LEVELS] : set_qh[half_level];
     end
   end
 
-  // LEVEL RESULTS
-  yt_t [HALF_LEVELS-1:0] low_q;
-  yt_t [HALF_LEVELS-1:0] high_q;
-
-  always_ff @(posedge clk) begin
-    if (total_first_q) begin
-      low_q <= total_q;
-    end
-    if (total_second_q) begin
-      high_q <= total_q;
-    end
+  for (genvar half_level = 0; half_level < HALF_LEVELS; half_level++) begin : g_row
+    asd_rotate_mac_row u_row (
+        .clk         (clk),
+        .minus_digits(minus_digits),
+        .plus_digits (plus_digits),
+        .b_digits    (b_digits),
+        .qh          (row_qh[half_level]),
+        .total_first (total_first_q),
+        .total_second(total_second_q),
+        .low_y       (low_y[half_level]),
+        .high_y      (high_y[half_level])
+    );
   end
 
-  assign mac_y = {high_q, low_q};
+  assign mac_y = {high_y, low_y};
 
 endmodule

@@ -40,6 +40,7 @@ rtl/asd_ram_1r1w.sv
 rtl/asd_re_bank.sv
 rtl/asd_re_ingest.sv
 rtl/asd_regs.sv
+rtl/asd_rotate_mac_row.sv
 rtl/asd_rotate_mac.sv
 rtl/asd_rotate_group.sv
 rtl/asd_rotate.sv

@@ -1,2 +1,3 @@
 rtl/asd_pkg.sv
+rtl/asd_rotate_mac_row.sv
 rtl/asd_rotate_mac.sv
