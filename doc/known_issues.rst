@@ -24,8 +24,8 @@ Not built or not run
 
 - ``asd_pe`` is not laid out (``make pnr``). It is past 40,000 cells, and so is each of its parts that is a module of its own with the leaf set: ``asd_pe_leafset`` has 54,034 cells and the merge with the soft-output state of ``asd_pe_leaf`` 65,367, so ``syn/pnr.list`` has no line of the PE.
 - ``asd_pe_array`` is not laid out at ``NUM_PE`` = 24, because with port shells for the PEs it is past the 40,000 cells of a layout here. ``syn/pnr.list`` runs it at ``NUM_PE`` = 4 instead (``asd_pe_array_pe4``).
-- ``asd_llr`` is not laid out. It is past 40,000 cells and has no lane parameter or lane module to lay out at a reduced size.
-- ``asd_rotate_mac``, the products and sums of the rotation unit, is not laid out. Its synthesis in ``make pnr-unit UNIT=asd_rotate_mac`` gave 58,909 cells, past the 40,000 of a layout here, so the run was stopped and the line taken out of ``syn/pnr.list``.
+- ``asd_llr`` is past 40,000 cells (80,181 in ``make syn-unit UNIT=asd_llr FILES=rtl/asd_llr.f``), so ``syn/pnr.list`` lays it out in two runs that have not been made yet: one of its 32 lanes (``asd_llr_lane``, 1,955 cells) and the unit with port shells for the lanes (``asd_llr_top``, 23,217 cells).
+- ``asd_rotate_mac``, the products and sums of the rotation unit, is past 40,000 cells (59,154 in ``make syn-unit UNIT=asd_rotate_mac FILES=syn/sub/asd_rotate_mac.f``). ``syn/pnr.list`` lays out one of its two rows of products (``asd_rotate_mac_row``, 26,243 cells), and that run has not been made yet. The Booth recoding of the samples and the level select, about 6,700 cells, are in no layout run.
 - The column sort of the QR engine (``asd_qr_sort``, 46,570 cells in ``make syn-unit UNIT=asd_qr_sort FILES=rtl/asd_qr.f``) and the top level of ``asd_qr`` (input buffer, masking, start schedule, row feed and output stage, about 69,000 cells in the hierarchical run of ``make synth-unit UNIT=asd_qr``) are not laid out. The sort is past 40,000 cells with no parameter to reduce it, and the top level is not a module of its own.
 - The layout runs of the QR array cover the cells of levels 1 to 3 only. The level-0 cells, with their own gain constant and a Q cell that turns one constant, are not.
 - The full design has 5,431,951 cells and 283 RAM macros (``make synth``), 4.08 million of them in the 24 PEs and 0.95 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` lays out units and cells of up to about 40,000 cells instead.

@@ -114,9 +114,11 @@ These runs were not made on the RTL of 1.0, or not at all:
 - `.ci/run` on a machine of two cores. It was last timed with two cores
   with 39 top-level tests.
 - Place and route of the full design, of `asd_pe`, of `asd_pe_array` at
-  `NUM_PE` = 24, of `asd_llr`, of the products and sums of the rotation
-  unit, of the QR column sort and of the top level of `asd_qr`, each past
-  the 40,000 cells of a layout on the build machine.
+  `NUM_PE` = 24, of the QR column sort and of the top level of `asd_qr`,
+  each past the 40,000 cells of a layout on the build machine.
+- Place and route of the LLR lane, of `asd_llr` with port shells for its
+  lanes and of one row of the rotation unit's products, which were added to
+  the layout list after this release.
 
 Most properties of the dispatcher and egress proofs hold to a bound only,
 16 and 20 cycles from reset (`make formal`).
@@ -475,8 +477,8 @@ These units are not laid out:
 |---|---|
 | `asd_pe` | 169,819 cells with the leaf set (`make synth-unit UNIT=asd_pe`). Its parts that are modules of their own are past 40,000 cells too: `asd_pe_leaf` has 119,401, of which 54,034 in `asd_pe_leafset` and the rest in the merge and soft-output state (`make syn-unit UNIT=asd_pe_leaf FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1`). Its loop is not a module of its own. |
 | `asd_pe_array` at `NUM_PE` = 24 | Past 40,000 cells with port shells for the PEs (see the unit synthesis table). It runs at `NUM_PE` = 4 instead. |
-| `asd_llr` | 77,206 cells, and it has no lane parameter or lane module to lay out at a reduced size. |
-| `asd_rotate_mac` (products and sums of the rotation unit) | Its synthesis in `make pnr-unit UNIT=asd_rotate_mac` gave 58,909 cells, past 40,000, so the run was stopped and the line taken out of `syn/pnr.list`. |
+| `asd_llr` | 80,181 cells (`make syn-unit UNIT=asd_llr FILES=rtl/asd_llr.f`). It is laid out as one of its 32 lanes (`asd_llr_lane`, 1,955 cells) and the unit with port shells for the lanes (`asd_llr_top`, 23,217 cells), runs not made yet. |
+| `asd_rotate_mac` (products and sums of the rotation unit) | 59,154 cells (`make syn-unit UNIT=asd_rotate_mac FILES=syn/sub/asd_rotate_mac.f`). One of its two rows of products is laid out instead (`asd_rotate_mac_row`, 26,243 cells), a run not made yet. The sample recoding and level select, about 6,700 cells, are in no run. |
 | `asd_qr_sort` (column sort of the QR engine) | 46,570 cells (`make syn-unit UNIT=asd_qr_sort FILES=rtl/asd_qr.f`), and it has no parameter to reduce it. |
 | Top level of `asd_qr` (input buffer, masking, start schedule, row feed and output stage) | Not a module of its own. It comes to about 69,000 cells in the hierarchical run of `make synth-unit UNIT=asd_qr`. |
 | Level-0 cells of the QR array | The runs take the cells of levels 1 to 3. At level 0 the gain constant differs and the Q cells turn one constant. |
