@@ -9,6 +9,7 @@ rtl/asd_dispatch_queue.sv
 rtl/asd_egress.sv
 rtl/asd_egress_fifo.sv
 rtl/asd_fifo.sv
+rtl/asd_llr_lane.sv
 rtl/asd_llr.sv
 rtl/asd_pe.sv
 rtl/asd_pe_array.sv
@@ -39,6 +40,7 @@ rtl/asd_ram_1r1w.sv
 rtl/asd_re_bank.sv
 rtl/asd_re_ingest.sv
 rtl/asd_regs.sv
+rtl/asd_rotate_mac_row.sv
 rtl/asd_rotate_mac.sv
 rtl/asd_rotate_group.sv
 rtl/asd_rotate.sv
