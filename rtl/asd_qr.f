@@ -4,6 +4,8 @@ rtl/asd_qr_diag.sv
 rtl/asd_qr_rot.sv
 rtl/asd_qr_level.sv
 rtl/asd_qr_array.sv
+rtl/asd_qr_norm.sv
+rtl/asd_qr_rank.sv
 rtl/asd_qr_sort.sv
 rtl/asd_qr_noise.sv
 rtl/asd_qr.sv

@@ -8,59 +8,33 @@ module asd_qr_sort
     output perm_t                                           sort_perm_s3
 );
 
-  localparam int NORM_W = 23;
-  localparam int HALF_W = NORM_W - 1;
-  localparam int KEY_W = NORM_W + 1;
-  localparam int HALF_ROWS = MAX_PORTS / 2;
+  localparam int KEY_W = 24;
 
-  function automatic logic [18:0] square_top(input logic signed [9:0] top);
-    return 19'(top * top);
-  endfunction
+  // COLUMN NORMS
+  logic [MAX_LAYERS-1:0][KEY_W-1:0] column_key_s3;
 
-  // PARTIAL SUMS
-  // Rows are summed in two halves so that each stage holds one adder tree.
-  logic [MAX_LAYERS-1:0][1:0][HALF_W-1:0] half_sum_s2_q;
-  logic [MAX_LAYERS-1:0] inactive_s2_q;
+  for (genvar c = 0; c < MAX_LAYERS; c++) begin : g_column
+    logic [MAX_PORTS-1:0][1:0][9:0] column_top_s1;
+    logic column_inactive_s1;
 
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < MAX_LAYERS; c++) begin
-      for (int half = 0; half < 2; half++) begin
-        logic [HALF_W-1:0] sum;
-        sum = '0;
-        for (int r = half * HALF_ROWS; r < (half + 1) * HALF_ROWS; r++) begin
-          sum = sum + HALF_W'(square_top(sort_top_s1[r][c][0])) +
-              HALF_W'(square_top(sort_top_s1[r][c][1]));
-        end
-        half_sum_s2_q[c][half] <= sum;
-      end
-      inactive_s2_q[c] <= (3'(c) >= sort_layers_s1);
+    for (genvar r = 0; r < MAX_PORTS; r++) begin : g_row
+      assign column_top_s1[r] = sort_top_s1[r][c];
     end
+
+    assign column_inactive_s1 = (3'(c) >= sort_layers_s1);
+
+    asd_qr_norm u_norm (
+        .clk             (clk),
+        .norm_top_s1     (column_top_s1),
+        .norm_inactive_s1(column_inactive_s1),
+        .norm_key_s3     (column_key_s3[c])
+    );
   end
 
-  // SORT KEYS
-  logic [MAX_LAYERS-1:0][KEY_W-1:0] key_s3_q;
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < MAX_LAYERS; c++) begin
-      key_s3_q[c] <= {
-        inactive_s2_q[c], NORM_W'(half_sum_s2_q[c][0]) + NORM_W'(half_sum_s2_q[c][1])
-      };
-    end
-  end
-
-  // RANK
-  always_comb begin
-    sort_perm_s3 = '0;
-    for (int c = 0; c < MAX_LAYERS; c++) begin
-      logic [1:0] rank;
-      rank = '0;
-      for (int j = 0; j < MAX_LAYERS; j++) begin
-        if ((key_s3_q[j] < key_s3_q[c]) || ((key_s3_q[j] == key_s3_q[c]) && (j < c))) begin
-          rank = rank + 1'b1;
-        end
-      end
-      sort_perm_s3[rank] = sort_perm_s3[rank] | 2'(c);
-    end
-  end
+  // ORDER
+  asd_qr_rank u_rank (
+      .rank_key_s3 (column_key_s3),
+      .rank_perm_s3(sort_perm_s3)
+  );
 
 endmodule

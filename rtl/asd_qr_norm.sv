@@ -1,0 +1,47 @@
+// Squared norm of one masked channel column, keyed for the column sort.
+module asd_qr_norm
+  import asd_pkg::*;
+#(
+    localparam int NORM_W = 23,
+    localparam int KEY_W  = NORM_W + 1
+) (
+    input  logic                           clk,
+    input  logic [MAX_PORTS-1:0][1:0][9:0] norm_top_s1,       // top bits of masked h
+    input  logic                           norm_inactive_s1,  // column past the layers
+    output logic [    KEY_W-1:0]           norm_key_s3        // {inactive, norm}
+);
+
+  localparam int HALF_W = NORM_W - 1;
+  localparam int HALF_ROWS = MAX_PORTS / 2;
+
+  function automatic logic [18:0] square_top(input logic signed [9:0] top);
+    return 19'(top * top);
+  endfunction
+
+  // PARTIAL SUMS
+  // Rows are summed in two halves so that each stage holds one adder tree.
+  logic [1:0][HALF_W-1:0] half_sum_s2_q;
+  logic inactive_s2_q;
+
+  always_ff @(posedge clk) begin
+    for (int half = 0; half < 2; half++) begin
+      logic [HALF_W-1:0] sum;
+      sum = '0;
+      for (int r = half * HALF_ROWS; r < (half + 1) * HALF_ROWS; r++) begin
+        sum = sum + HALF_W'(square_top(norm_top_s1[r][0])) + HALF_W'(square_top(norm_top_s1[r][1]));
+      end
+      half_sum_s2_q[half] <= sum;
+    end
+    inactive_s2_q <= norm_inactive_s1;
+  end
+
+  // SORT KEY
+  logic [KEY_W-1:0] key_s3_q;
+
+  always_ff @(posedge clk) begin
+    key_s3_q <= {inactive_s2_q, NORM_W'(half_sum_s2_q[0]) + NORM_W'(half_sum_s2_q[1])};
+  end
+
+  assign norm_key_s3 = key_s3_q;
+
+endmodule
