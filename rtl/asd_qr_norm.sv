@@ -1,17 +1,16 @@
-// Squared norm of one masked channel column, keyed for the column sort.
+// Squared norm of one masked channel column, as two partial sums for the column sort.
 module asd_qr_norm
   import asd_pkg::*;
 #(
-    localparam int NORM_W = 23,
-    localparam int KEY_W  = NORM_W + 1
+    localparam int HALF_W = 22
 ) (
-    input  logic                           clk,
-    input  logic [MAX_PORTS-1:0][1:0][9:0] norm_top_s1,       // top bits of masked h
-    input  logic                           norm_inactive_s1,  // column past the layers
-    output logic [    KEY_W-1:0]           norm_key_s3        // {inactive, norm}
+    input  logic                                  clk,
+    input  logic [MAX_PORTS-1:0][       1:0][9:0] norm_top_s1,       // top bits of masked h
+    input  logic                                  norm_inactive_s1,  // column past the layers
+    output logic [          1:0][HALF_W-1:0]      norm_half_sum_s2,
+    output logic                                  norm_inactive_s2
 );
 
-  localparam int HALF_W = NORM_W - 1;
   localparam int HALF_ROWS = MAX_PORTS / 2;
 
   function automatic logic [18:0] square_top(input logic signed [9:0] top);
@@ -35,13 +34,7 @@ module asd_qr_norm
     inactive_s2_q <= norm_inactive_s1;
   end
 
-  // SORT KEY
-  logic [KEY_W-1:0] key_s3_q;
-
-  always_ff @(posedge clk) begin
-    key_s3_q <= {inactive_s2_q, NORM_W'(half_sum_s2_q[0]) + NORM_W'(half_sum_s2_q[1])};
-  end
-
-  assign norm_key_s3 = key_s3_q;
+  assign norm_half_sum_s2 = half_sum_s2_q;
+  assign norm_inactive_s2 = inactive_s2_q;
 
 endmodule

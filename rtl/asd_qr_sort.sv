@@ -8,10 +8,11 @@ module asd_qr_sort
     output perm_t                                           sort_perm_s3
 );
 
-  localparam int KEY_W = 24;
+  localparam int HALF_W = 22;
 
   // COLUMN NORMS
-  logic [MAX_LAYERS-1:0][KEY_W-1:0] column_key_s3;
+  logic [MAX_LAYERS-1:0][1:0][HALF_W-1:0] column_half_sum_s2;
+  logic [MAX_LAYERS-1:0] column_inactive_s2;
 
   for (genvar c = 0; c < MAX_LAYERS; c++) begin : g_column
     logic [MAX_PORTS-1:0][1:0][9:0] column_top_s1;
@@ -27,14 +28,17 @@ module asd_qr_sort
         .clk             (clk),
         .norm_top_s1     (column_top_s1),
         .norm_inactive_s1(column_inactive_s1),
-        .norm_key_s3     (column_key_s3[c])
+        .norm_half_sum_s2(column_half_sum_s2[c]),
+        .norm_inactive_s2(column_inactive_s2[c])
     );
   end
 
   // ORDER
   asd_qr_rank u_rank (
-      .rank_key_s3 (column_key_s3),
-      .rank_perm_s3(sort_perm_s3)
+      .clk             (clk),
+      .rank_half_sum_s2(column_half_sum_s2),
+      .rank_inactive_s2(column_inactive_s2),
+      .rank_perm_s3    (sort_perm_s3)
   );
 
 endmodule
