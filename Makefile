@@ -29,7 +29,7 @@ endif
   synth-unit synth-report gate gate-netlist pnr pnr-unit pnr-retime pnr-report
 
 help:
-	@echo "targets: lint elab test coverage formal mutants unit-<name> accuracy format format-check syn-unit UNIT=<module> FILES=<list> [HIERARCHICAL=1] synth synth-unit UNIT=<module> synth-report gate [GATE_ONLY=<modules>] gate-netlist UNIT=<module> pnr pnr-unit UNIT=<run> pnr-retime UNIT=<run> pnr-report"
+	@echo "targets: lint elab test coverage formal mutants unit-<name> accuracy format format-check syn-unit UNIT=<module> FILES=<list> [HIERARCHICAL=1] [PARAMS=...] [RUN=<name>] synth synth-unit UNIT=<module> synth-report gate [GATE_ONLY=<modules>] gate-netlist UNIT=<module> pnr pnr-unit UNIT=<run> pnr-retime UNIT=<run> pnr-report"
 
 # LINT
 # Each line of the units list is '<top> <file list> [PARAMETER=value ...]'.
@@ -201,9 +201,14 @@ format-check:
 	$(VERIBLE_FORMAT) --verify --inplace $(SV_SOURCES)
 
 # UNIT SYNTHESIS
-# make syn-unit UNIT=<module> FILES=<file list> [HIERARCHICAL=1]
-# The flow stops after the first floorplan step, whose timing report is all that is read.
-SYN_WORK = $(abspath $(BUILD))/syn/$(UNIT)
+# make syn-unit UNIT=<module> FILES=<file list> [HIERARCHICAL=1] [PARAMS="NAME=value ..."]
+#   [RUN=<name>]
+# The flow stops after the first floorplan step, whose timing report is all that is read. PARAMS
+# sets parameters of the top module, and RUN names the work folder when one module is run at
+# several settings.
+PARAMS ?=
+RUN ?=
+SYN_WORK = $(abspath $(BUILD))/syn/$(or $(RUN),$(UNIT))
 syn-unit:
 	@test -n "$(UNIT)" -a -f "$(FILES)" || { echo "usage: make syn-unit UNIT=<module> FILES=<file list>"; exit 1; }
 	@test -n "$$FLOW_HOME" -a -d "$$FLOW_HOME" || { echo "syn-unit: FLOW_HOME is not set FAIL"; exit 1; }
@@ -211,7 +216,7 @@ syn-unit:
 	@files=$$(grep -v -E '^\s*(#|$$|\+define|rtl/chk/|dv/bind/|rtl/sim_models/)' $(FILES) | sed 's#^#$(CURDIR)/#' | tr '\n' ' '); \
 	$(MAKE) --no-print-directory -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(SYN_WORK) SYN_UNIT=$(UNIT) SYN_DIR=$(CURDIR)/syn SYN_VERILOG_FILES="$$files" \
-	  SYN_HIERARCHICAL=$(HIERARCHICAL) NUM_CORES=$(JOBS) $(SYN_WORK)/results/asap7/$(UNIT)/base/2_1_floorplan.odb > $(SYN_WORK)/flow.log 2>&1 || { tail -30 $(SYN_WORK)/flow.log; echo "syn-unit $(UNIT): flow FAIL"; exit 1; }
+	  SYN_HIERARCHICAL=$(HIERARCHICAL) SYN_TOP_PARAMS="$(subst =, ,$(PARAMS))" NUM_CORES=$(JOBS) $(SYN_WORK)/results/asap7/$(UNIT)/base/2_1_floorplan.odb > $(SYN_WORK)/flow.log 2>&1 || { tail -30 $(SYN_WORK)/flow.log; echo "syn-unit $(UNIT): flow FAIL"; exit 1; }
 	@$(PYTHON) syn/report.py $(SYN_WORK) $(UNIT)
 
 # FULL-SIZE SYNTHESIS
