@@ -8,6 +8,11 @@ rtl/asd_qr_norm.sv
 rtl/asd_qr_rank.sv
 rtl/asd_qr_sort.sv
 rtl/asd_qr_noise.sv
+rtl/asd_qr_bank.sv
+rtl/asd_qr_buffer.sv
+rtl/asd_qr_feed.sv
+rtl/asd_qr_deskew.sv
+rtl/asd_qr_out.sv
 rtl/asd_qr.sv
 rtl/chk/asd_fifo_chk.sv
 rtl/chk/asd_qr_chk.sv

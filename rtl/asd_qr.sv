@@ -11,131 +11,71 @@ module asd_qr
     output chan_group_t qr_store_group
 );
 
-  localparam int NUM_ENTRIES = 10;
-  localparam int ENTRY_W = 4;
-  localparam int OCCUPANCY_W = 4;
-  localparam int ROWS = MAX_PORTS;
-  localparam int GRID = 8;  // start spacing, one row of each live group per grid period
   localparam int R_INT_W = 24;
   localparam int Q_INT_W = 18;
-  localparam int INPUT_SHIFT = 5;  // Q2.13 to 18 fraction bits
-  localparam logic [Q_INT_W-1:0] Q_ONE = Q_INT_W'(1 << 16);
-  localparam int META_DEPTH = 20;  // groups between start and output, 146 / 8 rounded up
-  localparam int LEVEL0_DEPTH = 9;  // a push and a pop meet on one cycle, so one spare entry each
-  localparam int LEVEL1_DEPTH = 6;
-  localparam int LEVEL2_DEPTH = 4;
+  localparam int ENTRY_W = 4;
 
-  typedef logic [ENTRY_W-1:0] entry_t;
-  typedef iq_t [MAX_LAYERS-1:0] h_row_t;
-
-  typedef struct packed {
-    logic bank;
-    group_t group;
-    logic error;
-    logic [INV_NOISE_W-1:0] inv_noise;
-    logic [2:0] layers;
-    logic [3:0] ports;
-    logic regularize;
-  } entry_meta_t;
-
-  typedef struct packed {
-    logic bank;
-    group_t group;
-    logic error;
-    logic [INV_NOISE_W-1:0] inv_noise;
-    logic [NOISE_W-1:0] noise;
-    perm_t perm;
-    logic [2:0] layers;
-    logic [3:0] ports;
-  } out_meta_t;
-
-  typedef struct packed {
-    logic signed [R_W-1:0] diag;
-    r_cplx_t [MAX_LAYERS-1:0] upper;
-    qh_row_t qh;
-  } level_result_t;
-
-  // INPUT REGISTER
-  logic   take;
-  logic   take_s1_q;
-  qr_in_t group_s1_q;
-  entry_t write_entry_q;
-  entry_t entry_s1_q;
-  logic   ready_q;
-
-  assign take = fetch_qr_valid && ready_q;
-  assign qr_fetch_ready = ready_q;
-
-  always_ff @(posedge clk) begin
-    if (take) begin
-      group_s1_q <= fetch_qr_group;
-      entry_s1_q <= write_entry_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      take_s1_q <= 1'b0;
-      write_entry_q <= '0;
-    end else begin
-      take_s1_q <= take;
-      if (take) begin
-        write_entry_q <= (write_entry_q == entry_t'(NUM_ENTRIES - 1)) ? '0 : write_entry_q + 1'b1;
-      end
-    end
-  end
-
-  // MASKING
+  // INPUT REGISTER AND ROW FEED
+  logic buffer_write_s1;
+  logic [ENTRY_W-1:0] buffer_entry_s1;
+  iq_t [MAX_PORTS-1:0][MAX_LAYERS-1:0] masked_h_s1;
+  logic [ENTRY_W-1:0] buffer_read_entry;
+  iq_t [MAX_PORTS-1:0][MAX_LAYERS-1:0] buffer_rows;
+  logic [MAX_PORTS-1:0][MAX_LAYERS-1:0][1:0][9:0] masked_top_s1;
   logic [2:0] layers_s1;
-  logic [3:0] ports_s1;
-  iq_t [ROWS-1:0][MAX_LAYERS-1:0] masked_h_s1;
-  logic [ROWS-1:0][MAX_LAYERS-1:0][1:0][9:0] masked_top_s1;
-
-  always_comb begin
-    layers_s1 = (group_s1_q.layers > 3'(MAX_LAYERS)) ? 3'(MAX_LAYERS) : group_s1_q.layers;
-    ports_s1  = (group_s1_q.ports > 4'(MAX_PORTS)) ? 4'(MAX_PORTS) : group_s1_q.ports;
-    for (int r = 0; r < ROWS; r++) begin
-      for (int c = 0; c < MAX_LAYERS; c++) begin
-        masked_h_s1[r][c] = ((4'(r) < ports_s1) && (3'(c) < layers_s1)) ? group_s1_q.h[r][c] : '0;
-        masked_top_s1[r][c][0] = masked_h_s1[r][c].i[IQ_W-1:6];
-        masked_top_s1[r][c][1] = masked_h_s1[r][c].q[IQ_W-1:6];
-      end
-    end
-  end
-
-  // INPUT BUFFER
-  // Eight row banks of ten entries, written whole and read one row per cycle.
-  h_row_t [ROWS-1:0][NUM_ENTRIES-1:0] entry_h_q;
-  entry_meta_t [NUM_ENTRIES-1:0] entry_meta_q;
-
-  always_ff @(posedge clk) begin
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
-      if (take_s1_q && (entry_s1_q == entry_t'(e))) begin
-        for (int r = 0; r < ROWS; r++) begin
-          entry_h_q[r][e] <= masked_h_s1[r];
-        end
-        entry_meta_q[e].bank       <= group_s1_q.bank;
-        entry_meta_q[e].group      <= group_s1_q.group;
-        entry_meta_q[e].error      <= group_s1_q.error;
-        entry_meta_q[e].inv_noise  <= group_s1_q.inv_noise;
-        entry_meta_q[e].layers     <= layers_s1;
-        entry_meta_q[e].ports      <= ports_s1;
-        entry_meta_q[e].regularize <= group_s1_q.regularize;
-      end
-    end
-  end
-
-  // SORT AND NOISE
+  logic [INV_NOISE_W-1:0] inv_noise_s1;
   perm_t sort_perm_s3;
   logic [R_INT_W-1:0] noise_sigma_s3;
   logic [NOISE_W-1:0] noise_square_s3;
-  logic front_valid_s2_q;
-  logic front_valid_s3_q;
-  entry_t front_entry_s2_q;
-  entry_t front_entry_s3_q;
-  logic regularize_s2_q;
-  logic regularize_s3_q;
+  logic feed_first;
+  logic feed_last;
+  logic [R_INT_W-1:0] feed_sigma;
+  logic [MAX_LAYERS-1:0][R_INT_W-1:0] feed_x_re;
+  logic [MAX_LAYERS-1:0][R_INT_W-1:0] feed_x_im;
+  logic [MAX_PORTS-1:0][Q_INT_W-1:0] feed_q_re;
+  logic [MAX_PORTS-1:0][Q_INT_W-1:0] feed_q_im;
+  logic start_now;
+  qr_meta_t start_meta;
 
+  asd_qr_feed u_feed (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .fetch_qr_valid        (fetch_qr_valid),
+      .qr_fetch_ready        (qr_fetch_ready),
+      .fetch_qr_group        (fetch_qr_group),
+      .feed_buffer_write_s1  (buffer_write_s1),
+      .feed_buffer_entry_s1  (buffer_entry_s1),
+      .feed_buffer_h_s1      (masked_h_s1),
+      .feed_buffer_read_entry(buffer_read_entry),
+      .buffer_feed_rows      (buffer_rows),
+      .feed_sort_top_s1      (masked_top_s1),
+      .feed_sort_layers_s1   (layers_s1),
+      .feed_noise_inv_s1     (inv_noise_s1),
+      .sort_feed_perm_s3     (sort_perm_s3),
+      .noise_feed_sigma_s3   (noise_sigma_s3),
+      .noise_feed_square_s3  (noise_square_s3),
+      .feed_first            (feed_first),
+      .feed_last             (feed_last),
+      .feed_sigma            (feed_sigma),
+      .feed_x_re             (feed_x_re),
+      .feed_x_im             (feed_x_im),
+      .feed_q_re             (feed_q_re),
+      .feed_q_im             (feed_q_im),
+      .feed_deskew_start     (start_now),
+      .feed_deskew_meta      (start_meta)
+  );
+
+  // INPUT BUFFER
+  asd_qr_buffer u_buffer (
+      .clk                   (clk),
+      .feed_buffer_write_s1  (buffer_write_s1),
+      .feed_buffer_entry_s1  (buffer_entry_s1),
+      .feed_buffer_h_s1      (masked_h_s1),
+      .feed_buffer_read_entry(buffer_read_entry),
+      .buffer_feed_rows      (buffer_rows)
+  );
+
+  // SORT AND NOISE
   asd_qr_sort u_sort (
       .clk           (clk),
       .sort_top_s1   (masked_top_s1),
@@ -145,131 +85,10 @@ module asd_qr
 
   asd_qr_noise u_noise (
       .clk            (clk),
-      .noise_inv_s1   (group_s1_q.inv_noise),
+      .noise_inv_s1   (inv_noise_s1),
       .noise_sigma_s3 (noise_sigma_s3),
       .noise_square_s3(noise_square_s3)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      front_valid_s2_q <= 1'b0;
-      front_valid_s3_q <= 1'b0;
-    end else begin
-      front_valid_s2_q <= take_s1_q;
-      front_valid_s3_q <= front_valid_s2_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    front_entry_s2_q <= entry_s1_q;
-    front_entry_s3_q <= front_entry_s2_q;
-    regularize_s2_q  <= group_s1_q.regularize;
-    regularize_s3_q  <= regularize_s2_q;
-  end
-
-  perm_t [NUM_ENTRIES-1:0] entry_perm_q;
-  logic [NUM_ENTRIES-1:0][R_INT_W-1:0] entry_sigma_q;
-  logic [NUM_ENTRIES-1:0][NOISE_W-1:0] entry_noise_q;
-
-  always_ff @(posedge clk) begin
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
-      if (front_valid_s3_q && (front_entry_s3_q == entry_t'(e))) begin
-        entry_perm_q[e]  <= sort_perm_s3;
-        entry_sigma_q[e] <= regularize_s3_q ? noise_sigma_s3 : '0;
-        entry_noise_q[e] <= noise_square_s3;
-      end
-    end
-  end
-
-  // START SCHEDULE
-  // Groups start only when the grid counter is 0 and their rows are 9 cycles apart, so two
-  // live groups never feed on the same cycle. The row fed on a cycle is the counter value.
-  logic [2:0] grid_q;
-  entry_t start_entry_q;
-  logic [NUM_ENTRIES-1:0] entry_ready_q;
-  logic [OCCUPANCY_W-1:0] occupancy_q;
-  logic [GRID-1:0] started_valid_q;
-  entry_t [GRID-1:0] started_entry_q;
-  logic start_now;
-  logic release_entry;
-  logic [OCCUPANCY_W-1:0] occupancy_next;
-
-  assign start_now = (grid_q == '0) && entry_ready_q[start_entry_q];
-  assign release_entry = (grid_q == 3'(GRID - 1)) && started_valid_q[GRID-1];
-  assign occupancy_next = occupancy_q + OCCUPANCY_W'(take) - OCCUPANCY_W'(release_entry);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grid_q <= '0;
-      start_entry_q <= '0;
-      entry_ready_q <= '0;
-      occupancy_q <= '0;
-      ready_q <= 1'b0;
-      started_valid_q <= '0;
-      started_entry_q <= '0;
-    end else begin
-      grid_q <= grid_q + 1'b1;
-      occupancy_q <= occupancy_next;
-      ready_q <= (occupancy_next < OCCUPANCY_W'(NUM_ENTRIES));
-      for (int e = 0; e < NUM_ENTRIES; e++) begin
-        if (front_valid_s3_q && (front_entry_s3_q == entry_t'(e))) begin
-          entry_ready_q[e] <= 1'b1;
-        end else if (start_now && (start_entry_q == entry_t'(e))) begin
-          entry_ready_q[e] <= 1'b0;
-        end
-      end
-      if (start_now) begin
-        start_entry_q <= (start_entry_q == entry_t'(NUM_ENTRIES - 1)) ? '0 : start_entry_q + 1'b1;
-      end
-      if (grid_q == '0) begin
-        started_valid_q <= {started_valid_q[GRID-2:0], start_now};
-        started_entry_q <= {started_entry_q[GRID-2:0], start_entry_q};
-      end
-    end
-  end
-
-  // ROW FEED
-  logic feed_valid;
-  entry_t feed_entry;
-  h_row_t feed_row;
-  perm_t feed_perm;
-  logic [3:0] feed_ports;
-  logic feed_first_q;
-  logic feed_last_q;
-  logic [R_INT_W-1:0] feed_sigma_q;
-  logic [MAX_LAYERS-1:0][R_INT_W-1:0] feed_x_re_q;
-  logic [MAX_LAYERS-1:0][R_INT_W-1:0] feed_x_im_q;
-  logic [MAX_PORTS-1:0][Q_INT_W-1:0] feed_q_re_q;
-  logic [MAX_PORTS-1:0][Q_INT_W-1:0] feed_q_im_q;
-
-  assign feed_valid = (grid_q == '0) ? start_now : started_valid_q[grid_q];
-  assign feed_entry = (grid_q == '0) ? start_entry_q : started_entry_q[grid_q];
-  assign feed_row   = entry_h_q[grid_q][feed_entry];
-  assign feed_perm  = entry_perm_q[feed_entry];
-  assign feed_ports = entry_meta_q[feed_entry].ports;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      feed_first_q <= 1'b0;
-      feed_last_q  <= 1'b0;
-    end else begin
-      feed_first_q <= feed_valid && (grid_q == '0);
-      feed_last_q  <= feed_valid && (grid_q == 3'(ROWS - 1));
-    end
-  end
-
-  // Idle cycles feed a zero row, which the array passes without touching any state.
-  always_ff @(posedge clk) begin
-    feed_sigma_q <= entry_sigma_q[feed_entry];
-    for (int j = 0; j < MAX_LAYERS; j++) begin
-      feed_x_re_q[j] <= feed_valid ? R_INT_W'(feed_row[feed_perm[j]].i) << INPUT_SHIFT : '0;
-      feed_x_im_q[j] <= feed_valid ? R_INT_W'(feed_row[feed_perm[j]].q) << INPUT_SHIFT : '0;
-    end
-    for (int c = 0; c < MAX_PORTS; c++) begin
-      feed_q_re_q[c] <= (feed_valid && (grid_q == 3'(c)) && (4'(c) < feed_ports)) ? Q_ONE : '0;
-      feed_q_im_q[c] <= '0;
-    end
-  end
 
   // ARRAY
   logic [MAX_LAYERS-1:0] level_valid;
@@ -280,13 +99,13 @@ module asd_qr
   asd_qr_array u_array (
       .clk        (clk),
       .rst_n      (rst_n),
-      .feed_first (feed_first_q),
-      .feed_last  (feed_last_q),
-      .feed_sigma (feed_sigma_q),
-      .feed_x_re  (feed_x_re_q),
-      .feed_x_im  (feed_x_im_q),
-      .feed_q_re  (feed_q_re_q),
-      .feed_q_im  (feed_q_im_q),
+      .feed_first (feed_first),
+      .feed_last  (feed_last),
+      .feed_sigma (feed_sigma),
+      .feed_x_re  (feed_x_re),
+      .feed_x_im  (feed_x_im),
+      .feed_q_re  (feed_q_re),
+      .feed_q_im  (feed_q_im),
       .level_valid(level_valid),
       .level_diag (level_diag),
       .level_upper(level_upper),
@@ -294,122 +113,33 @@ module asd_qr
   );
 
   // DESKEW
-  // Levels finish 20 cycles apart, so the first three wait in FIFOs for the last one.
-  level_result_t [MAX_LAYERS-1:0] level_result;
-  level_result_t [MAX_LAYERS-2:0] level_head;
-  logic [MAX_LAYERS-2:0] level_push_ready;
-  logic [MAX_LAYERS-2:0] level_head_valid;
   logic collect;
-  out_meta_t start_meta;
-  out_meta_t out_meta;
-  logic out_meta_valid;
-  logic meta_push_ready;
+  qr_level_t [MAX_LAYERS-1:0] aligned_result;
+  qr_meta_t out_meta;
 
-  for (genvar i = 0; i < MAX_LAYERS; i++) begin : g_result
-    assign level_result[i].diag  = level_diag[i];
-    assign level_result[i].upper = level_upper[i];
-    assign level_result[i].qh    = level_qh[i];
-  end
-
-  assign collect = level_valid[MAX_LAYERS-1];
-
-  for (genvar i = 0; i < MAX_LAYERS - 1; i++) begin : g_deskew
-    localparam int DEPTH = (i == 0) ? LEVEL0_DEPTH : (i == 1) ? LEVEL1_DEPTH : LEVEL2_DEPTH;
-    logic [$clog2(DEPTH+1)-1:0] unused_count;
-
-    asd_fifo #(
-        .WIDTH($bits(level_result_t)),
-        .DEPTH(DEPTH)
-    ) u_fifo (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (level_valid[i]),
-        .in_ready (level_push_ready[i]),
-        .in_data  (level_result[i]),
-        .out_valid(level_head_valid[i]),
-        .out_ready(collect),
-        .out_data (level_head[i]),
-        .count    (unused_count)
-    );
-  end
-
-  always_comb begin
-    start_meta.bank      = entry_meta_q[start_entry_q].bank;
-    start_meta.group     = entry_meta_q[start_entry_q].group;
-    start_meta.error     = entry_meta_q[start_entry_q].error;
-    start_meta.inv_noise = entry_meta_q[start_entry_q].inv_noise;
-    start_meta.noise     = entry_noise_q[start_entry_q];
-    start_meta.perm      = entry_perm_q[start_entry_q];
-    start_meta.layers    = entry_meta_q[start_entry_q].layers;
-    start_meta.ports     = entry_meta_q[start_entry_q].ports;
-  end
-
-  logic [$clog2(META_DEPTH+1)-1:0] unused_meta_count;
-
-  asd_fifo #(
-      .WIDTH($bits(out_meta_t)),
-      .DEPTH(META_DEPTH)
-  ) u_meta_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (start_now),
-      .in_ready (meta_push_ready),
-      .in_data  (start_meta),
-      .out_valid(out_meta_valid),
-      .out_ready(collect),
-      .out_data (out_meta),
-      .count    (unused_meta_count)
+  asd_qr_deskew u_deskew (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .level_valid       (level_valid),
+      .level_diag        (level_diag),
+      .level_upper       (level_upper),
+      .level_qh          (level_qh),
+      .feed_deskew_start (start_now),
+      .feed_deskew_meta  (start_meta),
+      .deskew_out_collect(collect),
+      .deskew_out_result (aligned_result),
+      .deskew_out_meta   (out_meta)
   );
 
-  // OUTPUT FORMATTING
-  level_result_t [MAX_LAYERS-1:0] aligned_result;
-  chan_group_t group_out;
-
-  assign aligned_result = {level_result[MAX_LAYERS-1], level_head};
-
-  logic store_valid_q;
-  chan_group_t store_group_q;
-
-  always_comb begin
-    group_out = '0;
-    group_out.bank = out_meta.bank;
-    group_out.group = out_meta.group;
-    group_out.error = out_meta.error;
-    group_out.inv_noise = out_meta.inv_noise;
-    group_out.noise = out_meta.noise;
-    group_out.perm = out_meta.perm;
-    for (int i = 0; i < MAX_LAYERS; i++) begin
-      if (3'(i) < out_meta.layers) begin
-        group_out.r.diag[i] = aligned_result[i].diag;
-        for (int c = 0; c < MAX_PORTS; c++) begin
-          if (4'(c) < out_meta.ports) begin
-            group_out.qh[i][c] = aligned_result[i].qh[c];
-          end
-        end
-        for (int j = i + 1; j < MAX_LAYERS; j++) begin
-          if (3'(j) < out_meta.layers) begin
-            group_out.r.upper[j*(j-1)/2+i] = aligned_result[i].upper[j];
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (collect) begin
-      store_group_q <= group_out;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      store_valid_q <= 1'b0;
-    end else begin
-      store_valid_q <= collect;
-    end
-  end
-
-  assign qr_store_valid = store_valid_q;
-  assign qr_store_group = store_group_q;
+  // OUTPUT
+  asd_qr_out u_out (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .deskew_out_collect(collect),
+      .deskew_out_result (aligned_result),
+      .deskew_out_meta   (out_meta),
+      .qr_store_valid    (qr_store_valid),
+      .qr_store_group    (qr_store_group)
+  );
 
 endmodule

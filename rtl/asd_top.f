@@ -29,10 +29,15 @@ rtl/asd_pe_square.sv
 rtl/asd_pe_step.sv
 rtl/asd_qr.sv
 rtl/asd_qr_array.sv
+rtl/asd_qr_bank.sv
+rtl/asd_qr_buffer.sv
+rtl/asd_qr_deskew.sv
 rtl/asd_qr_diag.sv
+rtl/asd_qr_feed.sv
 rtl/asd_qr_level.sv
 rtl/asd_qr_noise.sv
 rtl/asd_qr_norm.sv
+rtl/asd_qr_out.sv
 rtl/asd_qr_rank.sv
 rtl/asd_qr_rot.sv
 rtl/asd_qr_sort.sv

@@ -1,0 +1,2 @@
+rtl/asd_pkg.sv
+rtl/asd_qr_bank.sv

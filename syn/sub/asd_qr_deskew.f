@@ -1,0 +1,3 @@
+rtl/asd_pkg.sv
+rtl/asd_fifo.sv
+rtl/asd_qr_deskew.sv
