@@ -26,8 +26,8 @@ Not built or not run
 - ``asd_pe_array`` is not laid out at ``NUM_PE`` = 24, because with port shells for the PEs it is past the 40,000 cells of a layout here. ``syn/pnr.list`` runs it at ``NUM_PE`` = 4 instead (``asd_pe_array_pe4``).
 - ``asd_llr`` is not laid out. It is past 40,000 cells and has no lane parameter or lane module to lay out at a reduced size.
 - ``asd_rotate_mac``, the products and sums of the rotation unit, is not laid out. Its synthesis in ``make pnr-unit UNIT=asd_rotate_mac`` gave 58,909 cells, past the 40,000 of a layout here, so the run was stopped and the line taken out of ``syn/pnr.list``.
-- The column sort of the QR engine (``asd_qr_sort``, 46,570 cells in ``make syn-unit UNIT=asd_qr_sort FILES=rtl/asd_qr.f``) and the top level of ``asd_qr`` (input buffer, masking, start schedule, row feed and output stage, about 69,000 cells in the hierarchical run of ``make synth-unit UNIT=asd_qr``) are not laid out. The sort is past 40,000 cells with no parameter to reduce it, and the top level is not a module of its own.
-- The layout runs of the QR array cover the cells of levels 1 to 3 only. The level-0 cells, with their own gain constant and a Q cell that turns one constant, are not.
+- The parts of the QR column sort and top level (``asd_qr_norm``, ``asd_qr_rank``, ``asd_qr_feed``, ``asd_qr_bank``, ``asd_qr_out``), the deskew FIFOs and the level-0 cells of the QR array have lines in ``syn/pnr.list`` but are not laid out yet (``make pnr-unit UNIT=<run>``). The line of the level-0 unit rotator leaves its row at ports, because no parameter of ``asd_qr_rot`` ties it to the constant 1.0 of the array.
+- The hierarchical synthesis of ``asd_qr`` (``make synth-unit UNIT=asd_qr``) and its gate-level netlist (``make gate GATE_ONLY=asd_qr``) have not been run since its top level and column sort were split into modules.
 - The full design has 5,431,951 cells and 283 RAM macros (``make synth``), 4.08 million of them in the 24 PEs and 0.95 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` lays out units and cells of up to about 40,000 cells instead.
 - Of the lines of ``syn/pnr.list``, ``asd_chan_fetch`` and ``asd_pe_array_pe4`` were stopped in detailed route on their first attempt to free the machine, with no failed check by then, and ``asd_chan_store``, ``asd_dispatch``, ``asd_timing`` and ``asd_qr_rot`` have not been laid out on the RTL of this release, for machine time (``make pnr-unit UNIT=<run>``). The figures of the stopped runs are in the README under place and route. ``asd_rotate_group`` passed, but the logs of its run were not kept, so its time and peak memory are not known.
 - ``top_one_pe`` with all eleven netlists in place (``make gate``) ran before the fix of the dispatcher's abort credit, which adds one flop to ``asd_dispatch``. Only the dispatcher's netlist has been checked since (``make gate GATE_ONLY=asd_dispatch``), alone in ``top_one_pe``.

@@ -341,10 +341,15 @@ Structure
    * - Module
      - Job
    * - ``asd_qr``
-     - input register, masking, input buffer, start schedule, row feed,
-       deskew and output formatting
+     - instances only
+   * - ``asd_qr_feed``
+     - input register, masking, the fields of each buffer entry, start
+       schedule and row feed
+   * - ``asd_qr_buffer``
+     - the input buffer, one ``asd_qr_bank`` of ten entries per row
    * - ``asd_qr_sort``
-     - column keys in two stages and the rank logic
+     - one ``asd_qr_norm`` per column (squares and the two partial sums)
+       and ``asd_qr_rank`` (keys and rank logic)
    * - ``asd_qr_noise``
      - inverse square root table, sigma and ``noise``
    * - ``asd_qr_array``
@@ -357,6 +362,10 @@ Structure
    * - ``asd_qr_rot``
      - phase rotation and the Givens rotation loop, replaying the diagonal
        cell's directions one cycle later
+   * - ``asd_qr_deskew``
+     - FIFOs (``asd_fifo``) of levels 0 to 2 and of the group fields
+   * - ``asd_qr_out``
+     - output formatting and the output register
 
 A CORDIC stage holds two iterations. The phase part of a cell takes 10
 stages (entry compensation, flip, eight iteration stages) and the Givens
@@ -442,18 +451,82 @@ Synthesis runs at the ASAP7 slow corner with a 3.0 ns clock and 0.9 ns
 input and output delays. The whole engine is synthesized hierarchically
 with ``make synth-unit UNIT=asd_qr``, and its cell count and slack, like
 those of the diagonal cell and the 24-bit R cell of levels 1 and 2 run
-alone, are in the measured results of the README. The sort and noise units
-were run on their own with ``make syn-unit``.
+alone, are in the measured results of the README. Every other module that
+holds logic was run on its own with ``make syn-unit``, so that each can be
+laid out below 40,000 cells. The deskew FIFOs are ``asd_fifo`` at the width
+of a level result (400 bits) or of the group fields (59 bits), and the
+level-0 cells are ``asd_qr_diag`` and ``asd_qr_rot`` at the parameters of
+level 0 (``PARAMS`` of ``make syn-unit``). The sort as one module came to
+46,570 cells (+0.579 ns), and ``asd_qr_deskew`` with its four FIFOs to
+45,778 (+1.179 ns).
 
-.. list-table:: Synthesis of the sort and noise units at the slow corner
+.. list-table:: Synthesis of the parts of the QR engine at the slow corner
    :header-rows: 1
 
    * - Unit
+     - Instances
      - Cells
      - Worst setup slack
-   * - ``asd_qr_sort``
-     - 46,570
-     - +0.579 ns
+   * - ``asd_qr_feed``
+     - 1
+     - 13,402
+     - +1.588 ns
+   * - ``asd_qr_bank``
+     - 8
+     - 6,578
+     - +0.942 ns
+   * - ``asd_qr_norm``
+     - 4
+     - 12,362
+     - +0.665 ns
+   * - ``asd_qr_rank``
+     - 1
+     - 1,079
+     - +1.465 ns
    * - ``asd_qr_noise``
+     - 1
      - 2,836
      - +1.248 ns
+   * - ``asd_fifo``, 400 bits, 9 deep (level 0)
+     - 1
+     - 19,527
+     - +1.670 ns
+   * - ``asd_fifo``, 400 bits, 6 deep (level 1)
+     - 1
+     - 11,716
+     - +1.737 ns
+   * - ``asd_fifo``, 400 bits, 4 deep (level 2)
+     - 1
+     - 8,326
+     - +1.742 ns
+   * - ``asd_fifo``, 59 bits, 20 deep (group fields)
+     - 1
+     - 6,191
+     - +1.688 ns
+   * - ``asd_qr_out``
+     - 1
+     - 4,470
+     - +1.850 ns
+   * - ``asd_qr_diag`` at level 0 (``ENTRY_GAIN`` = 39797)
+     - 1
+     - 19,944
+     - +0.663 ns
+   * - ``asd_qr_rot`` at level 0, R cell (``ENTRY_GAIN`` = 39797,
+       ``SKIP_GAIN`` = 1)
+     - 3
+     - 29,609
+     - +0.650 ns
+   * - ``asd_qr_rot`` at level 0, Q cell (``W`` = 18, ``NUM_ITER`` = 14,
+       ``PHASE`` = 0)
+     - 8
+     - 12,573
+     - +0.913 ns
+   * - ``asd_qr_rot`` at level 0, unit rotator (``W`` = 18, ``NUM_ITER`` =
+       14, ``SKIP_GAIN`` = 1, ``GIVENS`` = 0), row at ports
+     - 1
+     - 8,889
+     - +0.969 ns
+
+In the array the unit rotator's row is the constant 1.0, which no parameter
+of ``asd_qr_rot`` sets, so its run alone keeps the logic that the constant
+would remove.

@@ -114,9 +114,11 @@ These runs were not made on the RTL of 1.0, or not at all:
 - `.ci/run` on a machine of two cores. It was last timed with two cores
   with 39 top-level tests.
 - Place and route of the full design, of `asd_pe`, of `asd_pe_array` at
-  `NUM_PE` = 24, of `asd_llr`, of the products and sums of the rotation
-  unit, of the QR column sort and of the top level of `asd_qr`, each past
-  the 40,000 cells of a layout on the build machine.
+  `NUM_PE` = 24, of `asd_llr` and of the products and sums of the rotation
+  unit, each past the 40,000 cells of a layout on the build machine.
+- Place and route of the parts of the QR column sort and top level, of the
+  deskew FIFOs and of the level-0 cells of the QR array, which have lines
+  in `syn/pnr.list` but have not been run.
 
 Most properties of the dispatcher and egress proofs hold to a bound only,
 16 and 20 cycles from reset (`make formal`).
@@ -164,7 +166,9 @@ default).
 
 Other targets: `make accuracy` (the requirements' accuracy figures),
 `make syn-unit UNIT=<module> FILES=<file list> [HIERARCHICAL=1]` (ASAP7
-synthesis of one unit to the floorplan stage at 3.0 ns, slow corner),
+synthesis of one unit to the floorplan stage at 3.0 ns, slow corner, with
+`PARAMS="NAME=value ..."` for parameters of the module and `RUN=<name>` for
+the work folder of one of several settings),
 `make synth-unit UNIT=<module>` (one line of the full-size run) and
 `make synth` (the full design at `NUM_PE` = 24, described below). The
 synthesis targets need the OpenROAD flow in `$FLOW_HOME` and run outside CI,
@@ -274,9 +278,11 @@ mapping after 77 minutes at 7 GB. For a line with `+hierarchical` (or `HIERARCHI
 `make syn-unit`), `syn/dedup.tcl` passes the elaborated design through
 `syn/dedup.py`, which merges modules of one source module whose contents are
 equal up to their internal net names. The flow's hierarchical mode then keeps
-every module above 1,000 NAND2 equivalents. The 55 modules of `asd_qr` become
-19, among them five rotation cells and two diagonal cells. The report counts
-each kept module once per instance and fails if that sum differs from the
+every module above 1,000 NAND2 equivalents. The 55 modules of `asd_qr` became
+19 in the run of the table below, among them five rotation cells and two
+diagonal cells. That run predates the split of the engine's top level and
+column sort into modules, which keeps every register and cycle. The report
+counts each kept module once per instance and fails if that sum differs from the
 whole-design summary that Yosys prints. Constants do not cross a kept
 boundary, so the count is somewhat above what a flat run would give, for
 example in the level-0 phase rotator, whose inputs are constant, and in the
@@ -469,6 +475,15 @@ rotation cell `asd_qr_rot` (28,364 cells) have not been laid out on the RTL
 of this release, for machine time. At the rates above each needs two hours
 or more.
 
+The rest of the QR engine has lines of its own, which have not been run:
+the column norm and the rank of the sort, the input feed, one row bank of
+the input buffer, the four deskew FIFOs (`asd_fifo` at the widths of their
+instances), the output stage, and the diagonal, R, Q and unit rotator cells
+of level 0 at the parameters of that level. Each is below 40,000 cells
+after synthesis, and the figures are in the synthesis section of the QR
+engine's specification. The line of the level-0 unit rotator leaves its
+row at ports, where the array ties it to a constant.
+
 These units are not laid out:
 
 | Unit | Reason |
@@ -477,9 +492,6 @@ These units are not laid out:
 | `asd_pe_array` at `NUM_PE` = 24 | Past 40,000 cells with port shells for the PEs (see the unit synthesis table). It runs at `NUM_PE` = 4 instead. |
 | `asd_llr` | 77,206 cells, and it has no lane parameter or lane module to lay out at a reduced size. |
 | `asd_rotate_mac` (products and sums of the rotation unit) | Its synthesis in `make pnr-unit UNIT=asd_rotate_mac` gave 58,909 cells, past 40,000, so the run was stopped and the line taken out of `syn/pnr.list`. |
-| `asd_qr_sort` (column sort of the QR engine) | 46,570 cells (`make syn-unit UNIT=asd_qr_sort FILES=rtl/asd_qr.f`), and it has no parameter to reduce it. |
-| Top level of `asd_qr` (input buffer, masking, start schedule, row feed and output stage) | Not a module of its own. It comes to about 69,000 cells in the hierarchical run of `make synth-unit UNIT=asd_qr`. |
-| Level-0 cells of the QR array | The runs take the cells of levels 1 to 3. At level 0 the gain constant differs and the Q cells turn one constant. |
 
 ## Gate-level check
 
