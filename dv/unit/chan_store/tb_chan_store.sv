@@ -332,6 +332,191 @@ module tb_chan_store;
     step();
   endtask
 
+  // TILING CASES
+  // The tiles are counted here from the word address alone, as 256-word cuts of one RAM with
+  // level L of group g at word 819 L + g.
+  localparam int QH_TILE_WORDS = 256;
+  localparam int QH_TILES = (MAX_LAYERS * MAX_GROUPS + QH_TILE_WORDS - 1) / QH_TILE_WORDS;
+
+  function automatic int qh_tile_of(input int level, input int group);
+    return (level * MAX_GROUPS + group) / QH_TILE_WORDS;
+  endfunction
+
+  // Groups whose word of some level is the last or first word of a tile, with 0 and 818,
+  // whose words sit side by side in the three tiles that two levels share.
+  function automatic void tile_edge_groups(ref int groups[$]);
+    groups.delete();
+    groups.push_back(0);
+    groups.push_back(MAX_GROUPS - 1);
+    for (int level = 0; level < MAX_LAYERS; level++) begin
+      for (
+          int edge_word = QH_TILE_WORDS;
+          edge_word < QH_TILES * QH_TILE_WORDS;
+          edge_word += QH_TILE_WORDS
+      ) begin
+        for (int word = edge_word - 1; word <= edge_word; word++) begin
+          int group;
+          group = word - level * MAX_GROUPS;
+          if (group > 0 && group < MAX_GROUPS - 1) groups.push_back(group);
+        end
+      end
+    end
+  endfunction
+
+  // The tiles each level of the read group selects, on the read cycle.
+  task automatic check_tile_decode(input bit bank, input group_t group);
+    logic [MAX_LAYERS-1:0][QH_TILES-1:0] decoded;
+    logic [QH_TILES-1:0] taken;
+    decoded = bank ? u_dut.g_bank[1].qh_level_tile : u_dut.g_bank[0].qh_level_tile;
+    taken   = '0;
+    for (int level = 0; level < MAX_LAYERS; level++) begin
+      logic [QH_TILES-1:0] expected;
+      expected = '0;
+      expected[qh_tile_of(level, int'(group))] = 1'b1;
+      check(decoded[level] == expected, $sformatf(
+            "bank %0d group %0d level %0d in tiles %b, expected %b",
+            bank,
+            group,
+            level,
+            decoded[level],
+            expected
+            ));
+      check((taken & decoded[level]) == '0, $sformatf(
+            "bank %0d group %0d level %0d shares a tile", bank, group, level));
+      taken |= decoded[level];
+    end
+  endtask
+
+  // Every group of both banks selects one tile per level, four different ones.
+  task automatic case_tile_map();
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int group = 0; group < MAX_GROUPS; group++) begin
+        while (cycle_count - last_read_cycle < 2) step();
+        rot_store_rd_valid = 1'b1;
+        rot_store_rd_bank  = 1'(bank);
+        rot_store_rd_group = group_t'(group);
+        #1;
+        check_tile_decode(1'(bank), group_t'(group));
+        step();
+      end
+    end
+    repeat (2) step();
+  endtask
+
+  // The tile-edge groups of both banks, written in rising and then in falling order and read
+  // back after each pass, so a word that lands on a neighbour shows in either direction.
+  task automatic case_tile_edges();
+    int groups[$];
+    tile_edge_groups(groups);
+    claim_bank(1'b0, 3'd4, 4'd8, 1'b0);
+    claim_bank(1'b1, 3'd4, 4'd8, 1'b1);
+    step();
+    for (int pass = 0; pass < 2; pass++) begin
+      if (pass == 1) groups.reverse();
+      foreach (groups[index]) begin
+        write_group(1'b0, group_t'(groups[index]), 1'b0);
+        write_group(1'b1, group_t'(groups[index]), 1'b0);
+      end
+      repeat (4) step();
+      foreach (groups[index]) begin
+        read_group(1'(index % 2), group_t'(groups[index]));
+        read_group(1'((index + 1) % 2), group_t'(groups[index]));
+      end
+    end
+    repeat (2) step();
+  endtask
+
+  // A write drained on a read of its own bank, where the two groups have words side by side
+  // in the shared tiles (818 and 0) or on both sides of a tile edge (204 and 205).
+  task automatic write_under_read(input bit bank, input group_t written, input group_t read);
+    while (cycle_count - last_write_cycle < 8 || cycle_count - last_read_cycle < 2) step();
+    qr_store_valid = 1'b1;
+    qr_store_group = random_group(bank, written, 1'b0);
+    step();
+    rot_store_rd_valid = 1'b1;
+    rot_store_rd_bank  = bank;
+    rot_store_rd_group = read;
+    step();
+    check(!store_fetch_written_valid, "no write on the cycle of a read of its bank");
+    step();
+    check(store_fetch_written_valid && store_fetch_written_bank == bank,
+          "write one cycle after the read of its bank");
+    read_group(bank, written);
+    read_group(bank, read);
+  endtask
+
+  task automatic case_same_bank();
+    claim_bank(1'b0, 3'd4, 4'd8, 1'b0);
+    claim_bank(1'b1, 3'd4, 4'd8, 1'b0);
+    step();
+    write_group(1'b0, group_t'(0), 1'b0);
+    write_group(1'b0, group_t'(MAX_GROUPS - 1), 1'b0);
+    write_group(1'b1, group_t'(204), 1'b0);
+    write_group(1'b1, group_t'(205), 1'b0);
+    write_under_read(1'b0, group_t'(MAX_GROUPS - 1), group_t'(0));
+    write_under_read(1'b0, group_t'(0), group_t'(MAX_GROUPS - 1));
+    write_under_read(1'b1, group_t'(205), group_t'(204));
+    write_under_read(1'b1, group_t'(204), group_t'(205));
+    repeat (2) step();
+  endtask
+
+  // Reads alternate between the banks on every second cycle, the same group holds other data
+  // in each, and writes drain beside them: to the bank not read on that cycle, and to the bank
+  // whose read returns on that cycle, in tiles other than the read's. A claim of one bank while the other is read, as at a
+  // bank change, leaves the read bank alone.
+  task automatic case_bank_swap();
+    claim_bank(1'b0, 3'd4, 4'd8, 1'b0);
+    claim_bank(1'b1, 3'd3, 4'd6, 1'b1);
+    step();
+    write_group(1'b0, group_t'(300), 1'b0);
+    write_group(1'b1, group_t'(300), 1'b0);
+    write_group(1'b1, group_t'(301), 1'b0);
+    repeat (8) step();
+    for (int index = 0; index < 6; index++) begin
+      read_group(1'(index % 2), group_t'(300));
+    end
+
+    // Drain beside a read of the other bank
+    while (cycle_count - last_write_cycle < 8 || cycle_count - last_read_cycle < 2) step();
+    qr_store_valid = 1'b1;
+    qr_store_group = random_group(1'b0, group_t'(301), 1'b0);
+    step();
+    rot_store_rd_valid = 1'b1;
+    rot_store_rd_bank  = 1'b1;
+    rot_store_rd_group = group_t'(300);
+    step();
+    check(store_fetch_written_valid && !store_fetch_written_bank,
+          "write beside a read of the other bank");
+
+    // Drain on the response cycle of a read of the same bank
+    while (cycle_count - last_write_cycle < 8 || cycle_count - last_read_cycle < 2) step();
+    rot_store_rd_valid = 1'b1;
+    rot_store_rd_bank = 1'b1;
+    rot_store_rd_group = group_t'(301);
+    qr_store_valid = 1'b1;
+    qr_store_group = random_group(1'b1, group_t'(600), 1'b0);
+    step();
+    step();
+    check(store_fetch_written_valid && store_fetch_written_bank,
+          "write on the response cycle of a read of its bank");
+    read_group(1'b1, group_t'(600));
+    read_group(1'b1, group_t'(300));
+    read_group(1'b0, group_t'(301));
+    read_group(1'b1, group_t'(301));
+
+    // Claim and reload bank 0 while bank 1 is read
+    claim_bank(1'b0, 3'd2, 4'd4, 1'b1);
+    for (int index = 0; index < 8; index++) begin
+      write_group(1'b0, group_t'(300 + index), 1'b0);
+      read_group(1'b1, group_t'(300 + index % 2));
+    end
+    repeat (4) step();
+    for (int index = 0; index < 8; index++) read_group(1'b0, group_t'(300 + index));
+    read_group(1'b1, group_t'(300));
+    read_group(1'b1, group_t'(301));
+    repeat (2) step();
+  endtask
+
   task automatic case_release();
     claim_bank(1'b0, 3'd4, 4'd8, 1'b1);
     set_entry(0, 1'b1, 1'b0, 13'd10);
@@ -472,6 +657,10 @@ module tb_chan_store;
     case_write_read();
     case_every_group();
     case_read_wins();
+    case_tile_map();
+    case_tile_edges();
+    case_same_bank();
+    case_bank_swap();
     case_release();
     random_traffic();
 
