@@ -1035,3 +1035,158 @@ hook.
      - None.
      - ``make pnr-retime UNIT=asd_qr_diag`` on a copy, OpenROAD runs with
        ``syn/pnr_checks.tcl`` on the same copy
+
+Review of the ready-queue and Q^H tilings
+-----------------------------------------
+
+The ready queue now keeps its entries in two single-port banks by entry
+parity, with a one-entry write buffer in front of them, and the channel
+store keeps the Q^H words of a bank in one RAM of 13 tiles of 256 words,
+with sorted level L of group g at word 819 L + g. We tried to break both
+with cases worked cycle by cycle and wrote each case as a directed unit
+case. No fault was found, and the RTL was not changed. Rows 83 to 88 are
+the queue cases and rows 89 to 92 the channel store cases. All of them
+hold.
+
+Both queue pointers move by one on every access, so two reads on
+consecutive cycles are on different banks, and so are two writes. A write
+meets a read of its bank only when the two pointers have the same parity,
+and then the buffered write drains on the next cycle, on which a read or a
+write can only be on the other bank. A read of a bank is at least two
+entries behind a write of it, so a buffered entry is read at the earliest
+on the cycle after it drains.
+
+The queue cases are in a queue-level testbench of their own
+(``unit-dispatch-queue``). It compares ``out_valid``, the head job and
+``count`` on every cycle with an ideal first-in first-out list, and it
+checks on every cycle that the bank a write buffer drains to sees neither a
+read nor a second write. It counts the storage events that each case needs
+and fails when one of them never happens. In a copy of the RTL with the
+bank compare of the write buffer inverted, the head check failed on cycle
+298.
+
+The dispatcher proof passes at depth 16 (``make formal-dispatch-prove``,
+472 s), and so do its cover run (``make formal-dispatch-reach``, 14 s) and
+its unbounded run (``make formal-dispatch-unbounded``, 25 s). Its harness
+has a four-entry queue RAM, which is two banks of two words. On a copy with
+covers added to the queue, the cover run reached a write that meets a read
+on step 11, a buffer that drains and fills on one cycle and a clear on a
+drain on step 12, and a read of the entry drained on the cycle before on
+step 13. The in-order property of the bounded proof therefore sees these
+events. A read and a write of one entry, with every RAM word in use, was
+not reached in 16 steps, so only the unit test covers it. The unbounded run
+keeps three properties, none of which looks at the queue's data.
+
+The four Q^H words of a group are 819 words apart, more than three tiles,
+so no two share a tile. In the three tiles that two levels share (tiles 3,
+6 and 9), the lower level holds groups from 768, 717 and 666 up and the
+upper level groups up to 204, 153 and 102, and the two ranges never
+overlap. The channel store cases extend ``unit-chan-store``, whose model
+compares every word that a read returns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 83
+     - A push and a pop on every cycle over a backlog of 1 to 12 jobs. With
+       five jobs queued the prefetch buffer settles at two, one read is in
+       flight and two words sit in the RAM. Write W then meets the read of
+       W - 2 on cycle t and waits in the buffer, drains on t + 1 beside the
+       read of W - 1 on the other bank, and is read on t + 2. With an even
+       RAM count every write is buffered, and the buffer drains and fills
+       again on one cycle.
+     - none
+     - Holds.
+     - ``unit-dispatch-queue`` (stream case, 12 backlogs of 64 cycles)
+   * - 84
+     - Reads in bursts and reads whose word the head does not take. A push
+       on every cycle with pops in bursts of 1 to 8 cycles and gaps of 1 to
+       5, then pops on every second cycle and on two of three. On a cycle
+       without a pop the word of the read in flight goes to the prefetch
+       buffer, and the next read waits for room there.
+     - none
+     - Holds.
+     - ``unit-dispatch-queue`` (burst and stall cases)
+   * - 85
+     - Two writes of one bank back to back while a read of that bank is in
+       flight, and a second write to the bank of a full write buffer. Entries
+       of one parity are never consecutive, so the write after a buffered one
+       is on the other bank, and the read after the one it met is too.
+     - none
+     - Holds. The testbench checks the draining bank on every cycle of the
+       run.
+     - ``unit-dispatch-queue`` (every case and 60,000 random cycles)
+   * - 86
+     - A clear or a reset with a buffered write. A clear on the cycle of
+       the meet drops the buffer with the rest of the queue. A clear on
+       the drain cycle lets the stale word reach its row, which the queue
+       writes again before any read because the pointers restart at 0. A
+       reset that falls while the buffer is full drops it.
+     - none
+     - Holds.
+     - ``unit-dispatch-queue`` (clear and reset cases, random clears and
+       resets)
+   * - 87
+     - A read of the entry in the write buffer on an empty queue, by an
+       enqueue and a dequeue on the same or the next cycle. The job goes to
+       the head or the prefetch buffer and never to the RAM, which is
+       written only behind at least four older jobs.
+     - none
+     - Holds.
+     - ``unit-dispatch-queue`` (pass-through case)
+   * - 88
+     - The depth limit. 512 jobs queued with ``count`` at 512, then 1,064
+       cycles of push and pop at that occupancy, in which both pointers
+       wrap. With three more jobs every RAM word is in use, the read and the
+       write pointer are equal, and a read and a write meet on one entry on
+       every cycle. The read takes the old word and the write drains one
+       cycle later. The dispatcher never fills the queue that far, but it is
+       the only state in which the two meet on one entry.
+     - none
+     - Holds.
+     - ``unit-dispatch-queue`` (depth and full-RAM cases)
+   * - 89
+     - Tile selection of every group of both banks. On the read cycle each
+       level must select only tile floor((819 L + g) / 256), counted in the
+       testbench from the word address, and the four levels four different
+       tiles.
+     - none
+     - Holds.
+     - ``unit-chan-store`` (tile map case)
+   * - 90
+     - Tile edges. The 26 groups with a word on the first or the last word
+       of a tile, among them 0 and 818, whose words sit side by side in the
+       shared tiles (words 50 and 51 of tile 3, 101 and 102 of tile 6, 152
+       and 153 of tile 9). They are written on both banks in rising and then
+       in falling order and read back after each pass, so a word written to
+       a neighbour shows in either direction.
+     - none
+     - Holds.
+     - ``unit-chan-store`` (tile edge case)
+   * - 91
+     - A read and a write of one bank on one cycle, where the two groups
+       have words side by side in the shared tiles (818 written under a
+       read of 0, and the reverse) or on both sides of a tile edge (205 and
+       204, whose level-1 words are word 0 of tile 4 and word 255 of tile
+       3). The read returns the old group and the write lands one cycle
+       later.
+     - none
+     - Holds.
+     - ``unit-chan-store`` (same-bank case)
+   * - 92
+     - The bank swap. Reads alternate between the banks every second cycle
+       on a group that holds other data in each. A write drains beside a
+       read of the other bank without waiting, and a write drains on the
+       response cycle of a read of its own bank into tiles other than the
+       read's (group 600 after a read of 301), while the response still
+       comes from the read's tiles. Bank 0 is then claimed and reloaded
+       while bank 1 is read.
+     - none
+     - Holds.
+     - ``unit-chan-store`` (bank swap case)
