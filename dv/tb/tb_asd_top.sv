@@ -290,19 +290,27 @@ module tb_asd_top
       @(negedge clk iff (rst_n && u_dut.u_timing.now_q == PRESET_AT));
       if (!u_dut.u_timing.tim_regs_idle) $fatal(1, "tim_now preset while a symbol is live");
       natural = u_dut.u_timing.now_q;
-      delay = (32'(cycle) - natural - 32'(wrap_cycle)) & 32'd3;
+      delay   = (32'(cycle) - natural - 32'(wrap_cycle)) & 32'd3;
       wrap_cycle += tb_cycle_t'(delay);
       if (wrap_cycle <= cycle + 1 || wrap_cycle >= end_cycle)
-        $fatal(1, "tim_now cannot wrap on cycle %0d, the preset is on cycle %0d and the run ends on %0d",
-               wrap_cycle, cycle, end_cycle);
+        $fatal(
+            1,
+            "tim_now cannot wrap on cycle %0d, the preset is on cycle %0d and the run ends on %0d",
+            wrap_cycle,
+            cycle,
+            end_cycle
+        );
       preset = 32'(cycle) - 32'(wrap_cycle);
       u_dut.u_timing.now_q = preset;
       u_dut.u_timing.now_next_q = preset + 1;
-      $display("tim_now preset to 0x%08h on cycle %0d, wraps on cycle %0d", preset, cycle, wrap_cycle);
+      $display("tim_now preset to 0x%08h on cycle %0d, wraps on cycle %0d", preset, cycle,
+               wrap_cycle);
 
       @(negedge clk iff cycle == wrap_cycle - 1);
       if (u_dut.u_timing.now_q != '1)
-        $fatal(1, "tim_now is 0x%08h on cycle %0d, expected 0xffffffff", u_dut.u_timing.now_q, cycle);
+        $fatal(
+            1, "tim_now is 0x%08h on cycle %0d, expected 0xffffffff", u_dut.u_timing.now_q, cycle
+        );
       wrap_checks++;
       @(negedge clk);
       if (u_dut.u_timing.now_q != '0)
