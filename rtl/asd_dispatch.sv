@@ -1,10 +1,11 @@
-// Dispatcher: ready queue, node budget from the surplus pool, and context assignment.
+// Dispatcher: ready queue, node budget from the window pool, and context assignment.
 module asd_dispatch
   import asd_pkg::*;
 #(
     parameter int NUM_PE = NUM_PE_MAX,
     parameter int QUEUE_DEPTH = READY_QUEUE_DEPTH,  // reduced only for proofs
     parameter int BUDGET_ENTRIES = ROB_DEPTH,
+    parameter int WINDOW_SLOTS = 256,  // above the largest N, reduced only for proofs
     localparam int NUM_CTX = NUM_PE * CTX_PER_PE,
     localparam int CTX_W = $clog2(NUM_CTX)
 ) (
@@ -38,8 +39,12 @@ module asd_dispatch
     output logic     disp_regs_deadline_miss
 );
 
-  localparam int POOL_W = BUDGET_W + 8;  // A * N
+  localparam int POOL_W = BUDGET_W + 9;  // signed, -256 * N to A * N
   localparam int WIDE_W = POOL_W + 2;  // signed pool arithmetic
+  localparam int BALANCE_W = BUDGET_W + 1;  // signed, -256 to 511
+  localparam int DEPARTURE_W = 12;  // longer than any result's wait, counted in departures
+  localparam int OCCUPANCY_W = 8;
+  localparam int WINDOW_SLOT_W = $clog2(WINDOW_SLOTS);
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int TABLE_INDEX_W = $clog2(BUDGET_ENTRIES);
   localparam logic [BUDGET_W-1:0] LIMIT_MAX = '1;
@@ -80,7 +85,7 @@ module asd_dispatch
   logic [BUDGET_W-1:0] head_floor_q;
   logic [3:0] head_shift_q;
   logic head_carry_q;
-  logic [POOL_W-1:0] head_pool_cap_q;
+  logic [OCCUPANCY_W-1:0] head_window_q;
   search_mode_e head_mode_q;
   logic [3:0] head_kbest_q;
   re_seq_t head_base_q;
@@ -141,7 +146,7 @@ module asd_dispatch
       head_floor_q <= next_cfg.floor_nodes;
       head_shift_q <= next_cfg.share_shift;
       head_carry_q <= next_cfg.carry_over;
-      head_pool_cap_q <= next_cfg.carry_over ? POOL_W'(next_cfg.allowance * next_cfg.window) : '0;
+      head_window_q <= next_cfg.window;
       head_mode_q <= next_cfg.search_mode;
       head_kbest_q <= next_cfg.kbest_k;
       head_base_q <= next_job.seq - re_seq_t'(next_job.k);
@@ -179,27 +184,72 @@ module asd_dispatch
   assign head_dispatch = head_valid_q && !head_drop && head_enough_q && free_found;
   assign head_leave = head_valid_q && (head_drop || !head_enough_q || free_found);
 
-  // BUDGET AND POOL
-  logic [POOL_W-1:0] pool_q;
-  logic [POOL_W-1:0] pool_cap_q;
+  // WINDOW STATE
+  // The window holds the entries oldest_q to depart_q - 1 by departure number, and the store
+  // slot of an entry is the low bits of that number.
+  logic [DEPARTURE_W-1:0] depart_q;
+  logic [DEPARTURE_W-1:0] oldest_q;
+  logic [OCCUPANCY_W-1:0] occupancy_q;
+  logic [BUDGET_W-1:0] window_allowance_q;
+  logic [OCCUPANCY_W-1:0] window_size_q;
+  logic window_carry_q;
+  logic window_join;
+  logic window_clear;
+  logic window_leave;
+  logic window_empty;
+  logic [DEPARTURE_W-1:0] oldest_next;
+  logic [OCCUPANCY_W-1:0] occupancy_next;
+
+  assign window_join = (head_dispatch || head_erase) && !tim_abort;
+  assign window_clear = tim_abort || ((head_dispatch || head_erase) &&
+      (head_allowance_q != window_allowance_q || head_window_q != window_size_q ||
+       head_carry_q != window_carry_q));
+  assign window_leave = window_join &&
+      (window_clear ? (head_window_q == '0) : (occupancy_q == window_size_q));
+
+  always_comb begin
+    oldest_next = (window_clear ? depart_q : oldest_q) + DEPARTURE_W'(window_leave);
+    occupancy_next = (window_clear ? '0 : occupancy_q) + OCCUPANCY_W'(window_join) -
+        OCCUPANCY_W'(window_leave);
+  end
+
+  assign window_empty = (occupancy_next == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      depart_q <= '0;
+      oldest_q <= '0;
+      occupancy_q <= '0;
+      window_allowance_q <= '0;
+      window_size_q <= '0;
+      window_carry_q <= 1'b0;
+    end else begin
+      depart_q <= depart_q + DEPARTURE_W'(window_join);
+      oldest_q <= oldest_next;
+      occupancy_q <= occupancy_next;
+      if (window_join) begin
+        window_allowance_q <= head_allowance_q;
+        window_size_q <= head_window_q;
+        window_carry_q <= head_carry_q;
+      end
+    end
+  end
+
+  // BUDGET
+  // pool_q is the pool after the credit of the turn being decided, but before its clear.
+  logic signed [POOL_W-1:0] pool_q;
   logic [POOL_W-1:0] share;
   logic [POOL_W:0] want;
   logic [BUDGET_W-1:0] budget;
-  logic credit_valid_q;
-  logic [BUDGET_W-1:0] credit_q;
-  logic [BUDGET_W-1:0] credit_amount;
-  wide_t base;
-  wide_t keep_all;
-  wide_t by_limit;
-  wide_t by_floor;
-  wide_t by_share;
-  wide_t spent;
-  wide_t pool_sum;
-  logic [POOL_W-1:0] pool_cap_next;
-  logic [POOL_W-1:0] pool_next;
 
-  assign credit_amount = credit_valid_q ? credit_q : '0;
-  assign share = head_carry_q ? (pool_q >> head_shift_q) : '0;
+  always_comb begin
+    if (head_carry_q && !window_clear && !pool_q[POOL_W-1]) begin
+      share = POOL_W'(pool_q) >> head_shift_q;
+    end else begin
+      share = '0;
+    end
+  end
+
   assign want = (POOL_W + 1)'(head_allowance_q) + (POOL_W + 1)'(share);
 
   always_comb begin
@@ -208,55 +258,173 @@ module asd_dispatch
     budget = (raised > (POOL_W + 1)'(head_limit_q)) ? head_limit_q : BUDGET_W'(raised);
   end
 
-  // The pool after a dispatch is S + C + A - min(X, max(FLOOR, A + share)), which is
-  // rearranged as max(S + C + A - X, min(S + C + A - FLOOR, S + C - share)) so that the
-  // budget's own compare chain stays out of the pool's one-cycle loop.
+  // STARTING BALANCE
+  // A - min(X, max(FLOOR, A + share)) is taken as max(A - X, min(A - FLOOR, -share)), so the
+  // pool's loop does not wait for the budget's own compare chain and subtraction.
+  wide_t limit_balance;
+  wide_t floor_balance;
+  wide_t share_balance;
+  wide_t spent_balance;
+  logic signed [BALANCE_W-1:0] join_balance;
+
   always_comb begin
-    base = wide_t'(pool_q) + wide_t'(credit_amount);
-    keep_all = base + wide_t'(head_allowance_q);
-    by_limit = keep_all - wide_t'(head_limit_q);
-    by_floor = keep_all - wide_t'(head_floor_q);
-    by_share = base - wide_t'(share);
-    spent = (by_floor < by_share) ? by_floor : by_share;
-    spent = (by_limit > spent) ? by_limit : spent;
-
-    if (head_dispatch) begin
-      pool_sum = spent;
-    end else if (head_erase) begin
-      pool_sum = keep_all;
-    end else begin
-      pool_sum = base;
-    end
-
-    pool_cap_next = (head_dispatch || head_erase) ? head_pool_cap_q : pool_cap_q;
-    if (pool_sum < 0) begin
-      pool_next = '0;
-    end else if (pool_sum > wide_t'(pool_cap_next)) begin
-      pool_next = pool_cap_next;
-    end else begin
-      pool_next = POOL_W'(pool_sum);
-    end
+    limit_balance = wide_t'(head_allowance_q) - wide_t'(head_limit_q);
+    floor_balance = wide_t'(head_allowance_q) - wide_t'(head_floor_q);
+    share_balance = -wide_t'(share);
+    spent_balance = (floor_balance < share_balance) ? floor_balance : share_balance;
+    spent_balance = (limit_balance > spent_balance) ? limit_balance : spent_balance;
+    join_balance  = head_dispatch ? BALANCE_W'(spent_balance) : BALANCE_W'(head_allowance_q);
   end
+
+  // BALANCE STORE
+  // Both stores are read one cycle ahead at the slot of the next oldest entry. A write to that
+  // slot on the read cycle is taken from a bypass register instead.
+  logic [WINDOW_SLOT_W-1:0] read_slot;
+  logic [WINDOW_SLOT_W-1:0] join_slot;
+  logic signed [BALANCE_W-1:0] balance_rdata;
+  logic balance_bypass_q;
+  logic signed [BALANCE_W-1:0] balance_bypass_data_q;
+  logic signed [BALANCE_W-1:0] oldest_balance;
+
+  assign read_slot = oldest_next[WINDOW_SLOT_W-1:0];
+  assign join_slot = depart_q[WINDOW_SLOT_W-1:0];
+
+  asd_ram_1r1w #(
+      .DEPTH(WINDOW_SLOTS),
+      .WIDTH(BALANCE_W)
+  ) u_balance_store (
+      .clk  (clk),
+      .re   (1'b1),
+      .raddr(read_slot),
+      .rdata(balance_rdata),
+      .we   (window_join),
+      .waddr(join_slot),
+      .wdata(join_balance)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pool_q <= '0;
-      pool_cap_q <= '0;
-    end else if (tim_abort) begin
-      pool_q <= '0;
-      pool_cap_q <= '0;
+      balance_bypass_q <= 1'b0;
     end else begin
-      pool_q <= pool_next;
-      pool_cap_q <= pool_cap_next;
+      balance_bypass_q <= window_join && (join_slot == read_slot);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (window_join) begin
+      balance_bypass_data_q <= join_balance;
+    end
+  end
+
+  assign oldest_balance = balance_bypass_q ? balance_bypass_data_q : balance_rdata;
+
+  // CREDIT STORE
+  // A credit is kept apart from the balance, with a flag per slot that the join of the slot
+  // clears. The credit of an entry and a join never share a slot, because N < WINDOW_SLOTS.
+  logic credit_valid_q;  // the credit of this turn's cycle, in the window at its start
+  logic [BUDGET_W-1:0] credit_q;
+  logic [DEPARTURE_W-1:0] credit_depart_q;
+  logic credit_land;
+  logic [WINDOW_SLOT_W-1:0] credit_slot;
+  logic [WINDOW_SLOTS-1:0] credit_held_q;
+  logic [BUDGET_W-1:0] credit_rdata;
+  logic oldest_held_q;
+  logic credit_bypass_q;
+  logic [BUDGET_W-1:0] credit_bypass_data_q;
+  logic [BUDGET_W-1:0] oldest_credit;
+
+  assign credit_land = credit_valid_q && !window_clear;
+  assign credit_slot = credit_depart_q[WINDOW_SLOT_W-1:0];
+
+  asd_ram_1r1w #(
+      .DEPTH(WINDOW_SLOTS),
+      .WIDTH(BUDGET_W)
+  ) u_credit_store (
+      .clk  (clk),
+      .re   (1'b1),
+      .raddr(read_slot),
+      .rdata(credit_rdata),
+      .we   (credit_land),
+      .waddr(credit_slot),
+      .wdata(credit_q)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_held_q   <= '0;
+      oldest_held_q   <= 1'b0;
+      credit_bypass_q <= 1'b0;
+    end else begin
+      if (credit_land) begin
+        credit_held_q[credit_slot] <= 1'b1;
+      end
+      if (window_join) begin
+        credit_held_q[join_slot] <= 1'b0;
+      end
+      if (credit_land && credit_slot == read_slot) begin
+        oldest_held_q <= 1'b1;
+      end else if (window_join && join_slot == read_slot) begin
+        oldest_held_q <= 1'b0;
+      end else begin
+        oldest_held_q <= credit_held_q[read_slot];
+      end
+      credit_bypass_q <= credit_land && (credit_slot == read_slot);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (credit_land) begin
+      credit_bypass_data_q <= credit_q;
+    end
+  end
+
+  always_comb begin
+    if (!oldest_held_q) begin
+      oldest_credit = '0;
+    end else if (credit_bypass_q) begin
+      oldest_credit = credit_bypass_data_q;
+    end else begin
+      oldest_credit = credit_rdata;
+    end
+  end
+
+  // LEAVING ENTRY
+  // The oldest entry leaves with its balance, its stored credit and a credit of this cycle.
+  wide_t leave_total;
+
+  always_comb begin
+    leave_total = wide_t'(oldest_balance) + wide_t'(oldest_credit);
+    if (credit_valid_q && credit_depart_q == oldest_q) begin
+      leave_total = leave_total + wide_t'(credit_q);
     end
   end
 
   // CREDITS
-  // The budget of each dispatched job is kept by sequence number until its result is taken.
+  // The budget of each dispatched job is kept by sequence number, with its departure number,
+  // until its result is taken.
+  typedef struct packed {
+    logic [DEPARTURE_W-1:0] depart;
+    logic [BUDGET_W-1:0] budget;
+  } budget_entry_t;
+
   logic result_valid_q;
   logic [BUDGET_W-1:0] result_nodes_q;
-  logic [BUDGET_W-1:0] table_budget;
+  budget_entry_t table_entry;
+  budget_entry_t start_entry;
+  logic [DEPARTURE_W-1:0] start_depart_q;
   logic abort_q;
+  logic [BUDGET_W-1:0] credit_amount;
+  logic [DEPARTURE_W-1:0] credit_lag;
+  logic credit_stays;
+
+  // A credit counts only if its entry is still in the window at the start of its cycle.
+  always_comb begin
+    credit_amount = table_entry.budget - result_nodes_q;
+    credit_lag = depart_q - table_entry.depart;
+    credit_stays = result_valid_q && (credit_lag != '0) &&
+        (credit_lag <= DEPARTURE_W'(occupancy_q)) && !window_clear &&
+        !(window_leave && table_entry.depart == oldest_q);
+  end
 
   // A result taken on the cycle after an abort still belongs to the aborted jobs.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -271,7 +439,7 @@ module asd_dispatch
     end else begin
       abort_q <= 1'b0;
       result_valid_q <= pe_llr_result_valid && !abort_q;
-      credit_valid_q <= result_valid_q;
+      credit_valid_q <= credit_stays;
     end
   end
 
@@ -280,22 +448,56 @@ module asd_dispatch
       result_nodes_q <= pe_llr_result_nodes;
     end
     if (result_valid_q) begin
-      credit_q <= table_budget - result_nodes_q;
+      credit_q <= credit_amount;
+      credit_depart_q <= table_entry.depart;
+    end
+    if (head_dispatch) begin
+      start_depart_q <= depart_q;
     end
   end
 
+  assign start_entry.depart = start_depart_q;
+  assign start_entry.budget = disp_pe_start.budget;
+
   asd_ram_1r1w #(
       .DEPTH(BUDGET_ENTRIES),
-      .WIDTH(BUDGET_W)
+      .WIDTH($bits(budget_entry_t))
   ) u_budget_table (
       .clk  (clk),
       .re   (pe_llr_result_valid),
       .raddr(pe_llr_result_seq[TABLE_INDEX_W-1:0]),
-      .rdata(table_budget),
+      .rdata(table_entry),
       .we   (disp_pe_start_valid),
       .waddr(disp_pe_start.job.seq[TABLE_INDEX_W-1:0]),
-      .wdata(disp_pe_start.budget)
+      .wdata(start_entry)
   );
+
+  // POOL
+  // Steps of the next turn's cycle: clear, the leave of this one, and the credit of the next.
+  wide_t credit_adjust;
+  wide_t pool_base;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wide_t pool_sum;  // never wraps in POOL_W bits
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [POOL_W-1:0] pool_next;
+
+  always_comb begin
+    credit_adjust = credit_stays ? wide_t'(credit_amount) : '0;
+    if (window_leave && !window_clear) begin
+      credit_adjust = credit_adjust - leave_total;
+    end
+    pool_base = (window_clear ? '0 : wide_t'(pool_q)) + credit_adjust;
+    pool_sum  = window_join ? pool_base + wide_t'(join_balance) : pool_base;
+    pool_next = window_empty ? '0 : POOL_W'(pool_sum);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_q <= '0;
+    end else begin
+      pool_q <= pool_next;
+    end
+  end
 
   // OUTPUTS
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,6 +1,7 @@
 bind asd_dispatch asd_dispatch_chk #(
     .NUM_PE(NUM_PE),
-    .QUEUE_DEPTH(QUEUE_DEPTH)
+    .QUEUE_DEPTH(QUEUE_DEPTH),
+    .BUDGET_ENTRIES(BUDGET_ENTRIES)
 ) u_asd_dispatch_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -28,8 +29,19 @@ bind asd_dispatch asd_dispatch_chk #(
     .head_leave(head_leave),
     .budget(budget),
     .head_allowance_q(head_allowance_q),
-    .credit_amount(credit_amount),
+    .head_floor_q(head_floor_q),
+    .head_window_q(head_window_q),
+    .head_shift_q(head_shift_q),
+    .head_carry_q(head_carry_q),
+    .pe_llr_result_valid(pe_llr_result_valid),
+    .pe_llr_result_seq(pe_llr_result_seq),
+    .pe_llr_result_nodes(pe_llr_result_nodes),
+    .window_clear(window_clear),
+    .occupancy_q(occupancy_q),
+    .window_size_q(window_size_q),
+    .join_balance(join_balance),
     .pool_q(pool_q),
-    .pool_cap_next(pool_cap_next),
-    .pool_next(pool_next)
+    .pool_next(pool_next),
+    .pool_base(pool_base),
+    .window_empty(window_empty)
 );

@@ -1,12 +1,14 @@
-// Bound checker for asd_dispatch: queue bound, one dispatch per free context, pool arithmetic.
+// Bound checker for asd_dispatch: queue bound, one dispatch per free context, window pool.
 module asd_dispatch_chk
   import asd_pkg::*;
 #(
     parameter int NUM_PE = NUM_PE_MAX,
     parameter int QUEUE_DEPTH = READY_QUEUE_DEPTH,
+    parameter int BUDGET_ENTRIES = ROB_DEPTH,
     localparam int NUM_CTX = NUM_PE * CTX_PER_PE,
     localparam int CTX_W = $clog2(NUM_CTX),
-    localparam int POOL_W = BUDGET_W + 8
+    localparam int POOL_W = BUDGET_W + 9,
+    localparam int BALANCE_W = BUDGET_W + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,15 +36,25 @@ module asd_dispatch_chk
     input logic head_leave,
     input logic [BUDGET_W-1:0] budget,
     input logic [BUDGET_W-1:0] head_allowance_q,
-    input logic [BUDGET_W-1:0] credit_amount,
-    input logic [POOL_W-1:0] pool_q,
-    input logic [POOL_W-1:0] pool_cap_next,
-    input logic [POOL_W-1:0] pool_next
+    input logic [BUDGET_W-1:0] head_floor_q,
+    input logic [7:0] head_window_q,
+    input logic [3:0] head_shift_q,
+    input logic head_carry_q,
+    input logic pe_llr_result_valid,
+    input re_seq_t pe_llr_result_seq,
+    input logic [BUDGET_W-1:0] pe_llr_result_nodes,
+    input logic window_clear,
+    input logic [7:0] occupancy_q,
+    input logic [7:0] window_size_q,
+    input logic signed [BALANCE_W-1:0] join_balance,
+    input logic signed [POOL_W-1:0] pool_q,
+    input logic signed [POOL_W-1:0] pool_next,
+    input logic signed [POOL_W+1:0] pool_base,
+    input logic window_empty
 );
 
   typedef logic signed [POOL_W+2:0] wide_t;
 
-  wide_t plain_sum;
   logic [2:0] head_path;
   logic [6:0] head_need;
   logic signed [TIME_W-1:0] head_slack;
@@ -58,15 +70,140 @@ module asd_dispatch_chk
     free_before_q <= pe_disp_ctx_free;
   end
 
-  logic [POOL_W-1:0] plain_next;
+  // WINDOW SHADOW
+  // The window is kept again as a list of entries by departure number and stepped through the
+  // clear, credit, budget, join and leave of each turn. What a turn saw is registered on both
+  // sides and compared on the next cycle.
+  int shadow_depart[$];
+  int shadow_balance[$];
+  int shadow_allowance;
+  int shadow_size;
+  int shadow_carry;
+  int departures;
+  int table_budget[BUDGET_ENTRIES];
+  int table_depart[BUDGET_ENTRIES];
+  logic result_valid_q;
+  logic credit_valid_q;
+  int result_credit_q;
+  int result_depart_q;
+  int credit_amount_q;
+  int credit_depart_q;
+
+  logic checked_q;
+  int seen_sum_q;  // pool of the turn, from the shadow
+  int seen_pool_q;  // and from the design
+  int seen_cap_q;
+  logic dispatch_q;
+  int budget_expected_q;
+  int budget_q;
+  int held_q;  // after the join and leave
+  int held_cap_q;
+  int size_q;
+
+  function automatic int window_sum();
+    int sum = 0;
+    foreach (shadow_balance[index]) sum += shadow_balance[index];
+    return sum;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_depart.delete();
+      shadow_balance.delete();
+      shadow_allowance <= 0;
+      shadow_size <= 0;
+      shadow_carry <= 0;
+      departures <= 0;
+      result_valid_q <= 1'b0;
+      credit_valid_q <= 1'b0;
+      checked_q <= 1'b0;
+    end else begin
+      automatic logic leaves = head_dispatch || head_erase;
+      automatic logic joins = leaves && !tim_abort;
+      automatic int   sum;
+      automatic int   share;
+      automatic int   want;
+      automatic int   balance;
+      /* verilator lint_off UNUSEDSIGNAL */
+      automatic int   index;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      // Clear
+      if (tim_abort || (leaves && (int'(head_allowance_q) != shadow_allowance ||
+                                   int'(head_window_q) != shadow_size ||
+                                   int'(head_carry_q) != shadow_carry))) begin
+        shadow_depart.delete();
+        shadow_balance.delete();
+      end
+
+      // Credit of a result taken two cycles ago
+      if (credit_valid_q) begin
+        foreach (shadow_depart[entry]) begin
+          if (shadow_depart[entry] == credit_depart_q) begin
+            /* verilator lint_off BLKSEQ */
+            shadow_balance[entry] = shadow_balance[entry] + credit_amount_q;
+            /* verilator lint_on BLKSEQ */
+          end
+        end
+      end
+
+      // Budget
+      sum   = window_sum();
+      share = (head_carry_q && sum > 0) ? (sum >> head_shift_q) : 0;
+      want  = int'(head_allowance_q) + share;
+      want  = (want > int'(head_floor_q)) ? want : int'(head_floor_q);
+      checked_q <= 1'b1;
+      seen_sum_q <= sum;
+      seen_pool_q <= window_clear ? 0 : int'(pool_q);
+      seen_cap_q <= shadow_depart.size() == 0 ? 0 : shadow_allowance * shadow_size;
+      dispatch_q <= head_dispatch;
+      budget_expected_q <= (want > int'(head_limit_q)) ? int'(head_limit_q) : want;
+      budget_q <= int'(budget);
+
+      // Join and leave
+      if (joins) begin
+        balance = head_dispatch ? int'(head_allowance_q) - int'(budget) : int'(head_allowance_q);
+        if (head_dispatch) begin
+          index = int'(head_seq) % BUDGET_ENTRIES;
+          table_budget[index] <= int'(budget);
+          table_depart[index] <= departures;
+        end
+        shadow_depart.push_back(departures);
+        shadow_balance.push_back(balance);
+        departures <= departures + 1;
+        shadow_allowance <= int'(head_allowance_q);
+        shadow_size <= int'(head_window_q);
+        shadow_carry <= int'(head_carry_q);
+        if (shadow_depart.size() > int'(head_window_q)) begin
+          void'(shadow_depart.pop_front());
+          void'(shadow_balance.pop_front());
+        end
+      end
+      held_q <= window_sum();
+      held_cap_q <= joins ? int'(head_allowance_q) * int'(head_window_q) :
+          shadow_allowance * shadow_size;
+      size_q <= shadow_depart.size();
+
+      // Credit pipeline, from the results as they are taken
+      index = int'(pe_llr_result_seq) % BUDGET_ENTRIES;
+      result_valid_q  <= pe_llr_result_valid;
+      result_credit_q <= table_budget[index] - int'(pe_llr_result_nodes);
+      result_depart_q <= table_depart[index];
+      credit_valid_q  <= result_valid_q;
+      credit_amount_q <= result_credit_q;
+      credit_depart_q <= result_depart_q;
+    end
+  end
 
   // The pool after a dispatch, from the plain formula rather than the rearranged one
+  /* verilator lint_off UNUSEDSIGNAL */
+  wide_t plain_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [POOL_W-1:0] plain_next;
+
   always_comb begin
-    plain_sum = wide_t'(pool_q) + wide_t'(credit_amount) + wide_t'(head_allowance_q) -
-        wide_t'(budget);
-    if (plain_sum < 0) plain_next = '0;
-    else if (plain_sum > wide_t'(pool_cap_next)) plain_next = pool_cap_next;
-    else plain_next = POOL_W'(plain_sum);
+    plain_sum  = wide_t'(pool_base) + wide_t'(head_allowance_q) - wide_t'(budget);
+    plain_next = window_empty ? '0 : POOL_W'(plain_sum);
   end
 
   // ARRIVAL ORDER
@@ -168,7 +305,16 @@ module asd_dispatch_chk
 
   // POOL
   a_pool_formula :
-  assert property (@(posedge clk) disable iff (!rst_n) head_dispatch |-> pool_next == plain_next);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_dispatch && !tim_abort |-> pool_next == plain_next &&
+        join_balance == BALANCE_W'(head_allowance_q) - BALANCE_W'(budget));
+
+  a_pool_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) checked_q |-> seen_pool_q == seen_sum_q);
+
+  a_budget_formula :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    checked_q && dispatch_q |-> budget_q == budget_expected_q);
 
   a_erase_only_late :
   assert property (@(posedge clk) disable iff (!rst_n) head_erase |-> head_slack < $signed(
@@ -186,7 +332,12 @@ module asd_dispatch_chk
     head_dispatch |-> budget >= BUDGET_W'(head_need) && budget <= head_limit_q);
 
   a_pool_within_cap :
-  assert property (@(posedge clk) disable iff (!rst_n) pool_next <= pool_cap_next);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    checked_q |-> seen_pool_q <= seen_cap_q && held_q <= held_cap_q);
+
+  a_window_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    occupancy_q <= window_size_q && (!checked_q || 32'(occupancy_q) == size_q));
 
   a_erase_not_dispatch :
   assert property (@(posedge clk) disable iff (!rst_n) !(head_dispatch && head_erase));
