@@ -1,4 +1,4 @@
-// Proof harness of asd_dispatch: one PE, a four-entry RAM and free stimulus.
+// Proof harness of asd_dispatch: one PE, a four-entry RAM, a four-slot window and free stimulus.
 module asd_dispatch_formal
   import asd_pkg::*;
 (
@@ -20,7 +20,12 @@ module asd_dispatch_formal
     input logic [         3:0] shift_in,
     input logic                carry_in,
     input logic                mode_in,
-    input logic [         3:0] kbest_in
+    input logic [         3:0] kbest_in,
+    input logic                tag_in,
+    input logic [BUDGET_W-1:0] other_allowance_in,
+    input logic [         7:0] other_window_in,
+    input logic [         3:0] other_shift_in,
+    input logic                other_carry_in
 );
 
   localparam int NUM_PE = 1;
@@ -28,6 +33,9 @@ module asd_dispatch_formal
   localparam int QUEUE_DEPTH = 4;
   localparam int TRACKED = 16;
   localparam int MAX_PENDING = 9;
+  localparam int WINDOW_SLOTS = 4;
+  localparam int MAX_WINDOW = WINDOW_SLOTS - 1;
+  localparam int POOL_W = BUDGET_W + 9;
 
   // RESET AND TIME
   logic [1:0] reset_count_q = 2'd0;
@@ -42,7 +50,13 @@ module asd_dispatch_formal
   assign rst_n = (reset_count_q == 2'd3);
 
   // CONFIGURATION, FIXED FOR THE RUN
+  // Tag 1 differs from tag 0 only in A, N, s and carry-over, so both have the same need.
   sym_cfg_t cfg_q;
+  sym_cfg_t other_cfg_q;
+  logic [BUDGET_W-1:0] other_allowance_q;
+  logic [7:0] other_window_q;
+  logic [3:0] other_shift_q;
+  logic other_carry_q;
   logic [2:0] path;  // node visits down to the leaf set
   logic [6:0] need;
 
@@ -59,7 +73,19 @@ module asd_dispatch_formal
       cfg_q.search_mode <= search_mode_e'(mode_in);
       cfg_q.kbest_k <= kbest_in;
       cfg_q.re_count <= 13'd3276;
+      other_allowance_q <= other_allowance_in;
+      other_window_q <= other_window_in;
+      other_shift_q <= other_shift_in;
+      other_carry_q <= other_carry_in;
     end
+  end
+
+  always_comb begin
+    other_cfg_q = cfg_q;
+    other_cfg_q.allowance = other_allowance_q;
+    other_cfg_q.window = other_window_q;
+    other_cfg_q.share_shift = other_shift_q;
+    other_cfg_q.carry_over = other_carry_q;
   end
 
   assign path = (cfg_q.layers > 3'd2) ? cfg_q.layers - 3'd1 : 3'd1;
@@ -72,6 +98,9 @@ module asd_dispatch_formal
     table_entries[0].valid = 1'b1;
     table_entries[0].cfg = cfg_q;
     table_entries[0].live_limit = 13'd3276;
+    table_entries[1].valid = 1'b1;
+    table_entries[1].cfg = other_cfg_q;
+    table_entries[1].live_limit = 13'd3276;
   end
 
   // JOBS
@@ -80,6 +109,7 @@ module asd_dispatch_formal
   cycle_t last_deadline_q = '0;
   cycle_t deadline_of_q[TRACKED];
   cycle_t arrival_of_q[TRACKED];
+  logic tag_of_q[TRACKED];
   cycle_t last_leave_q = '0;
   logic left_once_q = 1'b0;
   logic rot_valid;
@@ -94,6 +124,7 @@ module asd_dispatch_formal
   always_comb begin
     rot_job = '0;
     rot_job.seq = re_seq_t'(seq_next_q);
+    rot_job.tag = sym_tag_t'(tag_in);
     rot_job.k = re_index_t'(seq_next_q);
     rot_job.layers = cfg_q.layers;
     rot_job.deadline = new_deadline;
@@ -116,7 +147,8 @@ module asd_dispatch_formal
   asd_dispatch #(
       .NUM_PE(NUM_PE),
       .QUEUE_DEPTH(QUEUE_DEPTH),
-      .BUDGET_ENTRIES(TRACKED)
+      .BUDGET_ENTRIES(TRACKED),
+      .WINDOW_SLOTS(WINDOW_SLOTS)
   ) u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -151,6 +183,7 @@ module asd_dispatch_formal
       seq_next_q <= seq_next_q + 1'b1;
       last_deadline_q <= new_deadline;
       deadline_of_q[seq_next_q] <= new_deadline;
+      tag_of_q[seq_next_q] <= tag_in;
       arrival_of_q[seq_next_q] <= now_q;
     end
     if (leave) begin
@@ -190,6 +223,125 @@ module asd_dispatch_formal
       (cycle_t'(disp_pe_start.budget) << 2);
   assign erase_slack = deadline_of_q[disp_egr_erase.seq[3:0]] - now_q - cycle_t'(SEARCH_FIXED_LAT);
 
+  // WINDOW
+  // The budget window by the results specification, from the outputs alone: clear, credit,
+  // budget, join and leave of the job that left on this cycle. Entry 0 is the oldest.
+  typedef logic signed [POOL_W-1:0] pool_t;
+  typedef logic signed [BUDGET_W:0] balance_t;
+
+  logic [7:0] departures_q = '0;
+  logic [BUDGET_W-1:0] budget_of_q[TRACKED];
+  logic [7:0] depart_of_q[TRACKED];
+  logic [TRACKED-1:0] started_q = '0;
+  logic [2:0] credit_valid_q = '0;
+  logic [BUDGET_W-1:0] credit_amount_q[3];
+  logic [7:0] credit_depart_q[3];
+  logic [7:0] window_depart_q[MAX_WINDOW];
+  balance_t window_balance_q[MAX_WINDOW];
+  logic [1:0] window_count_q = '0;
+  logic [BUDGET_W-1:0] window_allowance_q = '0;
+  logic [7:0] window_size_q = '0;
+  logic window_carry_q = 1'b0;
+
+  sym_cfg_t leave_cfg;
+  logic window_clear;
+  logic [1:0] held_count;
+  balance_t held_balance[MAX_WINDOW];
+  pool_t pool;
+  logic [BUDGET_W-1:0] pool_share;
+  logic [BUDGET_W:0] pool_want;
+  logic [BUDGET_W-1:0] start_limit;
+  logic [BUDGET_W-1:0] budget_expected;
+  balance_t join_balance;
+  logic [2:0] joined_count;
+  logic [7:0] joined_depart[MAX_WINDOW+1];
+  balance_t joined_balance[MAX_WINDOW+1];
+  logic window_shift;
+  logic [1:0] window_count_next;
+  pool_t seen_pool_q = '0;  // the design's pool as the turn of this cycle saw it
+  balance_t seen_join_balance_q = '0;
+  pool_t cap;
+  logic signed [TIME_W-1:0] start_slack;
+
+  assign leave_cfg = tag_of_q[leave_seq] ? other_cfg_q : cfg_q;
+  assign window_clear = abort_q || (leave && (leave_cfg.allowance != window_allowance_q ||
+      leave_cfg.window != window_size_q || leave_cfg.carry_over != window_carry_q));
+  assign start_slack = disp_pe_start.job.deadline - now_q - cycle_t'(SEARCH_FIXED_LAT);
+  assign start_limit = (start_slack < 0) ? '0 :
+      (start_slack[TIME_W-1:2] > 511) ? 9'd511 : BUDGET_W'(start_slack[TIME_W-1:2]);
+  assign cap = pool_t'(window_allowance_q) * pool_t'(window_size_q);
+
+  always_comb begin
+    held_count = window_clear ? 2'd0 : window_count_q;
+    pool = '0;
+    for (int entry = 0; entry < MAX_WINDOW; entry++) begin
+      held_balance[entry] = window_balance_q[entry];
+      if (credit_valid_q[2] && window_depart_q[entry] == credit_depart_q[2]) begin
+        held_balance[entry] = window_balance_q[entry] + balance_t'(credit_amount_q[2]);
+      end
+      if (2'(entry) < held_count) pool = pool + pool_t'(held_balance[entry]);
+    end
+
+    if (!leave_cfg.carry_over || pool < 0) pool_share = '0;
+    else if ((pool >>> leave_cfg.share_shift) > 511) pool_share = 9'd511;
+    else pool_share = BUDGET_W'(pool >>> leave_cfg.share_shift);
+    pool_want = (BUDGET_W + 1)'(leave_cfg.allowance) + (BUDGET_W + 1)'(pool_share);
+    if (pool_want < (BUDGET_W + 1)'(leave_cfg.floor_nodes))
+      pool_want = (BUDGET_W + 1)'(leave_cfg.floor_nodes);
+    budget_expected = leave_cfg.cap_nodes;
+    if (start_limit < budget_expected) budget_expected = start_limit;
+    if (pool_want < (BUDGET_W + 1)'(budget_expected)) budget_expected = BUDGET_W'(pool_want);
+
+    join_balance = disp_pe_start_valid ?
+        balance_t'(leave_cfg.allowance) - balance_t'(disp_pe_start.budget) :
+        balance_t'(leave_cfg.allowance);
+    // Join behind the held entries, then the oldest leaves past N
+    for (int entry = 0; entry <= MAX_WINDOW; entry++) begin
+      if (entry < MAX_WINDOW && 2'(entry) < held_count) begin
+        joined_depart[entry]  = window_depart_q[entry];
+        joined_balance[entry] = held_balance[entry];
+      end else begin
+        joined_depart[entry]  = departures_q;
+        joined_balance[entry] = join_balance;
+      end
+    end
+    joined_count = 3'(held_count) + 3'(leave);
+    window_shift = leave && joined_count > 3'(leave_cfg.window);
+    window_count_next = 2'(joined_count - 3'(window_shift));
+  end
+
+  always_ff @(posedge clk) begin
+    seen_pool_q <= u_dut.window_clear ? '0 : u_dut.pool_q;
+    seen_join_balance_q <= u_dut.join_balance;
+    if (result_in && rst_n) begin
+      started_q[result_seq_in] <= 1'b0;
+    end
+    if (disp_pe_start_valid) begin
+      budget_of_q[disp_pe_start.job.seq[3:0]] <= disp_pe_start.budget;
+      depart_of_q[disp_pe_start.job.seq[3:0]] <= departures_q;
+      started_q[disp_pe_start.job.seq[3:0]]   <= 1'b1;
+    end
+    credit_valid_q <= {credit_valid_q[1:0], result_in && rst_n};
+    credit_amount_q[0] <= budget_of_q[result_seq_in] - result_nodes_in;
+    credit_depart_q[0] <= depart_of_q[result_seq_in];
+    credit_amount_q[1] <= credit_amount_q[0];
+    credit_depart_q[1] <= credit_depart_q[0];
+    credit_amount_q[2] <= credit_amount_q[1];
+    credit_depart_q[2] <= credit_depart_q[1];
+
+    window_count_q <= window_count_next;
+    if (leave) begin
+      departures_q <= departures_q + 1'b1;
+      window_allowance_q <= leave_cfg.allowance;
+      window_size_q <= leave_cfg.window;
+      window_carry_q <= leave_cfg.carry_over;
+    end
+    for (int entry = 0; entry < MAX_WINDOW; entry++) begin
+      window_depart_q[entry]  <= window_shift ? joined_depart[entry+1] : joined_depart[entry];
+      window_balance_q[entry] <= window_shift ? joined_balance[entry+1] : joined_balance[entry];
+    end
+  end
+
   // ASSUMPTIONS
   always_comb begin
     if (rst_n) begin
@@ -198,6 +350,10 @@ module asd_dispatch_formal
       assume (cfg_q.allowance <= 9'd256);
       assume (cfg_q.floor_nodes >= 9'(need));
       assume (cfg_q.cap_nodes >= cfg_q.floor_nodes && cfg_q.cap_nodes <= 9'd256);
+      assume (other_allowance_q <= 9'd256);
+      assume (cfg_q.window <= 8'(MAX_WINDOW) && other_window_q <= 8'(MAX_WINDOW));
+      assume (!result_in || (started_q[result_seq_in] &&
+                             result_nodes_in <= budget_of_q[result_seq_in]));
       assume (!job_in || pending < 5'(MAX_PENDING));
       assume (!job_in || new_deadline >= last_deadline_q + 2);
     end
@@ -225,6 +381,14 @@ module asd_dispatch_formal
               (disp_pe_start_valid && leave_seq == out_next_q));
       p_context_of_turn :
       assert (!disp_pe_start_valid || (disp_pe_ctx == phase && free_before_q[phase]));
+      // Budget window
+      p_pool_sum : assert (seen_pool_q == pool);
+      p_budget_formula : assert (!disp_pe_start_valid || disp_pe_start.budget == budget_expected);
+      p_pool_formula : assert (!disp_pe_start_valid || seen_join_balance_q == join_balance);
+      p_pool_within_cap : assert (seen_pool_q <= cap);
+      p_window_occupancy :
+      assert (u_dut.occupancy_q == 8'(window_count_next) &&
+              window_count_next <= 2'(leave ? leave_cfg.window : window_size_q));
     end
   end
 
@@ -234,6 +398,10 @@ module asd_dispatch_formal
       cover (disp_pe_start_valid && pending == 5'd6);
       cover (disp_egr_erase_valid);
       cover (disp_pe_start_valid && disp_pe_start.budget > cfg_q.allowance);
+      cover (leave && window_count_q == 2'(window_size_q) && window_size_q == 8'd3 &&
+             credit_valid_q[2] && credit_depart_q[2] == window_depart_q[0] && !window_clear);
+      cover (leave && window_clear && !abort_q && window_count_q != '0);
+      cover (disp_pe_start_valid && pool < 0);
     end
   end
 
