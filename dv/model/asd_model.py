@@ -756,10 +756,16 @@ class TopModel:
                 start_record = {"job": job, "budget": budget, "search_mode": cfg["search_mode"],
                                 "kbest_k": cfg["kbest_k"]}
                 result, cycles, _ = search.run_search(start_record)
-                if budget > cfg["allowance"]:
+                _, _, allowance, share, _, slid_savings = dispatcher.grants[-1]
+                if budget > allowance:
                     self.count("budget_from_pool")
+                if result["nodes"] > allowance:
+                    self.count("nodes_from_pool")
                 if result["nodes"] == budget:
                     self.count("budget_used_up")
+                    # A hard RE with no share although savings of earlier REs were in the window
+                    if cfg["carry_over"] and share == 0 and slid_savings > 0:
+                        self.count("share_expired")
                 if collector.dropped(job):
                     free_from[context] = t + 1
                 else:
@@ -772,6 +778,8 @@ class TopModel:
                 rob[(symbol.index, job["k"])] = (t, job["seq"], None)
                 self.rob_writes.append((t, symbol.rob_key(job["k"]), "search_erasure", symbol, job["k"]))
                 self.counters["DEADLINE_MISS"] += 1
+        for name, value in dispatcher.pool.counts.items():
+            self.count(name, value)
         return rob
 
     # EGRESS

@@ -23,79 +23,169 @@ def need_of(cfg, layers):
 
 # DISPATCHER
 
-class Dispatcher:
-    """Ready queue, budget pool and context choice, one turn per cycle."""
+class Window:
+    """Budget pool over the last N REs to leave the ready queue, one cycle in five steps."""
 
-    def __init__(self, num_pe):
+    def __init__(self):
+        self.entries = deque()  # [serial, seq, balance, cycle of its credit], oldest first
+        self.total = 0  # S
+        self.joined = (0, 0, 0)  # A_w, N_w, carry_w
+        self.serial = 0
+        self.credits = {}  # due cycle -> (serial, credit)
+        self.clear_on = None
+        self.fate = {}  # serial -> (how its entry went, cycle)
+        self.slid_savings = 0  # positive balances that slid out since the last clear
+        self.counts = {}
+        self.clears = []  # (cycle, kind, S before, entries, N_w, credits due to them)
+        self.credit_log = []  # (cycle, seq, outcome)
+        self.leaves = []  # (cycle, seq, balance, credited, N_w)
+        self.lowest = 0
+        self.highest = 0
+
+    def count(self, name):
+        self.counts[name] = self.counts.get(name, 0) + 1
+
+    def credit(self, cycle, serial, amount):
+        self.credits[cycle + 3] = (serial, amount)
+
+    def find(self, serial):
+        if serial is None or not self.entries:
+            return None
+        index = serial - self.entries[0][0]
+        return self.entries[index] if 0 <= index < len(self.entries) else None
+
+    def clear(self, t, kind):
+        due = sum(1 for serial, _ in self.credits.values() if self.find(serial) is not None)
+        self.clears.append((t, kind, self.total, len(self.entries), self.joined[1], due))
+        self.count(f"pool_clear_{kind}")
+        if self.entries and len(self.entries) == self.joined[1]:
+            self.count(f"pool_clear_{kind}_full")
+        for entry in self.entries:
+            self.fate[entry[0]] = (kind, t)
+        self.entries.clear()
+        self.total = 0
+        self.slid_savings = 0
+
+    def settle(self, t, leaving):
+        """Clear and credit. leaving holds A, N and carry-over of a job that leaves dispatched or
+        erased on t."""
+        if self.clear_on == t:
+            self.clear(t, "abort")
+        elif leaving is not None and leaving != self.joined:
+            self.clear(t, "config")
+
+        due = self.credits.pop(t, None)
+        if due is None:
+            return
+        serial, amount = due
+        entry = self.find(serial)
+        if entry is not None:
+            entry[2] += amount
+            entry[3] = t
+            self.total += amount
+            outcome = "applied"
+        else:
+            kind, cycle = self.fate.get(serial, ("unknown", None))
+            if kind == "slid":
+                outcome = "after_leave"
+            else:
+                outcome = f"{'on' if cycle == t else 'after'}_{kind}_clear"
+        self.credit_log.append((t, None if entry is None else entry[1], outcome))
+        self.count(f"pool_credit_{outcome}")
+
+    def share(self, cfg):
+        return max(0, self.total) >> cfg["share_shift"] if cfg["carry_over"] else 0
+
+    def join(self, t, seq, cfg, balance):
+        """Join and leave. Returns the serial number of the new entry."""
+        serial = self.serial
+        self.serial += 1
+        self.entries.append([serial, seq, balance, None])
+        self.total += balance
+        self.joined = (cfg["allowance"], cfg["window"], cfg["carry_over"])
+        if len(self.entries) > self.joined[1]:
+            gone = self.entries.popleft()
+            self.total -= gone[2]
+            self.fate[gone[0]] = ("slid", t)
+            self.leaves.append((t, gone[1], gone[2], gone[3], self.joined[1]))
+            self.slid_savings += max(0, gone[2])
+            if gone[3] == t:
+                self.count("pool_credit_on_leave")
+        if len(self.entries) > self.joined[1]:
+            raise RuntimeError(f"cycle {t}: {len(self.entries)} entries in a window of {self.joined[1]}")
+        if not -256 <= balance <= 511 or not -256 * self.joined[1] <= self.total <= cfg["allowance"] * self.joined[1]:
+            raise RuntimeError(f"cycle {t}: balance {balance} or S = {self.total} out of its range")
+        self.lowest = min(self.lowest, self.total)
+        self.highest = max(self.highest, self.total)
+        return serial
+
+    def abort(self, t):
+        self.clear_on = t + 1
+
+
+class Dispatcher:
+    """Ready queue, budget window and context choice, one turn per cycle."""
+
+    def __init__(self, num_pe, pool=None):
         self.num_pe = num_pe
         self.queue = deque()
-        self.surplus = 0
-        self.pool_max = 0
-        self.credits = {}
+        self.pool = pool if pool is not None else Window()
         self.budgets = {}
-        self.last_abort = None
+        self.grants = []  # (cycle, seq, allowance, share, budget, savings slid out since the last clear)
         self.log = []
 
     def present(self, cycle, job):
         self.queue.append((cycle, job))
 
     def take_result(self, cycle, seq, nodes):
-        # Results taken up to the cycle after an abort belong to aborted symbols, so they return no credit
-        if self.last_abort is not None and cycle <= self.last_abort + 1:
-            return
-        self.credits[cycle] = self.budgets[seq % BUDGET_TABLE] - nodes
+        budget, serial = self.budgets[seq % BUDGET_TABLE]
+        self.pool.credit(cycle, serial, budget - nodes)
 
     def cycle(self, t, cfg_of, entry_before, free_before, abort=False):
         """One cycle. cfg_of(tag) and entry_before(tag) give the table on cycle t - 1, and
         free_before(context) the free status on cycle t - 1."""
         event = None
-        delta = 0
-        new_max = None
+        cfg = None
         if self.queue and t >= self.queue[0][0] + 2:
             _, job = self.queue[0]
             entry = entry_before(job["tag"])
             cfg = cfg_of(job["tag"])
-            allowance = cfg["allowance"]
             if (not entry["valid"] or job["k"] >= entry["live_limit"]
                     or job["seq"] != (entry["seq_base"] + job["k"]) & 0xFFFF):
-                self.queue.popleft()
                 event = ("drop", job)
             else:
                 limit = time_limit(job["deadline"], t)
                 if limit < need_of(cfg, job["layers"]):
-                    self.queue.popleft()
                     event = ("erase", job)
-                    delta = allowance
-                    new_max = allowance * cfg["window"] if cfg["carry_over"] else 0
                 else:
                     phase = t % 4
-                    chosen = None
                     for pe in range(self.num_pe):
                         if free_before(pe * 4 + phase):
-                            chosen = pe * 4 + phase
+                            event = ("dispatch", job, pe * 4 + phase, None)
                             break
-                    if chosen is not None:
-                        share = (self.surplus >> cfg["share_shift"]) if cfg["carry_over"] else 0
-                        want = max(cfg["floor_nodes"], allowance + share)
-                        budget = min(cfg["cap_nodes"], limit, want)
-                        self.queue.popleft()
-                        self.budgets[job["seq"] % BUDGET_TABLE] = budget
-                        event = ("dispatch", job, chosen, budget)
-                        delta = allowance - budget
-                        new_max = allowance * cfg["window"] if cfg["carry_over"] else 0
+            if event is not None:
+                self.queue.popleft()
 
-        # Pool update
-        if new_max is not None:
-            self.pool_max = new_max
-        credit = self.credits.pop(t - 3, 0)
-        self.surplus = min(self.pool_max, max(0, self.surplus + delta + credit))
+        # Budget window
+        joins = event is not None and event[0] != "drop"
+        self.pool.settle(t, (cfg["allowance"], cfg["window"], cfg["carry_over"]) if joins else None)
+        if joins:
+            job = event[1]
+            balance = cfg["allowance"]
+            if event[0] == "dispatch":
+                share = self.pool.share(cfg)
+                want = max(cfg["floor_nodes"], cfg["allowance"] + share)
+                budget = min(cfg["cap_nodes"], time_limit(job["deadline"], t), want)
+                balance -= budget
+                event = event[:3] + (budget,)
+                self.grants.append((t, job["seq"], cfg["allowance"], share, budget, self.pool.slid_savings))
+            serial = self.pool.join(t, job["seq"], cfg, balance)
+            if event[0] == "dispatch":
+                self.budgets[job["seq"] % BUDGET_TABLE] = (event[3], serial)
 
         if abort:
             self.queue.clear()
-            self.surplus = 0
-            self.pool_max = 0
-            self.credits = {}
-            self.last_abort = t
+            self.pool.abort(t)
         if event:
             self.log.append((t,) + event)
         return event
@@ -267,7 +357,12 @@ def place_ready_abort(rng, cfgs, entries, jobs, num_pe):
                     pairs.append((later_job, nodes))
                     break
         if not pairs:
-            break
+            # Searches too long to overlap in one phase, so one of them is halved and the probe runs again
+            long_jobs = [job for _, job, _ in starts if job["n"] >= 8]
+            if not long_jobs:
+                break
+            long_jobs[int(rng.integers(len(long_jobs)))]["n"] //= 2
+            continue
         later_job, nodes = pairs[int(rng.integers(len(pairs)))]
         later_job["n"] = nodes
     if not candidates:
@@ -336,12 +431,12 @@ def run_dispatch(cfgs, entries, jobs, aborts, end, num_pe):
             stand_in.cut(t)
         if handed:
             lines.append(f"result {t} {handed[0]} {handed[1]}")
-            handed_at[t] = handed + (dispatcher.budgets[handed[0] % BUDGET_TABLE],)
+            handed_at[t] = handed + (dispatcher.budgets[handed[0] % BUDGET_TABLE][0],)
             dispatcher.take_result(t, handed[0], handed[1])
         ready = sorted((entry[0], context) for context, entry in stand_in.busy.items() if entry[0] <= t)
         if ready:
             _, seq, nodes = stand_in.busy[ready[0][1]]
-            waiting[t] = (seq, nodes, dispatcher.budgets[seq % BUDGET_TABLE])
+            waiting[t] = (seq, nodes, dispatcher.budgets[seq % BUDGET_TABLE][0])
         while pending_jobs and pending_jobs[0]["cycle"] == t:
             job = pending_jobs.popleft()
             dispatcher.present(t, job)
