@@ -340,6 +340,60 @@ flushes. It also compares the model cycle by cycle with a second reading of
 the cycle rule, written separately from the search section, at 1, 5, 7, 13
 and 24 PEs under random starts, flushes, aborts and LLR stalls.
 
+Dispatcher tests
+~~~~~~~~~~~~~~~~
+
+``unit-dispatch`` replays the model's dispatcher vectors on ``asd_dispatch``
+and compares every start, context, budget and erasure with the model, cycle
+by cycle. The vector cases are listed in the test vector section of the
+results specification. ``unit-dispatch-abort-ready`` replays the
+``abort_ready`` case at four seeds. The cases of the budget window are
+directed, and the generator stops with an error unless the run holds the
+situation of each one:
+
+.. list-table:: Budget window cases
+   :header-rows: 1
+
+   * - Case
+     - The generator requires
+   * - ``expire``
+     - the two early hard REs get a budget above A, the six late ones get
+       no share and a budget of A, and the former capped surplus, run on
+       the same jobs, gives at least one late hard RE a larger budget
+   * - ``credit_leave``
+     - at least ten credits applied on the cycle their entry leaves
+   * - ``credit_clear``
+     - at least five credits due on a clear by a change of A, and one on
+       the clear after an abort
+   * - ``first_after_clear``
+     - a clear by a change of A and one after an abort, each with S of at
+       least 6,000 before it, and a first dispatch after each with no share
+       and a budget of 40, on the clear cycle itself for the change of A
+   * - ``mode_change``
+     - clears of a full window of 4 and of 16 entries with searches in
+       flight, a credit dropped after a clear, and an erasure
+   * - ``carry_toggle``
+     - six clears by a change of carry-over, a dispatch with carry-over off
+       and savings in the window, and a share within 60 cycles of a clear
+   * - ``abort_full``
+     - the clear on a + 1 empties a full window of 8 with searches in
+       flight, a dispatch on a, a credit dropped by the abort, and no share
+       for the first dispatch after it
+   * - ``flush_inflight``
+     - at least three searches dropped by the flush, none of them credited,
+       their entries gone from the window, and a queued job of the cut REs
+       dropped
+   * - ``n1``
+     - at least five credits applied, five dropped after their entry left,
+       and five shares
+   * - ``nmax``
+     - S reaches exactly 510 * 255 and -256 * 255, and at least 20 entries
+       leave a window of 255
+
+The reference model checks on every join that the window holds at most N_w
+entries, that each balance lies between -256 and 511 and that S lies
+between -256 N_w and A_w N_w.
+
 Leaf set and search exactness
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1433,6 +1487,17 @@ keeps entry records apart from the entries.
    * - ``budget_from_pool``, ``budget_used_up``
      - a search dispatched with a budget above the allowance, and one whose
        node count equals its budget
+   * - ``nodes_from_pool``, ``share_expired``
+     - a search that visits more nodes than the allowance, and one that
+       uses up a budget with no share although savings have left the budget
+       window by sliding out since its last clear
+   * - ``pool_clear_<kind>``, ``pool_clear_<kind>_full``
+     - a clear of the budget window by a change of A, N or carry-over
+       (``config``) or after an abort (``abort``), and one of a full window
+   * - ``pool_credit_<outcome>``
+     - a credit ``applied`` to its entry, applied ``on_leave`` of its entry,
+       or dropped ``after_leave``, ``on_<kind>_clear`` or
+       ``after_<kind>_clear``
    * - ``counter_read_on_pulse``, ``counter_read_after_pulse``
      - a read of ``counter_reads`` with its setup phase on the cycle of a
        pulse of its counter, which it must not count yet, or on the cycle

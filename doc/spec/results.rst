@@ -865,6 +865,40 @@ symbol leaves by a + 4), ``nocarry`` (carry-over disabled) and
 ``need`` (every job has a time limit of exactly its need on its first turn
 and is dispatched with that budget, or one less and is erased).
 
+The cases of the budget window are:
+
+- ``expire``: easy REs, two hard REs within N REs of them that take a
+  share, twelve REs of a tag whose CAP equals A, then hard REs that get no
+  share. The former surplus capped at A * N gives at least one of the late
+  hard REs a larger budget.
+- ``credit_leave``: A = 80, N = 4 and s = 0, with arrival gaps that land
+  credits on the cycle their own entry leaves, at least ten times.
+- ``credit_clear``: two tags that differ in A alternate, and the first job
+  of each block leaves on the cycle the credit of the last job of the
+  block before lands. The run ends with an abort pulsed the cycle before
+  such a credit.
+- ``first_after_clear``: 32 credited entries of 190 nodes (S = 6,080),
+  then a job with A = 40 that is dispatched on the clear cycle, and the
+  same before an abort, each with a budget of 40.
+- ``mode_change``: blocks of two tags with A = 24, N = 16 and A = 60,
+  N = 4, switched with a full window and searches in flight, some jobs
+  erased.
+- ``carry_toggle``: blocks of two tags that differ only in carry-over.
+- ``abort_full``: an abort on a cycle with a dispatch and a full window of
+  8, with a result of a window entry handed over one or two cycles before.
+- ``flush_inflight``: the live limit of a tag is lowered while at least
+  three of its searches are in flight. In this case the stand-in drops, at
+  the end of the cycle on which the limit falls, every search of that tag
+  at or past the new limit, including one started on that cycle, and
+  frees its context from the next cycle. The entries of those searches
+  leave the window without a credit.
+- ``n1``: N = 1 with random gaps.
+- ``nmax``: N = 255, first with A = 511 until every balance is 510 and S
+  = 130,050, then with A = 0 and a FLOOR of 256 until S = -65,280.
+
+The generator stops with an error when the run of a case does not hold
+the situation it is written for.
+
 Proofs
 ~~~~~~
 

@@ -756,15 +756,15 @@ class TopModel:
                 start_record = {"job": job, "budget": budget, "search_mode": cfg["search_mode"],
                                 "kbest_k": cfg["kbest_k"]}
                 result, cycles, _ = search.run_search(start_record)
-                _, _, allowance, share, _, slid_savings = dispatcher.grants[-1]
-                if budget > allowance:
+                grant = dispatcher.grants[-1]
+                if budget > cfg["allowance"]:
                     self.count("budget_from_pool")
-                if result["nodes"] > allowance:
+                if result["nodes"] > cfg["allowance"]:
                     self.count("nodes_from_pool")
                 if result["nodes"] == budget:
                     self.count("budget_used_up")
-                    # A hard RE with no share although savings of earlier REs were in the window
-                    if cfg["carry_over"] and share == 0 and slid_savings > 0:
+                    # A hard RE with no share after savings of earlier REs have left the window
+                    if cfg["carry_over"] and grant["share"] == 0 and grant["slid_savings"] > 0:
                         self.count("share_expired")
                 if collector.dropped(job):
                     free_from[context] = t + 1

@@ -451,7 +451,8 @@ def main():
     parser.add_argument("--count", type=int, default=100)
     parser.add_argument("--case", default="random",
                         choices=["random", "easy_hard", "tight", "flush", "abort", "abort_ready", "nocarry", "need",
-                                 "corner", "sweep"])
+                                 "expire", "credit_leave", "credit_clear", "first_after_clear", "mode_change",
+                                 "carry_toggle", "abort_full", "flush_inflight", "n1", "nmax", "corner", "sweep"])
     parser.add_argument("--out")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)

@@ -27,7 +27,7 @@ class Window:
     """Budget pool over the last N REs to leave the ready queue, one cycle in five steps."""
 
     def __init__(self):
-        self.entries = deque()  # [serial, seq, balance, cycle of its credit], oldest first
+        self.entries = deque()  # [serial, seq, balance, cycle of its credit, dispatched], oldest first
         self.total = 0  # S
         self.joined = (0, 0, 0)  # A_w, N_w, carry_w
         self.serial = 0
@@ -36,7 +36,7 @@ class Window:
         self.fate = {}  # serial -> (how its entry went, cycle)
         self.slid_savings = 0  # positive balances that slid out since the last clear
         self.counts = {}
-        self.clears = []  # (cycle, kind, S before, entries, N_w, credits due to them)
+        self.clears = []  # (cycle, kind, S before, entries, N_w, entries still waiting for a result)
         self.credit_log = []  # (cycle, seq, outcome)
         self.leaves = []  # (cycle, seq, balance, credited, N_w)
         self.lowest = 0
@@ -55,8 +55,8 @@ class Window:
         return self.entries[index] if 0 <= index < len(self.entries) else None
 
     def clear(self, t, kind):
-        due = sum(1 for serial, _ in self.credits.values() if self.find(serial) is not None)
-        self.clears.append((t, kind, self.total, len(self.entries), self.joined[1], due))
+        waiting = sum(1 for entry in self.entries if entry[4] and entry[3] is None)
+        self.clears.append((t, kind, self.total, len(self.entries), self.joined[1], waiting))
         self.count(f"pool_clear_{kind}")
         if self.entries and len(self.entries) == self.joined[1]:
             self.count(f"pool_clear_{kind}_full")
@@ -83,6 +83,7 @@ class Window:
             entry[2] += amount
             entry[3] = t
             self.total += amount
+            self.highest = max(self.highest, self.total)
             outcome = "applied"
         else:
             kind, cycle = self.fate.get(serial, ("unknown", None))
@@ -96,11 +97,11 @@ class Window:
     def share(self, cfg):
         return max(0, self.total) >> cfg["share_shift"] if cfg["carry_over"] else 0
 
-    def join(self, t, seq, cfg, balance):
+    def join(self, t, seq, cfg, balance, dispatched):
         """Join and leave. Returns the serial number of the new entry."""
         serial = self.serial
         self.serial += 1
-        self.entries.append([serial, seq, balance, None])
+        self.entries.append([serial, seq, balance, None, dispatched])
         self.total += balance
         self.joined = (cfg["allowance"], cfg["window"], cfg["carry_over"])
         if len(self.entries) > self.joined[1]:
@@ -131,7 +132,7 @@ class Dispatcher:
         self.queue = deque()
         self.pool = pool if pool is not None else Window()
         self.budgets = {}
-        self.grants = []  # (cycle, seq, allowance, share, budget, savings slid out since the last clear)
+        self.grants = []
         self.log = []
 
     def present(self, cycle, job):
@@ -178,8 +179,10 @@ class Dispatcher:
                 budget = min(cfg["cap_nodes"], time_limit(job["deadline"], t), want)
                 balance -= budget
                 event = event[:3] + (budget,)
-                self.grants.append((t, job["seq"], cfg["allowance"], share, budget, self.pool.slid_savings))
-            serial = self.pool.join(t, job["seq"], cfg, balance)
+                self.grants.append({"cycle": t, "seq": job["seq"], "allowance": cfg["allowance"],
+                                    "carry": cfg["carry_over"], "pool": self.pool.total, "share": share,
+                                    "budget": budget, "slid_savings": self.pool.slid_savings})
+            serial = self.pool.join(t, job["seq"], cfg, balance, event[0] == "dispatch")
             if event[0] == "dispatch":
                 self.budgets[job["seq"] % BUDGET_TABLE] = (event[3], serial)
 
@@ -203,7 +206,7 @@ class StandIn:
 
     def start(self, t, context, job, budget):
         nodes = min(job["n"], budget)
-        self.busy[context] = (t + 4 * nodes + SEARCH_FIXED_LAT, job["seq"], nodes)
+        self.busy[context] = (t + 4 * nodes + SEARCH_FIXED_LAT, job["seq"], nodes, job)
         self.free_from[context] = None
 
     def hand_over(self, t):
@@ -213,7 +216,7 @@ class StandIn:
         if not ready:
             return None
         _, context = min(ready)
-        _, seq, nodes = self.busy.pop(context)
+        _, seq, nodes, _ = self.busy.pop(context)
         self.free_from[context] = t + 1
         return seq, nodes
 
@@ -228,6 +231,16 @@ class StandIn:
             del self.busy[context]
             self.free_from[context] = t + 1
         self.aborted = None
+
+    def kill(self, t, tag, limit):
+        """Drops, at the end of cycle t, every search of the tag at or past a lowered live limit."""
+        killed = []
+        for context, entry in list(self.busy.items()):
+            if entry[3]["tag"] == tag and entry[3]["k"] >= limit:
+                del self.busy[context]
+                self.free_from[context] = t + 1
+                killed.append(entry[1])
+        return killed
 
     def free(self, context, cycle):
         return self.free_from[context] is not None and self.free_from[context] <= cycle
@@ -397,11 +410,12 @@ def check_ready_abort(run, aborts, cfgs):
             raise RuntimeError(f"abort_ready case: no job leaves between {abort + 2} and {abort + 4}")
 
 
-def run_dispatch(cfgs, entries, jobs, aborts, end, num_pe):
+def run_dispatch(cfgs, entries, jobs, aborts, end, num_pe, kills=(), pool=None):
     """Vector lines of one run, the dispatcher, the result handed over on each cycle and the result
-    left ready after each cycle's hand-over, both as (seq, nodes, budget)."""
+    left ready after each cycle's hand-over, both as (seq, nodes, budget). kills holds (cycle, tag,
+    limit) of the searches that the stand-in drops."""
     contexts = num_pe * 4
-    dispatcher = Dispatcher(num_pe)
+    dispatcher = Dispatcher(num_pe, pool)
     stand_in = StandIn(contexts)
     table = {0: {"valid": 0, "seq_base": 0, "live_limit": 0}, 1: {"valid": 0, "seq_base": 0, "live_limit": 0},
              2: {"valid": 0, "seq_base": 0, "live_limit": 0}, 3: {"valid": 0, "seq_base": 0, "live_limit": 0}}
@@ -412,6 +426,7 @@ def run_dispatch(cfgs, entries, jobs, aborts, end, num_pe):
              for tag, c in sorted(cfgs.items())]
     handed_at = {}
     waiting = {}
+    killed = []
     free_mask_before = None
     previous_table = {tag: dict(value) for tag, value in table.items()}
     for t in range(end + 1):
@@ -435,7 +450,7 @@ def run_dispatch(cfgs, entries, jobs, aborts, end, num_pe):
             dispatcher.take_result(t, handed[0], handed[1])
         ready = sorted((entry[0], context) for context, entry in stand_in.busy.items() if entry[0] <= t)
         if ready:
-            _, seq, nodes = stand_in.busy[ready[0][1]]
+            _, seq, nodes, _ = stand_in.busy[ready[0][1]]
             waiting[t] = (seq, nodes, dispatcher.budgets[seq % BUDGET_TABLE][0])
         while pending_jobs and pending_jobs[0]["cycle"] == t:
             job = pending_jobs.popleft()
@@ -454,21 +469,32 @@ def run_dispatch(cfgs, entries, jobs, aborts, end, num_pe):
             lines.append(f"erase {t} {event[1]['seq']}")
         if abort:
             stand_in.abort(t)
+        for cycle, tag, limit in kills:
+            if cycle == t:
+                killed += stand_in.kill(t, tag, limit)
         free_mask_before = free_now
         previous_table = {tag: dict(value) for tag, value in table.items()}
     lines.append(f"end {end}")
-    return {"lines": lines, "dispatcher": dispatcher, "handed": handed_at, "waiting": waiting}
+    return {"lines": lines, "dispatcher": dispatcher, "handed": handed_at, "waiting": waiting, "killed": killed}
 
 
 def generate_dispatch(rng, case, out, num_pe=2):
-    cfgs, entries, jobs, aborts, end = dispatch_case(rng, case)
+    import window_cases
+
+    kills = []
+    if case in window_cases.CASES:
+        cfgs, entries, jobs, aborts, kills, end = window_cases.build(rng, case, num_pe)
+    else:
+        cfgs, entries, jobs, aborts, end = dispatch_case(rng, case)
     if case == "abort_ready":
         jobs, aborts, end = place_ready_abort(rng, cfgs, entries, jobs, num_pe)
-    run = run_dispatch(cfgs, entries, jobs, aborts, end, num_pe)
+    run = run_dispatch(cfgs, entries, jobs, aborts, end, num_pe, kills)
     if case == "need":
         check_need(run["dispatcher"].log, jobs, cfgs)
     if case == "abort_ready":
         check_ready_abort(run, aborts, cfgs)
+    if case in window_cases.CASES:
+        window_cases.check(case, run, cfgs, entries, jobs, aborts, end, num_pe)
     after_abort = sum(1 for abort in aborts if abort + 1 in run["handed"])
     out.write(f"# written by dv/model/gen_vectors.py dispatch --case {case}\n")
     out.write(f"# results handed over on the cycle after an abort: {after_abort}\n")
