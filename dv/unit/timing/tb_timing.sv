@@ -1118,6 +1118,25 @@ module tb_timing;
       end
     end
     cfg <= default_cfg();
+
+    // Cap at one path and one node below it, then at 256 and one above it
+    for (int cap_index = 0; cap_index < 4; cap_index++) begin
+      sym_cfg_t cap_cfg;
+      cap_cfg = default_cfg();
+      cap_cfg.re_count = 13'd40;
+      if (cap_index < 2) cap_cfg.floor_nodes = 9'd3;
+      cap_cfg.cap_nodes = (cap_index < 2) ? 9'(3 - cap_index) : 9'(256 + cap_index - 2);
+      cfg <= cap_cfg;
+      bind_layers = 4;
+      @(posedge clk);
+      first_symbol = num_symbols;
+      strobe_at(cyc + 3, SLOT_W'(15), SYMIDX_W'(cap_index));
+      settle_bind();
+      wait_idle();
+      check(symbols[first_symbol].ignored == (cap_index % 2 == 1), $sformatf(
+            "cap %0d with floor %0d", cap_cfg.cap_nodes, cap_cfg.floor_nodes));
+    end
+    cfg <= default_cfg();
     bind_layers = 4;
 
     // Random strobes, configurations, bind answers and aborts on a fixed seed
