@@ -1035,3 +1035,78 @@ hook.
      - None.
      - ``make pnr-retime UNIT=asd_qr_diag`` on a copy, OpenROAD runs with
        ``syn/pnr_checks.tcl`` on the same copy
+
+Review of the sliding-window pool
+---------------------------------
+
+The budget pool was changed from a surplus capped at A times N to a window
+of the last N REs, in which every RE holds its own balance and S is the sum
+of the balances held. The change was worked through with numeric cases on a
+window whose balances sit in a store read one cycle and written the next.
+Rows 83 to 85 are cycles on which a credit, a clear and a budget meet, and
+each of them leaks nodes into S that no entry holds when the steps of a
+cycle run in another order. The results section now fixes that order
+(clear, credit, budget, join, leave). Rows 86 and 87 hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 83
+     - A credit lands on the cycle its own entry leaves. With A = 80, N = 4
+       and s = 0, RE 1 takes B = 80, so its balance is 0, and visits 10
+       nodes. Its credit of 70 lands on the cycle RE 5 leaves the queue and
+       pushes RE 1 out of the window. A store read before its write on that
+       cycle subtracts the old balance 0 while the credit adds 70, so S
+       keeps 70 nodes that no entry holds. After five such coincidences S
+       is 350, above A * N = 320.
+     - major
+     - The credit is added to its entry and to S in step 2, even when the
+       entry leaves in step 5 of the same cycle, and the entry leaves with
+       its credit. The budget of step 3 sees the credit.
+     - ``unit-dispatch`` (``credit_leave``), the dispatcher checker's
+       assertion and bounded proof that S equals the sum of the balances
+       held
+   * - 84
+     - A credit lands on a clear cycle. A credit applied after the clear
+       of that cycle goes into S of the emptied window, although its entry
+       has gone with the clear, and S again holds nodes of no entry.
+     - major
+     - The clear is step 1, and a credit is applied only to an entry that
+       was in the window at the start of the cycle and was not cleared in
+       step 1. Any other credit is dropped.
+     - ``unit-dispatch`` (``credit_clear``), the same assertion and proof
+   * - 85
+     - The first dispatch after a clear takes its budget from S before the
+       clear. The old window holds S = 6,000, and the first job of a symbol
+       with A = 40 leaves on the clear cycle. With s = 0 it gets B = 256
+       where the rule gives 40, and its balance of -216 is charged to the
+       new window, which leaks in the same way as row 84.
+     - major
+     - The budget is step 3 and reads S after the clear of step 1, and the
+       window is empty at the start of a + 2 after an abort on a.
+     - ``unit-dispatch`` (``first_after_clear``, ``abort_full``),
+       ``top_window_mode_switch``, the same assertion and proof
+   * - 86
+     - CAP below one path (max(1, L - 1) visits, K times that in K-best)
+       would give a dispatched RE a budget that reaches no leaf set,
+       whatever the window holds.
+     - none
+     - Holds. The strobe check refuses cap_nodes < floor_nodes, and FLOOR
+       is at least one path.
+     - the strobe-check tests (``unit-timing``, ``top_floor_boundary``)
+   * - 87
+     - A credit lands only while its entry is in the window, so the order
+       in which the collector hands results to the LLR unit sets the
+       budgets of later REs. A model with another order would expect other
+       budgets.
+     - none
+     - Holds. The search section fixes the collector's round robins, and
+       the model follows them.
+     - the top-level tests, among them ``top_window_expiry`` and
+       ``top_window_mode_switch``

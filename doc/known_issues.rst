@@ -77,7 +77,6 @@ Weaknesses
 - The egress checker's ``a_word_not_lost`` and ``a_read_takes_port`` restate the RTL's bank enables, so they fail only if those enables change. A lost or misplaced word is caught end to end by ``a_word_data_kept`` and ``a_word_on_its_slot``, which compare the output with the checker's own record of every write.
 - The array registers the flush and abort pulses once per group, but Yosys merges the four copies into one set of 16 flops, so in ``make syn-unit UNIT=asd_pe_array FILES=syn/shell/asd_pe_array.f`` a single copy drives all 24 PEs and the four group buffers. A ``keep`` attribute on the registers did not stop the merge. That run's worst setup path is no longer on the flush inputs but from ``pe_llr_result_ready`` into the output buffer, with 1.72 ns of slack (1.27 ns before the change, from the dispatch and flush inputs into the PEs).
 - ``a_ready_registered`` in the array's checker compares every ``result_ready`` at the clock edge with the round-robin pick over the previous cycle's candidates. It cannot see a combinational path that gives the same value, so that ``result_ready`` is driven straight from the grant flops is shown by reading the RTL only.
-- The allowance is pooled as a surplus capped at A times N (the budget rule of the results section), not over a sliding window of REs. Unused nodes stay in the pool until they are spent, so a run of easy REs can raise the budgets of hard REs that come long after it, by at most N allowances in all.
 - The radius of one node can rise when x_ML moves, because the set of path levels that differ from x_ML changes with it (the search section). What never grows is every metric that forms the radius (each lambda_bar and lambda_ML), and pruning stays exact, which ``model-unlimited`` and the PE checker test.
 - In K-best mode the need of a job is K times max(1, L - 1) visits, although with one or two layers a single visit gives a hard decision. At K = 8, two layers and a time limit of 5 visits the RE is erased and counted as a search deadline miss, and a strobe with floor_nodes below 8 is ignored.
 - With a search clip of 0 every bit is open at every completion test, so completion spends up to 48 visits per RE (four layers of 256-QAM) on differences that are all 0. Those nodes do not return to the pool.

@@ -60,8 +60,9 @@ hand-written SystemVerilog for one 333 MHz clock on ASAP7.
 - Results collected through PE registers and two-entry group and output
   buffers, each level with a round robin whose grant is registered, within
   128 cycles of a search's end.
-- Node budgets from a per-RE allowance and a pooled surplus with floor, cap
-  and carry-over, cut by the time left before each RE's output slot.
+- Node budgets from a per-RE allowance pooled over a sliding window of the
+  last N REs, with floor, cap and carry-over, cut by the time left before
+  each RE's output slot.
 - Reorder buffer addressed by a running sequence number, fractional pacing,
   64-entry output FIFO, erasures for late samples, late channels and search
   deadline misses, overlap flush, abort and a configuration arm bit.
