@@ -173,9 +173,11 @@ accuracy:
 # PROOFS
 # Each harness has a bounded proof of every property, a cover run that shows the harness
 # reaches its corner states, and an unbounded proof of the properties that abc pdr closes.
+# The dispatcher's budget window properties are bounded in a task of their own.
 FORMAL_PROOFS := dispatch egress
 FORMAL_TASKS := prove reach unbounded
-FORMAL_RUNS := $(foreach proof,$(FORMAL_PROOFS),$(foreach task,$(FORMAL_TASKS),formal-$(proof)-$(task)))
+FORMAL_RUNS := $(foreach proof,$(FORMAL_PROOFS),$(foreach task,$(FORMAL_TASKS),formal-$(proof)-$(task))) \
+  formal-dispatch-window
 
 formal:
 	@command -v sby > /dev/null || { echo "formal: sby is not on the PATH FAIL"; exit 1; }

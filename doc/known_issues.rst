@@ -30,6 +30,7 @@ Not built or not run
 - The layout runs of the QR array cover the cells of levels 1 to 3 only. The level-0 cells, with their own gain constant and a Q cell that turns one constant, are not.
 - The full design has 5,431,951 cells and 283 RAM macros (``make synth``), 4.08 million of them in the 24 PEs and 0.95 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` lays out units and cells of up to about 40,000 cells instead.
 - Of the lines of ``syn/pnr.list``, ``asd_chan_fetch`` and ``asd_pe_array_pe4`` were stopped in detailed route on their first attempt to free the machine, with no failed check by then, and ``asd_chan_store``, ``asd_dispatch``, ``asd_timing`` and ``asd_qr_rot`` have not been laid out on the RTL of this release, for machine time (``make pnr-unit UNIT=<run>``). The figures of the stopped runs are in the README under place and route. ``asd_rotate_group`` passed, but the logs of its run were not kept, so its time and peak memory are not known.
+- The dispatcher with the budget window has been synthesized alone (``make syn-unit``), but not in the full design (``make synth``) and not at gate level (``make gate GATE_ONLY=asd_dispatch``), so the full-design figures and the gate-level check of the dispatcher are of the capped-surplus pool.
 - ``top_one_pe`` with all eleven netlists in place (``make gate``) ran before the fix of the dispatcher's abort credit, which adds one flop to ``asd_dispatch``. Only the dispatcher's netlist has been checked since (``make gate GATE_ONLY=asd_dispatch``), alone in ``top_one_pe``.
 
 Weaknesses

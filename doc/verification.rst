@@ -1124,7 +1124,13 @@ that the results section of the interface specification gives for the other
 units, keeps its own record of what went in, and states each property as a
 labelled one-expression assertion about what comes out. The dispatcher
 harness has one PE, a four-entry ready-queue RAM and up to nine jobs
-pending. The egress harness has eight reorder-buffer entries and a
+pending. Its budget window has four slots (``WINDOW_SLOTS``), so N is held
+to at most 3, and jobs carry one of two tags whose configurations differ
+only in A, N, s and carry-over, so a change of tag clears the window. A
+result is taken only for a started job, with at most B nodes, at any time
+after its start, also after an abort. The harness keeps its own window of
+entries from the outputs alone and reads the design's pool and occupancy by
+hierarchical name. The egress harness has eight reorder-buffer entries and a
 four-word FIFO, and any source can write an RE again, also on its read
 cycle. Reads and writes carry any tag, and the table entry of every tag
 can be valid or not on any cycle. Each property is also a concurrent assertion in the unit's
@@ -1165,6 +1171,24 @@ bound checker, so it runs in the unit test and in every top-level test.
    * - ``p_context_of_turn``
      - a start names a context of the turn's phase that was free
      - ``a_phase_matches``, ``a_context_was_free``
+   * - ``p_pool_sum``
+     - the pool that a turn's budget sees equals the sum of the balances
+       held in the window after its clear and credit
+     - ``a_pool_sum``
+   * - ``p_budget_formula``
+     - a budget follows the budget rule from that pool
+     - ``a_budget_formula``
+   * - ``p_pool_formula``
+     - a dispatched entry starts with A - B, although the design forms it
+       as max(A - X, min(A - FLOOR, -share))
+     - ``a_pool_formula``
+   * - ``p_pool_within_cap``
+     - the pool never exceeds A_w times N_w
+     - ``a_pool_within_cap``
+   * - ``p_window_occupancy``
+     - the window holds at most N_w entries after every cycle, as many as
+       the harness's own window
+     - ``a_window_occupancy``
 
 .. list-table:: Egress properties
    :header-rows: 1
@@ -1199,13 +1223,21 @@ bound checker, so it runs in the unit test and in every top-level test.
      - with an empty FIFO the word is valid on exactly O_k
      - ``a_word_on_its_slot``
 
-``make formal`` runs three tasks of each harness and fails unless each ends
-in a pass. A time-out, an undecided proof or a missing tool is a failure.
+``make formal`` runs three tasks of each harness, and a fourth of the
+dispatcher, and fails unless each ends in a pass. A time-out, an undecided
+proof or a missing tool is a failure.
 
 - ``prove`` checks every property by bounded model checking from reset
-  (smtbmc with Bitwuzla).
+  (smtbmc with Bitwuzla), but for the dispatcher's budget window.
+- ``window`` checks the five budget window properties of the dispatcher
+  in the same way, to a shorter bound. ``p_budget_formula`` is stated on
+  the design's pool, which ``p_pool_sum`` ties to the balances held,
+  because the solver did not finish step 11 in ten minutes with both
+  stated on the harness's own sum.
 - ``reach`` covers a dispatch with six jobs queued, an erasure, a budget
-  above A, a taken data word, a drop, a miss, a read whose last writer
+  above A, a credit on the cycle its entry leaves a full window of three,
+  a clear by a change of tag, a dispatch at a negative pool, a taken data
+  word, a drop, a miss, a read whose last writer
   writes its entry again on the read cycle, a hit on an entry that two
   sources wrote, a read over a record of another tag and a read over a
   record of its own tag that was retired, so that the assumptions leave the
@@ -1221,7 +1253,7 @@ in a pass. A time-out, an undecided proof or a missing tool is a failure.
      - Bounded proof of every property
      - Proved without a bound (abc pdr)
    * - dispatcher
-     - 16 cycles from reset
+     - 16 cycles from reset, and 12 for the five budget window properties
      - ``p_one_outcome``, ``p_quiet_after_abort``, ``p_context_of_turn``
    * - egress
      - 20 cycles from reset
@@ -1230,11 +1262,15 @@ in a pass. A time-out, an undecided proof or a missing tool is a failure.
 
 The other properties hold to the bound only. abc pdr did not close them
 within the task's 300-second limit, so they are left out of the
-``unbounded`` task. The dispatcher's bounded proof takes most of the time
-of ``make formal``. With ``make formal JOBS=2`` on a heavily loaded 8-core
-machine it took 1,440 seconds, before the last change to the dispatcher
-harness (the need of max(1, L - 1) visits), and the whole target has not
-been timed since the last changes to either harness. The egress harness
+``unbounded`` task. Nor did it close ``p_window_occupancy``,
+``p_pool_within_cap`` and ``p_pool_formula`` in 600 seconds. The
+dispatcher's bounded proofs take most of the time of ``make formal``. On a
+heavily loaded 8-core machine ``make formal-dispatch-prove`` took 1,217
+seconds and ``make formal-dispatch-window`` 470 seconds, run side by side.
+The shortest bound that finds a design without the same-cycle credit of a
+leaving entry is 12 cycles (the fault shows on step 11), so the window
+task keeps that bound. The whole target has not been timed since the
+budget window was added. The egress harness
 turns its RAM models into
 registers before the proof (``memory_map``), because the solver took far
 longer on the reorder buffer's RAMs as arrays. Its bounded proof took 53

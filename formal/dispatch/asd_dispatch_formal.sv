@@ -269,7 +269,9 @@ module asd_dispatch_formal
   assign start_slack = disp_pe_start.job.deadline - now_q - cycle_t'(SEARCH_FIXED_LAT);
   assign start_limit = (start_slack < 0) ? '0 :
       (start_slack[TIME_W-1:2] > 511) ? 9'd511 : BUDGET_W'(start_slack[TIME_W-1:2]);
-  assign cap = pool_t'(window_allowance_q) * pool_t'(window_size_q);
+  // A_w times N_w, for N_w of at most 3
+  assign cap = (window_size_q[1] ? pool_t'(window_allowance_q) << 1 : '0) +
+      (window_size_q[0] ? pool_t'(window_allowance_q) : '0);
 
   always_comb begin
     held_count = window_clear ? 2'd0 : window_count_q;
@@ -282,9 +284,10 @@ module asd_dispatch_formal
       if (2'(entry) < held_count) pool = pool + pool_t'(held_balance[entry]);
     end
 
-    if (!leave_cfg.carry_over || pool < 0) pool_share = '0;
-    else if ((pool >>> leave_cfg.share_shift) > 511) pool_share = 9'd511;
-    else pool_share = BUDGET_W'(pool >>> leave_cfg.share_shift);
+    // The budget is checked on the design's pool, which p_pool_sum ties to the balances held
+    if (!leave_cfg.carry_over || seen_pool_q < 0) pool_share = '0;
+    else if ((seen_pool_q >>> leave_cfg.share_shift) > 511) pool_share = 9'd511;
+    else pool_share = BUDGET_W'(seen_pool_q >>> leave_cfg.share_shift);
     pool_want = (BUDGET_W + 1)'(leave_cfg.allowance) + (BUDGET_W + 1)'(pool_share);
     if (pool_want < (BUDGET_W + 1)'(leave_cfg.floor_nodes))
       pool_want = (BUDGET_W + 1)'(leave_cfg.floor_nodes);

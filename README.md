@@ -183,7 +183,7 @@ as does `make pnr` (place and route, described below).
 | Channel fetch rate with eight 16-beat bursts covering 256 cycles of memory latency | 0.5 beat per cycle | 0.469 with 256 cycles from the address handshake to the first beat (missed), 0.500 with each burst outstanding 256 cycles | `make unit-chan_fetch` |
 | Line and branch coverage of `rtl/` over the whole suite | 90% each | 95.9% of 2,214 lines, 97.6% of 1,030 branches | `make coverage` |
 | Cover points of the test plan | every one hit | 8 of 8 | `make coverage` |
-| Dispatcher and egress proofs | every property | all pass, to 16 (dispatcher) and 20 (egress) cycles from reset, three properties of the dispatcher and four of the egress without a bound | `make formal` |
+| Dispatcher and egress proofs | every property | all pass, to 16 (dispatcher, 12 for its five budget window properties) and 20 (egress) cycles from reset, three properties of the dispatcher and four of the egress without a bound | `make formal` |
 | Whole QR engine at 3.0 ns, ASAP7 slow corner, floorplan stage | at most 1,000,000 cells, positive setup slack | 949,973 cells, no RAM macro, +1.05 ns | `make synth-unit UNIT=asd_qr` |
 | One-line RTL faults killed by their tests | every one, at most two waived | 28 of 30 killed, 2 waived | `make mutants` |
 | Full design at `NUM_PE` = 24, worst setup slack at 3.0 ns, slow corner, floorplan stage | no negative slack | +0.197 ns (in `asd_pe`, from its start port), +0.906 ns on the worst path between units | `make synth` |
@@ -211,7 +211,7 @@ release but `asd_dispatch` (`make synth-unit`).
 | `asd_qr_diag` (diagonal cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.70 ns | 21,236 | |
 | `asd_qr_rot` (24-bit R rotation cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.64 ns | 28,364 | |
 | `asd_rotate` | +0.83 ns | 79,665 | 100,000 |
-| `asd_dispatch` | +0.28 ns | 31,667 and 48 RAM macros | |
+| `asd_dispatch` | +0.62 ns | 58,759 and 48 RAM macros | |
 | `asd_pe` (one PE, with K-best and the leaf set, `make synth-unit UNIT=asd_pe`) | +0.20 ns | 169,819 and 4 RAM macros (missed) | 160,000 |
 | `asd_pe_leaf` (leaf set, merge and soft-output state, `FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1`) | +0.87 ns | 119,401, of which 54,034 in `asd_pe_leafset` | |
 | `asd_pe_array` at `NUM_PE` = 24 with port shells for the PEs (`syn/shell/asd_pe_array.f`) | +1.72 ns | 121,423 | |
@@ -464,7 +464,7 @@ Neither had failed a check when it was stopped:
   the first iteration of detailed route with no violation so far, at 7.4 GB
   (`make pnr-unit UNIT=asd_pe_array_pe4`).
 
-`asd_chan_store` (27,556 cells and 54 RAM macros), `asd_dispatch` (31,667
+`asd_chan_store` (27,556 cells and 54 RAM macros), `asd_dispatch` (58,759
 cells and 48 RAM macros), `asd_timing` (39,018 cells) and the 24-bit R
 rotation cell `asd_qr_rot` (28,364 cells) have not been laid out on the RTL
 of this release, for machine time. At the rates above each needs two hours
