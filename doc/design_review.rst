@@ -1069,9 +1069,9 @@ cycle run in another order. The results section now fixes that order
      - The credit is added to its entry and to S in step 2, even when the
        entry leaves in step 5 of the same cycle, and the entry leaves with
        its credit. The budget of step 3 sees the credit.
-     - ``unit-dispatch`` (``credit_leave``), the dispatcher checker's
-       assertion and bounded proof that S equals the sum of the balances
-       held
+     - ``unit-dispatch`` (``credit_leave``), and the dispatcher checker's
+       assertion and the bounded proof (``p_pool_sum``) that S equals the
+       sum of the balances held
    * - 84
      - A credit lands on a clear cycle. A credit applied after the clear
        of that cycle goes into S of the emptied window, although its entry

@@ -524,14 +524,14 @@ tag.
        100 that use up a budget with no share after the savings left the
        window (model counts ``nodes_from_pool`` and ``share_expired``)
      - 87
-     - passes with the budget window in the RTL
+     - passes
    * - ``top_window_mode_switch``
      - A and N changed on two strobes (84 and 32, 60 and 12, 84 and 64)
        with searches of the previous symbol in flight, at least two clears
        of a full window and 20 credits of the previous symbol dropped after
        the clear
      - 85, 87
-     - passes with the budget window in the RTL
+     - passes
    * - ``top_sigma_extremes``
      - 1/sigma^2 at its extreme codes, LLRs saturate at the clip
      - 5
