@@ -1265,11 +1265,12 @@ within the task's 300-second limit, so they are left out of the
 ``unbounded`` task. Nor did it close ``p_window_occupancy``,
 ``p_pool_within_cap`` and ``p_pool_formula`` in 600 seconds. The
 dispatcher's bounded proofs take most of the time of ``make formal``. On a
-heavily loaded 8-core machine ``make formal-dispatch-prove`` took 1,217
-seconds and ``make formal-dispatch-window`` 470 seconds, run side by side.
+heavily loaded 8-core machine ``make formal-dispatch-prove`` took 947
+seconds and ``make formal-dispatch-window`` 470 seconds.
 The shortest bound that finds a design without the same-cycle credit of a
 leaving entry is 12 cycles (the fault shows on step 11), so the window
-task keeps that bound. The whole target has not been timed since the
+task keeps that bound. A bound of 13 also passed, in 1,601 seconds on the
+same machine, and is not kept because of its run time. The whole target has not been timed since the
 budget window was added. The egress harness
 turns its RAM models into
 registers before the proof (``memory_map``), because the solver took far
