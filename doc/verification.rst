@@ -340,6 +340,60 @@ flushes. It also compares the model cycle by cycle with a second reading of
 the cycle rule, written separately from the search section, at 1, 5, 7, 13
 and 24 PEs under random starts, flushes, aborts and LLR stalls.
 
+Dispatcher tests
+~~~~~~~~~~~~~~~~
+
+``unit-dispatch`` replays the model's dispatcher vectors on ``asd_dispatch``
+and compares every start, context, budget and erasure with the model, cycle
+by cycle. The vector cases are listed in the test vector section of the
+results specification. ``unit-dispatch-abort-ready`` replays the
+``abort_ready`` case at four seeds. The cases of the budget window are
+directed, and the generator stops with an error unless the run holds the
+situation of each one:
+
+.. list-table:: Budget window cases
+   :header-rows: 1
+
+   * - Case
+     - The generator requires
+   * - ``expire``
+     - the two early hard REs get a budget above A, the six late ones get
+       no share and a budget of A, and the former capped surplus, run on
+       the same jobs, gives at least one late hard RE a larger budget
+   * - ``credit_leave``
+     - at least ten credits applied on the cycle their entry leaves
+   * - ``credit_clear``
+     - at least five credits due on a clear by a change of A, and one on
+       the clear after an abort
+   * - ``first_after_clear``
+     - a clear by a change of A and one after an abort, each with S of at
+       least 6,000 before it, and a first dispatch after each with no share
+       and a budget of 40, on the clear cycle itself for the change of A
+   * - ``mode_change``
+     - clears of a full window of 4 and of 16 entries with searches in
+       flight, a credit dropped after a clear, and an erasure
+   * - ``carry_toggle``
+     - six clears by a change of carry-over, a dispatch with carry-over off
+       and savings in the window, and a share within 60 cycles of a clear
+   * - ``abort_full``
+     - the clear on a + 1 empties a full window of 8 with searches in
+       flight, a dispatch on a, a credit dropped by the abort, and no share
+       for the first dispatch after it
+   * - ``flush_inflight``
+     - at least three searches dropped by the flush, none of them credited,
+       their entries gone from the window, and a queued job of the cut REs
+       dropped
+   * - ``n1``
+     - at least five credits applied, five dropped after their entry left,
+       and five shares
+   * - ``nmax``
+     - S reaches exactly 510 * 255 and -256 * 255, and at least 20 entries
+       leave a window of 255
+
+The reference model checks on every join that the window holds at most N_w
+entries, that each balance lies between -256 and 511 and that S lies
+between -256 N_w and A_w N_w.
+
 Leaf set and search exactness
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -463,6 +517,20 @@ tag.
      - allowance, floor, cap, window, share shift, carry-over and K = 8
        varied per symbol
      - 4
+     - passes
+   * - ``top_window_expiry``
+     - P = 32.0, 360 REs, easy groups then hard groups with a budget window
+       of N = 8, at least 3 hard REs that visit nodes from the window and
+       100 that use up a budget with no share after the savings left the
+       window (model counts ``nodes_from_pool`` and ``share_expired``)
+     - 87
+     - passes
+   * - ``top_window_mode_switch``
+     - A and N changed on two strobes (84 and 32, 60 and 12, 84 and 64)
+       with searches of the previous symbol in flight, at least two clears
+       of a full window and 20 credits of the previous symbol dropped after
+       the clear
+     - 85, 87
      - passes
    * - ``top_sigma_extremes``
      - 1/sigma^2 at its extreme codes, LLRs saturate at the clip
@@ -1056,7 +1124,13 @@ that the results section of the interface specification gives for the other
 units, keeps its own record of what went in, and states each property as a
 labelled one-expression assertion about what comes out. The dispatcher
 harness has one PE, a four-entry ready-queue RAM and up to nine jobs
-pending. The egress harness has eight reorder-buffer entries and a
+pending. Its budget window has four slots (``WINDOW_SLOTS``), so N is held
+to at most 3, and jobs carry one of two tags whose configurations differ
+only in A, N, s and carry-over, so a change of tag clears the window. A
+result is taken only for a started job, with at most B nodes, at any time
+after its start, also after an abort. The harness keeps its own window of
+entries from the outputs alone and reads the design's pool and occupancy by
+hierarchical name. The egress harness has eight reorder-buffer entries and a
 four-word FIFO, and any source can write an RE again, also on its read
 cycle. Reads and writes carry any tag, and the table entry of every tag
 can be valid or not on any cycle. Each property is also a concurrent assertion in the unit's
@@ -1097,6 +1171,24 @@ bound checker, so it runs in the unit test and in every top-level test.
    * - ``p_context_of_turn``
      - a start names a context of the turn's phase that was free
      - ``a_phase_matches``, ``a_context_was_free``
+   * - ``p_pool_sum``
+     - the pool that a turn's budget sees equals the sum of the balances
+       held in the window after its clear and credit
+     - ``a_pool_sum``
+   * - ``p_budget_formula``
+     - a budget follows the budget rule from that pool
+     - ``a_budget_formula``
+   * - ``p_pool_formula``
+     - a dispatched entry starts with A - B, although the design forms it
+       as max(A - X, min(A - FLOOR, -share))
+     - ``a_pool_formula``
+   * - ``p_pool_within_cap``
+     - the pool never exceeds A_w times N_w
+     - ``a_pool_within_cap``
+   * - ``p_window_occupancy``
+     - the window holds at most N_w entries after every cycle, as many as
+       the harness's own window
+     - ``a_window_occupancy``
 
 .. list-table:: Egress properties
    :header-rows: 1
@@ -1131,13 +1223,21 @@ bound checker, so it runs in the unit test and in every top-level test.
      - with an empty FIFO the word is valid on exactly O_k
      - ``a_word_on_its_slot``
 
-``make formal`` runs three tasks of each harness and fails unless each ends
-in a pass. A time-out, an undecided proof or a missing tool is a failure.
+``make formal`` runs three tasks of each harness, and a fourth of the
+dispatcher, and fails unless each ends in a pass. A time-out, an undecided
+proof or a missing tool is a failure.
 
 - ``prove`` checks every property by bounded model checking from reset
-  (smtbmc with Bitwuzla).
+  (smtbmc with Bitwuzla), but for the dispatcher's budget window.
+- ``window`` checks the five budget window properties of the dispatcher
+  in the same way, to a shorter bound. ``p_budget_formula`` is stated on
+  the design's pool, which ``p_pool_sum`` ties to the balances held,
+  because the solver did not finish step 11 in ten minutes with both
+  stated on the harness's own sum.
 - ``reach`` covers a dispatch with six jobs queued, an erasure, a budget
-  above A, a taken data word, a drop, a miss, a read whose last writer
+  above A, a credit on the cycle its entry leaves a full window of three,
+  a clear by a change of tag, a dispatch at a negative pool, a taken data
+  word, a drop, a miss, a read whose last writer
   writes its entry again on the read cycle, a hit on an entry that two
   sources wrote, a read over a record of another tag and a read over a
   record of its own tag that was retired, so that the assumptions leave the
@@ -1153,7 +1253,7 @@ in a pass. A time-out, an undecided proof or a missing tool is a failure.
      - Bounded proof of every property
      - Proved without a bound (abc pdr)
    * - dispatcher
-     - 16 cycles from reset
+     - 16 cycles from reset, and 12 for the five budget window properties
      - ``p_one_outcome``, ``p_quiet_after_abort``, ``p_context_of_turn``
    * - egress
      - 20 cycles from reset
@@ -1162,11 +1262,16 @@ in a pass. A time-out, an undecided proof or a missing tool is a failure.
 
 The other properties hold to the bound only. abc pdr did not close them
 within the task's 300-second limit, so they are left out of the
-``unbounded`` task. The dispatcher's bounded proof takes most of the time
-of ``make formal``. With ``make formal JOBS=2`` on a heavily loaded 8-core
-machine it took 1,440 seconds, before the last change to the dispatcher
-harness (the need of max(1, L - 1) visits), and the whole target has not
-been timed since the last changes to either harness. The egress harness
+``unbounded`` task. Nor did it close ``p_window_occupancy``,
+``p_pool_within_cap`` and ``p_pool_formula`` in 600 seconds. The
+dispatcher's bounded proofs take most of the time of ``make formal``. On a
+heavily loaded 8-core machine ``make formal-dispatch-prove`` took 947
+seconds and ``make formal-dispatch-window`` 470 seconds.
+The shortest bound that finds a design without the same-cycle credit of a
+leaving entry is 12 cycles (the fault shows on step 11), so the window
+task keeps that bound. A bound of 13 also passed, in 1,601 seconds on the
+same machine, and is not kept because of its run time. The whole target has not been timed since the
+budget window was added. The egress harness
 turns its RAM models into
 registers before the proof (``memory_map``), because the solver took far
 longer on the reorder buffer's RAMs as arrays. Its bounded proof took 53
@@ -1433,6 +1538,17 @@ keeps entry records apart from the entries.
    * - ``budget_from_pool``, ``budget_used_up``
      - a search dispatched with a budget above the allowance, and one whose
        node count equals its budget
+   * - ``nodes_from_pool``, ``share_expired``
+     - a search that visits more nodes than the allowance, and one that
+       uses up a budget with no share although savings have left the budget
+       window by sliding out since its last clear
+   * - ``pool_clear_<kind>``, ``pool_clear_<kind>_full``
+     - a clear of the budget window by a change of A, N or carry-over
+       (``config``) or after an abort (``abort``), and one of a full window
+   * - ``pool_credit_<outcome>``
+     - a credit ``applied`` to its entry, applied ``on_leave`` of its entry,
+       or dropped ``after_leave``, ``on_<kind>_clear`` or
+       ``after_<kind>_clear``
    * - ``counter_read_on_pulse``, ``counter_read_after_pulse``
      - a read of ``counter_reads`` with its setup phase on the cycle of a
        pulse of its counter, which it must not count yet, or on the cycle

@@ -60,8 +60,9 @@ hand-written SystemVerilog for one 333 MHz clock on ASAP7.
 - Results collected through PE registers and two-entry group and output
   buffers, each level with a round robin whose grant is registered, within
   128 cycles of a search's end.
-- Node budgets from a per-RE allowance and a pooled surplus with floor, cap
-  and carry-over, cut by the time left before each RE's output slot.
+- Node budgets from a per-RE allowance pooled over a sliding window of the
+  last N REs, with floor, cap and carry-over, cut by the time left before
+  each RE's output slot.
 - Reorder buffer addressed by a running sequence number, fractional pacing,
   64-entry output FIFO, erasures for late samples, late channels and search
   deadline misses, overlap flush, abort and a configuration arm bit.
@@ -189,7 +190,7 @@ as does `make pnr` (place and route, described below).
 | Channel fetch rate with eight 16-beat bursts covering 256 cycles of memory latency | 0.5 beat per cycle | 0.469 with 256 cycles from the address handshake to the first beat (missed), 0.500 with each burst outstanding 256 cycles | `make unit-chan_fetch` |
 | Line and branch coverage of `rtl/` over the whole suite | 90% each | 95.9% of 2,214 lines, 97.6% of 1,030 branches | `make coverage` |
 | Cover points of the test plan | every one hit | 8 of 8 | `make coverage` |
-| Dispatcher and egress proofs | every property | all pass, to 16 (dispatcher) and 20 (egress) cycles from reset, three properties of the dispatcher and four of the egress without a bound | `make formal` |
+| Dispatcher and egress proofs | every property | all pass, to 16 (dispatcher, 12 for its five budget window properties) and 20 (egress) cycles from reset, three properties of the dispatcher and four of the egress without a bound | `make formal` |
 | Whole QR engine at 3.0 ns, ASAP7 slow corner, floorplan stage | at most 1,000,000 cells, positive setup slack | 949,973 cells, no RAM macro, +1.05 ns | `make synth-unit UNIT=asd_qr` |
 | One-line RTL faults killed by their tests | every one, at most two waived | 28 of 30 killed, 2 waived | `make mutants` |
 | Full design at `NUM_PE` = 24, worst setup slack at 3.0 ns, slow corner, floorplan stage | no negative slack | +0.197 ns (in `asd_pe`, from its start port), +0.906 ns on the worst path between units | `make synth` |
@@ -494,7 +495,7 @@ Neither had failed a check when it was stopped:
   the first iteration of detailed route with no violation so far, at 7.4 GB
   (`make pnr-unit UNIT=asd_pe_array_pe4`).
 
-`asd_chan_store` (27,556 cells and 54 RAM macros), `asd_dispatch` (31,667
+`asd_chan_store` (27,556 cells and 54 RAM macros), `asd_dispatch` (58,759
 cells and 48 RAM macros), `asd_timing` (39,018 cells) and the 24-bit R
 rotation cell `asd_qr_rot` (28,364 cells) have not been laid out on the RTL
 of this release, for machine time. At the rates above each needs two hours
