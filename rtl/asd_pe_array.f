@@ -14,6 +14,10 @@ rtl/asd_pe_job_store.sv
 rtl/asd_pe_kbest.sv
 rtl/asd_pe_nodes.sv
 rtl/asd_pe_step.sv
+rtl/asd_pe_s1.sv
+rtl/asd_pe_s2.sv
+rtl/asd_pe_s3.sv
+rtl/asd_pe_s4.sv
 rtl/asd_pe_context.sv
 rtl/asd_pe_result.sv
 rtl/asd_pe.sv

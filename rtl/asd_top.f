@@ -24,6 +24,10 @@ rtl/asd_pe_points.sv
 rtl/asd_pe_psum.sv
 rtl/asd_pe_radius.sv
 rtl/asd_pe_result.sv
+rtl/asd_pe_s1.sv
+rtl/asd_pe_s2.sv
+rtl/asd_pe_s3.sv
+rtl/asd_pe_s4.sv
 rtl/asd_pe_slicer.sv
 rtl/asd_pe_square.sv
 rtl/asd_pe_step.sv

@@ -27,7 +27,7 @@ bind asd_pe asd_pe_chk u_asd_pe_chk (
     .result_drop(result_drop),
     .result(result),
     .s1_valid(s1_valid),
-    .s1_top(s1_top),
+    .s1_top(u_s1.s1_top),
     .node_read(node_read),
     .node_read_addr(node_read_addr),
     .node_write_addr(node_write_addr),
