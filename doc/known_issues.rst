@@ -22,7 +22,7 @@ Missed targets
 Not built or not run
 --------------------
 
-- ``asd_pe`` is not laid out (``make pnr``). It is past 40,000 cells, and so is each of its parts that is a module of its own with the leaf set: ``asd_pe_leafset`` has 54,034 cells and the merge with the soft-output state of ``asd_pe_leaf`` 65,367, so ``syn/pnr.list`` has no line of the PE.
+- ``asd_pe`` is not laid out (``make pnr``). It is past 40,000 cells, and so are the parts of its leaf set: ``asd_pe_leafset`` has 54,034 cells and the merge with the soft-output state of ``asd_pe_leaf`` 65,367. The four stages of its loop (``asd_pe_s1`` to ``asd_pe_s4``, 4,362 to 11,708 cells) are lines of ``syn/pnr.list`` but have not been laid out.
 - ``asd_pe_array`` is not laid out at ``NUM_PE`` = 24, because with port shells for the PEs it is past the 40,000 cells of a layout here. ``syn/pnr.list`` runs it at ``NUM_PE`` = 4 instead (``asd_pe_array_pe4``).
 - ``asd_llr`` is not laid out. It is past 40,000 cells and has no lane parameter or lane module to lay out at a reduced size.
 - ``asd_rotate_mac``, the products and sums of the rotation unit, is not laid out. Its synthesis in ``make pnr-unit UNIT=asd_rotate_mac`` gave 58,909 cells, past the 40,000 of a layout here, so the run was stopped and the line taken out of ``syn/pnr.list``.
@@ -58,6 +58,7 @@ Weaknesses
 - The QR column sort keys use the top 10 bits of each H component. For weak channels (entries near 2^-7 of full scale) several columns can share a key and then keep their index order instead of their norm order.
 - ``asd_pe`` meets 3.0 ns at the slow corner with 0.197 ns of setup slack at the floorplan stage (``make synth-unit UNIT=asd_pe``), on a path from the start port into the job store. The leaf set and the merge keep every lambda_bar as its offset from lambda_ML, so the differences of a result need only the saturation. ``make synth`` on the RTL of this release reports the same path and slack for the PE, and it is the worst path of the whole design.
 - The job store of a PE is a register file of four entries, written by a start and read in S1 by the issue phase, so its flops toggle only on a write. Each of its bits needs a hold multiplexer and each of its outputs a 4:1 read multiplexer, which the ring it replaced did without. A RAM behind ``asd_ram_1r1w`` would not help, because the wrapper builds memories of fewer than 4,096 bits from flops.
+- ``asd_pe_s1``, the first loop stage of the PE, has -0.017 ns of setup slack alone (``make syn-unit UNIT=asd_pe_s1 FILES=syn/sub/asd_pe_s1.f``), on a path from its ``s1_level`` input through the parent select and the slicer into ``s2_sym_re_q``. The 0.9 ns input delay of a unit alone stands in for the context multiplexer in front of it, which inside the PE selects among context flops by the phase flop, and there the whole PE meets timing. A layout of the stage has the same port delays and starts from this slack.
 - ``unit-pe-array`` drives the array through stand-in PEs in its testbench that follow the PE's collection rule, not through ``asd_pe``.
 - ``make elab`` keeps the hierarchy at NUM_PE=24 and leaves ``asd_pe`` as a black box there. A combinational loop through module ports is found by the flat NUM_PE=1 run only, and at full size by the Verilator lint alone.
 - Most properties of the dispatcher and egress proofs hold only to a bound, 16 and 20 cycles from reset (``make formal``), with one PE, a four-entry ready-queue RAM, eight reorder-buffer entries and a four-word FIFO. abc pdr proves three properties of the dispatcher harness and four of the egress harness without a bound (listed in the verification plan), and it did not close the others within the 300 seconds that ``make formal`` allows.
