@@ -1,4 +1,4 @@
-// Loop stage S1 of the PE: slice or next child of the visit, and the S2 registers.
+// Stage S1 of the PE loop, which picks the symbol of a visit.
 module asd_pe_s1
   import asd_pkg::*;
   import asd_pe_pkg::*;

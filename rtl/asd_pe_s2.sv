@@ -1,4 +1,4 @@
-// Loop stage S2 of the PE: residuals, products and bias of the child, and the S3 registers.
+// Stage S2 of the PE loop with the residuals and products of a child.
 module asd_pe_s2
   import asd_pkg::*;
   import asd_pe_pkg::*;

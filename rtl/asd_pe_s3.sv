@@ -1,4 +1,4 @@
-// Loop stage S3 of the PE: squares, radius, pruning bounds and partial sums, and the S4 registers.
+// Stage S3 of the PE loop with the squares, radius and pruning bounds.
 module asd_pe_s3
   import asd_pkg::*;
   import asd_pe_pkg::*;

@@ -1,4 +1,4 @@
-// Loop stage S4 of the PE: PED, bound tests, next position and the node store access.
+// Stage S4 of the PE loop with the PED, the bound tests and the next position.
 module asd_pe_s4
   import asd_pkg::*;
   import asd_pe_pkg::*;
