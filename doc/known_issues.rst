@@ -14,7 +14,7 @@ Missed targets
 - ``accuracy``: 0.937 of the default-budget LLR bits are within 2 LSB of clipped max-log, pooled over 15 to 35 dB, below the required 0.95 (the cause is given below)
 - The LLR accuracy figure, measured with ``make accuracy`` on the model's leaf-set search, is 0.937 of bits within 2 LSB of clipped max-log, pooled over 15 to 35 dB at 4 layers, 8 ports and 256-QAM with the default registers, below the requirement's 0.95. It is 0.785 at 15 dB, 0.904 at 20 dB, 0.996 at 25 dB, 0.999 at 30 dB and 1.000 at 35 dB. At 15 and 20 dB every RE uses its whole allowance of 84 visits (mean and 99th percentile), so the figure there is set by the budget. The mean falls to 33.6 visits per RE at 30 dB and 33.0 at 35 dB. The hard-decision gaps are -0.008 dB (4x4 16-QAM) and 0.000 dB (4-layer 256-QAM), and no RE of these runs missed its deadline. The search in the design is the second scheme measured against this target. Variants of its completion step (completion in decreasing bit order, completion of levels 2 and up only, two greedy branches below each flip, and combinations of these) were then tried in a copy of the model on the same symbols, and none of them reached 0.95. The loss is mostly at 15 dB, where completion already takes a large share of the 84 visits of every RE, so closing the gap needs more visits per RE at low SNR or a cheaper depth-first walk, not a different completion.
 - The channel fetch unit carries 0.5 beat per cycle only while each burst is outstanding for at most 256 cycles. With 256 cycles from the address handshake to the first beat, the largest latency of the testbench memory, eight 16-beat bursts carry 0.469 beat per cycle (printed by ``make unit-chan_fetch``). That is below the QR's rate of one group per 8 cycles but above the 0.28 beat per cycle that a per-symbol reload of 819 groups needs.
-- ``asd_pe`` synthesizes to 169,819 cells and 4 RAM macros with +0.197 ns of setup slack (``make synth-unit UNIT=asd_pe``), above its cell budget of 160,000 (the unit synthesis table of the README). The first version of the leaf set gave 191,576 cells and +0.232 ns (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``). Its arithmetic (``asd_pe_leafset``) was then redesigned, down to 54,034 cells, with +0.872 ns for the leaf set, the merge and the soft-output state together (``make syn-unit UNIT=asd_pe_leaf FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1``, 119,401 cells). What is left in the leaf set is mostly its pipeline registers (about 3,400 flops), the two products R_00 b and the two squares b^2, the multiples of c and eleven 54-bit sums. Further cuts need a binary search for the best point and one subtraction per flip point that gives both the choice and the cost. Without the leaf set the PE was 118,908 cells (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``) against the earlier budget of 80,000.
+- ``asd_pe`` synthesizes to 169,819 cells and 4 RAM macros with +0.197 ns of setup slack (``make synth-unit UNIT=asd_pe``), above its cell budget of 160,000 (the unit synthesis table of the README). The first version of the leaf set gave 191,576 cells and +0.232 ns (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``). Its arithmetic (``asd_pe_leafset``) was then redesigned, down to 54,034 cells, with +0.872 ns for the leaf set, the merge and the soft-output state together (``make syn-unit UNIT=asd_pe_leaf FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1``, 119,401 cells). What is left in the leaf set is mostly its pipeline registers (about 3,400 flops), the two products R_00 b and the two squares b^2, the multiples of c and eleven 54-bit sums. Further cuts need a binary search for the best point and one subtraction per flip point that gives both the choice and the cost. Without the leaf set the PE was 118,908 cells (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``) against the earlier budget of 80,000. With its loop split into the stage modules ``asd_pe_s1`` to ``asd_pe_s4`` the flat PE comes to 174,154 cells and 4 RAM macros with +0.164 ns (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``), against 169,819 and +0.197 ns for the same target on the RTL before the split. The elaborated designs have the same 11,878 flop bits and differ by twelve 4-bit multiplexers before mapping, so the growth comes from the mapping of a netlist in another order.
 - ``asd_llr`` synthesizes to 80,181 cells with +0.959 ns of setup slack since its stages 2 and 3 moved into the lane module ``asd_llr_lane`` (``make syn-unit UNIT=asd_llr FILES=rtl/asd_llr.f``), above its cell budget of 80,000. The same command gave 77,206 cells and +0.677 ns on the RTL before the split, which has the same logic and registers. The cause of the difference in the flattened synthesis has not been found.
 - The layout of ``asd_egress`` missed after two attempts (``make pnr-unit UNIT=asd_egress``). With the port delays on the ideal edge and a 0 ns minimum input delay, the hold repair after clock tree synthesis reached its buffer limit and left -0.394 ns at the write data inputs of the RAM macros. With a 0.40 ns minimum input delay the run passed clock tree synthesis and global route, where the flow's own report gave +0.594 ns of setup and +0.019 ns of hold slack over both corners, but its first iteration of detailed route took 58 minutes and left 15,291 violations at a peak of 15.4 GB, and the run was stopped 126 minutes in. It has not been run with the port delays referred to the clock tree.
 - The layout of ``asd_re_ingest`` missed after two attempts (``make pnr-unit UNIT=asd_re_ingest``). With the port delays on the ideal edge it left -0.262 ns of hold slack at ``abort_q`` after the hold repair of clock tree synthesis. With the delays referred to the tree it stopped in detailed placement (``DPL-0036``), where 181 of its 26,891 instances, glue cells between its 48 RAM macros, found no legal site in the 203 um die.
@@ -23,7 +23,7 @@ Missed targets
 Not built or not run
 --------------------
 
-- ``asd_pe`` is not laid out (``make pnr``). It is past 40,000 cells, and so is each of its parts that is a module of its own with the leaf set: ``asd_pe_leafset`` has 54,034 cells and the merge with the soft-output state of ``asd_pe_leaf`` 65,367, so ``syn/pnr.list`` has no line of the PE.
+- ``asd_pe`` is not laid out (``make pnr``). It is past 40,000 cells, and so are the parts of its leaf set: ``asd_pe_leafset`` has 54,034 cells and the merge with the soft-output state of ``asd_pe_leaf`` 65,367. The four stages of its loop (``asd_pe_s1`` to ``asd_pe_s4``, 4,362 to 11,708 cells) are lines of ``syn/pnr.list`` but have not been laid out.
 - ``asd_pe_array`` is not laid out at ``NUM_PE`` = 24, because with port shells for the PEs it is past the 40,000 cells of a layout here. ``syn/pnr.list`` runs it at ``NUM_PE`` = 4 instead (``asd_pe_array_pe4``).
 - ``asd_llr`` is past 40,000 cells (80,181 in ``make syn-unit UNIT=asd_llr FILES=rtl/asd_llr.f``), so ``syn/pnr.list`` lays it out in two runs that have not been made yet: one of its 32 lanes (``asd_llr_lane``, 1,955 cells) and the unit with port shells for the lanes (``asd_llr_top``, 23,217 cells).
 - ``asd_rotate_mac``, the products and sums of the rotation unit, is past 40,000 cells (59,154 in ``make syn-unit UNIT=asd_rotate_mac FILES=syn/sub/asd_rotate_mac.f``). ``syn/pnr.list`` lays out one of its two rows of products (``asd_rotate_mac_row``, 26,243 cells), and that run has not been made yet. The Booth recoding of the samples and the level select, about 6,700 cells, are in no layout run.
@@ -60,6 +60,7 @@ Weaknesses
 - The QR column sort keys use the top 10 bits of each H component. For weak channels (entries near 2^-7 of full scale) several columns can share a key and then keep their index order instead of their norm order.
 - ``asd_pe`` meets 3.0 ns at the slow corner with 0.197 ns of setup slack at the floorplan stage (``make synth-unit UNIT=asd_pe``), on a path from the start port into the job store. The leaf set and the merge keep every lambda_bar as its offset from lambda_ML, so the differences of a result need only the saturation. ``make synth`` on the RTL of this release reports the same path and slack for the PE, and it is the worst path of the whole design.
 - The job store of a PE is a register file of four entries, written by a start and read in S1 by the issue phase, so its flops toggle only on a write. Each of its bits needs a hold multiplexer and each of its outputs a 4:1 read multiplexer, which the ring it replaced did without. A RAM behind ``asd_ram_1r1w`` would not help, because the wrapper builds memories of fewer than 4,096 bits from flops.
+- ``asd_pe_s1``, the first loop stage of the PE, has -0.017 ns of setup slack alone (``make syn-unit UNIT=asd_pe_s1 FILES=syn/sub/asd_pe_s1.f``), on a path from its ``s1_level`` input through the parent select and the slicer into ``s2_sym_re_q``. The 0.9 ns input delay of a unit alone stands in for the context multiplexer in front of it, which inside the PE selects among context flops by the phase flop, and there the whole PE meets timing. A layout of the stage has the same port delays and starts from this slack.
 - ``unit-pe-array`` drives the array through stand-in PEs in its testbench that follow the PE's collection rule, not through ``asd_pe``.
 - ``make elab`` keeps the hierarchy at NUM_PE=24 and leaves ``asd_pe`` as a black box there. A combinational loop through module ports is found by the flat NUM_PE=1 run only, and at full size by the Verilator lint alone.
 - Most properties of the dispatcher and egress proofs hold only to a bound, 16 and 20 cycles from reset (``make formal``), with one PE, a four-entry ready-queue RAM, eight reorder-buffer entries and a four-word FIFO. abc pdr proves three properties of the dispatcher harness and four of the egress harness without a bound (listed in the verification plan), and it did not close the others within the 300 seconds that ``make formal`` allows.
