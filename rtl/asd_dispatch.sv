@@ -45,6 +45,8 @@ module asd_dispatch
   localparam int DEPARTURE_W = 12;  // longer than any result's wait, counted in departures
   localparam int OCCUPANCY_W = 8;
   localparam int WINDOW_SLOT_W = $clog2(WINDOW_SLOTS);
+  // Register-file macros hold the window stores, which in flops would take about 25,000 cells
+  localparam int WINDOW_MACRO = 0;
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int TABLE_INDEX_W = $clog2(BUDGET_ENTRIES);
   localparam logic [BUDGET_W-1:0] LIMIT_MAX = '1;
@@ -291,7 +293,8 @@ module asd_dispatch
 
   asd_ram_1r1w #(
       .DEPTH(WINDOW_SLOTS),
-      .WIDTH(BALANCE_W)
+      .WIDTH(BALANCE_W),
+      .MACRO(WINDOW_MACRO)
   ) u_balance_store (
       .clk  (clk),
       .re   (1'b1),
@@ -338,7 +341,8 @@ module asd_dispatch
 
   asd_ram_1r1w #(
       .DEPTH(WINDOW_SLOTS),
-      .WIDTH(BUDGET_W)
+      .WIDTH(BUDGET_W),
+      .MACRO(WINDOW_MACRO)
   ) u_credit_store (
       .clk  (clk),
       .re   (1'b1),

@@ -72,7 +72,8 @@ module asd_ram_1p #(
     return best;
   endfunction
 
-  localparam bit USE_MACRO = (DEPTH * WIDTH > 4096);
+  // A chosen macro maps even an array that flops could hold
+  localparam bit USE_MACRO = (MACRO >= 0) || (DEPTH * WIDTH > 4096);
   localparam int KIND = (MACRO >= 0) ? MACRO : pick_macro();
   localparam int TILE_DEPTH = macro_depth(KIND);
   localparam int TILE_WIDTH = macro_width(KIND);

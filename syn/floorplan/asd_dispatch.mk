@@ -1,6 +1,6 @@
-# 6 fakeram7_256x256 (33.25 x 84 um) of the ready queue and 4 fakeregfile_128x64 (8.36 x 33.6
-# um) of the budget table. The core between the rows is 154 by 86 um, three times the cell
-# area of synthesis.
+# 6 fakeram7_256x256 (33.25 x 84 um) of the ready queue, 4 fakeregfile_128x64 (8.36 x 33.6
+# um) of the budget table and 4 of the budget window. The core between the rows is 154 by 86 um,
+# three times the cell area of synthesis.
 export CORE_UTILIZATION =
 export DIE_AREA = 0 0 235 175
 export CORE_AREA = 2 2 233 173

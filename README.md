@@ -218,7 +218,7 @@ release but `asd_dispatch` (`make synth-unit`).
 | `asd_qr_diag` (diagonal cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.70 ns | 21,236 | |
 | `asd_qr_rot` (24-bit R rotation cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.64 ns | 28,364 | |
 | `asd_rotate` | +0.83 ns | 79,665 | 100,000 |
-| `asd_dispatch` | +0.35 ns | 34,932 and 10 RAM macros | |
+| `asd_dispatch` | +0.66 ns | 37,249 and 14 RAM macros | |
 | `asd_pe` (one PE, with K-best and the leaf set, `make synth-unit UNIT=asd_pe`) | +0.20 ns | 169,819 and 4 RAM macros (missed) | 160,000 |
 | `asd_pe_leaf` (leaf set, merge and soft-output state, `FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1`) | +0.87 ns | 119,401, of which 54,034 in `asd_pe_leafset` | |
 | `asd_pe_s1` (loop stage S1 of the PE with its output registers, `FILES=syn/sub/asd_pe_s1.f`) | -0.02 ns (0.9 ns input delay) | 11,708 | |
@@ -499,8 +499,8 @@ Neither had failed a check when it was stopped:
   the first iteration of detailed route with no violation so far, at 7.4 GB
   (`make pnr-unit UNIT=asd_pe_array_pe4`).
 
-`asd_chan_store` (27,556 cells and 54 RAM macros), `asd_dispatch` (58,759
-cells and 48 RAM macros), `asd_timing` (39,018 cells) and the 24-bit R
+`asd_chan_store` (27,556 cells and 54 RAM macros), `asd_dispatch` (37,249
+cells and 14 RAM macros), `asd_timing` (39,018 cells) and the 24-bit R
 rotation cell `asd_qr_rot` (28,364 cells) have not been laid out on the RTL
 of this release, for machine time. At the rates above each needs two hours
 or more.
