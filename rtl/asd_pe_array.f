@@ -8,6 +8,9 @@ rtl/asd_pe_square.sv
 rtl/asd_pe_radius.sv
 rtl/asd_pe_psum.sv
 rtl/asd_pe_points.sv
+rtl/asd_pe_leafset_shared.sv
+rtl/asd_pe_leafset_axis.sv
+rtl/asd_pe_leafset_sum.sv
 rtl/asd_pe_leafset.sv
 rtl/asd_pe_leaf.sv
 rtl/asd_pe_job_store.sv

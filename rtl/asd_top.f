@@ -17,6 +17,9 @@ rtl/asd_pe_enum.sv
 rtl/asd_pe_gray_mult.sv
 rtl/asd_pe_job_store.sv
 rtl/asd_pe_kbest.sv
+rtl/asd_pe_leafset_shared.sv
+rtl/asd_pe_leafset_axis.sv
+rtl/asd_pe_leafset_sum.sv
 rtl/asd_pe_leafset.sv
 rtl/asd_pe_leaf.sv
 rtl/asd_pe_nodes.sv

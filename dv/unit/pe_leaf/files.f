@@ -1,5 +1,8 @@
 rtl/asd_pkg.sv
 rtl/asd_pe_pkg.sv
+rtl/asd_pe_leafset_shared.sv
+rtl/asd_pe_leafset_axis.sv
+rtl/asd_pe_leafset_sum.sv
 rtl/asd_pe_leafset.sv
 rtl/asd_pe_leaf.sv
 dv/unit/pe_leaf/tb_pe_leaf.sv
