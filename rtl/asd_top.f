@@ -21,6 +21,8 @@ rtl/asd_pe_leafset_shared.sv
 rtl/asd_pe_leafset_axis.sv
 rtl/asd_pe_leafset_sum.sv
 rtl/asd_pe_leafset.sv
+rtl/asd_pe_leaf_merge.sv
+rtl/asd_pe_leaf_state.sv
 rtl/asd_pe_leaf.sv
 rtl/asd_pe_nodes.sv
 rtl/asd_pe_points.sv
