@@ -28,8 +28,6 @@ module asd_pe_leaf
     output logic                                    result_erasure
 );
 
-  localparam int PAIRS = MAX_BITS / 2;
-
   // LEAF SET, L1 TO L4
   logic [CTX_LOCAL_W-1:0] state_ctx;
   logic signed [MET_W-1:0] state_lambda_ml;
@@ -53,17 +51,13 @@ module asd_pe_leaf
   logic [MAX_BITS-1:0][PED_W-1:0] l5_offset_old;
   logic [MAX_BITS-1:0][PED_W-1:0] l5_offset;
   logic [MAX_BITS-1:0] l5_open;
-  logic [PAIRS-1:0][PED_W-1:0] l5_pair_max;
-  logic [MAX_LAYERS-1:0] l5_level_used;
 
   asd_pe_leaf_merge u_merge (
       .l5_set       (l5_set),
       .l5_x_ml_old  (l5_x_ml_old),
       .l5_offset_old(l5_offset_old),
       .l5_offset    (l5_offset),
-      .l5_open      (l5_open),
-      .l5_pair_max  (l5_pair_max),
-      .l5_level_used(l5_level_used)
+      .l5_open      (l5_open)
   );
 
   // SOFT STATE, L5 AND L6
@@ -81,8 +75,6 @@ module asd_pe_leaf
       .l5_offset_old   (l5_offset_old),
       .l5_offset       (l5_offset),
       .l5_open         (l5_open),
-      .l5_pair_max     (l5_pair_max),
-      .l5_level_used   (l5_level_used),
       .radius_ctx      (radius_ctx),
       .radius_x_ml     (radius_x_ml),
       .radius_layer_max(radius_layer_max),

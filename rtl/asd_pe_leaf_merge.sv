@@ -2,9 +2,7 @@
 module asd_pe_leaf_merge
   import asd_pkg::*;
   import asd_pe_pkg::*;
-#(
-    localparam int PAIRS = MAX_BITS / 2
-) (
+(
     // RESOLVED SET AND OLD STATE
     // The context and lambda_ML of the set are written by the soft state alone.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -15,9 +13,7 @@ module asd_pe_leaf_merge
 
     // MERGED OFFSETS
     output logic [MAX_BITS-1:0][PED_W-1:0] l5_offset,
-    output logic [MAX_BITS-1:0] l5_open,
-    output logic [PAIRS-1:0][PED_W-1:0] l5_pair_max,
-    output logic [MAX_LAYERS-1:0] l5_level_used
+    output logic [MAX_BITS-1:0] l5_open
 );
 
   localparam int COMPARE_W = PED_W + 2;
@@ -99,20 +95,6 @@ module asd_pe_leaf_merge
         l5_offset[b] = limit;
       end
       l5_open[b] = !l5_set.used[b] || (l5_offset[b] == l5_set.clip);
-    end
-  end
-
-  // L5 PAIR MAXIMA
-  always_comb begin
-    for (int p = 0; p < PAIRS; p++) begin
-      logic [PED_W-1:0] first;
-      logic [PED_W-1:0] second;
-      first = l5_set.used[2*p] ? l5_offset[2*p] : '0;
-      second = l5_set.used[2*p+1] ? l5_offset[2*p+1] : '0;
-      l5_pair_max[p] = (first > second) ? first : second;
-    end
-    for (int l = 0; l < MAX_LAYERS; l++) begin
-      l5_level_used[l] = (l5_set.used[8*l+:8] != '0);
     end
   end
 

@@ -2,9 +2,7 @@
 module asd_pe_leaf_state
   import asd_pkg::*;
   import asd_pe_pkg::*;
-#(
-    localparam int PAIRS = MAX_BITS / 2
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -27,8 +25,6 @@ module asd_pe_leaf_state
     output logic [MAX_BITS-1:0][PED_W-1:0] l5_offset_old,
     input logic [MAX_BITS-1:0][PED_W-1:0] l5_offset,
     input logic [MAX_BITS-1:0] l5_open,
-    input logic [PAIRS-1:0][PED_W-1:0] l5_pair_max,
-    input logic [MAX_LAYERS-1:0] l5_level_used,
 
     // RADIUS READ IN S3
     input  logic [CTX_LOCAL_W-1:0]                 radius_ctx,
@@ -42,6 +38,8 @@ module asd_pe_leaf_state
     output logic [   MAX_BITS-1:0][DIFF_W-1:0]      result_diff,
     output logic                                    result_erasure
 );
+
+  localparam int PAIRS = MAX_BITS / 2;
 
   // SOFT STATE
   // lambda_bar is held as its offset from lambda_ML. After a merge every used
@@ -89,6 +87,23 @@ module asd_pe_leaf_state
       end else if (l5_write && l5_set.ctx == CTX_LOCAL_W'(c)) begin
         offset_q[c] <= l5_offset;
       end
+    end
+  end
+
+  // L5 PAIR MAXIMA
+  logic [PAIRS-1:0][PED_W-1:0] l5_pair_max;
+  logic [MAX_LAYERS-1:0] l5_level_used;
+
+  always_comb begin
+    for (int p = 0; p < PAIRS; p++) begin
+      logic [PED_W-1:0] first;
+      logic [PED_W-1:0] second;
+      first = l5_set.used[2*p] ? l5_offset[2*p] : '0;
+      second = l5_set.used[2*p+1] ? l5_offset[2*p+1] : '0;
+      l5_pair_max[p] = (first > second) ? first : second;
+    end
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      l5_level_used[l] = (l5_set.used[8*l+:8] != '0);
     end
   end
 
