@@ -60,19 +60,34 @@ module asd_pe_leaf
       .l5_open      (l5_open)
   );
 
-  // SOFT STATE, L5 AND L6
-  asd_pe_leaf_state u_state (
+  // METRIC STATE, L5
+  asd_pe_leaf_metric u_metric (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_valid     (init_valid),
+      .init_ctx       (init_ctx),
+      .kill_ctx       (kill_ctx),
+      .state_ctx      (state_ctx),
+      .state_lambda_ml(state_lambda_ml),
+      .l5_valid       (l5_valid),
+      .l5_set         (l5_set),
+      .l5_offset_old  (l5_offset_old),
+      .l5_offset      (l5_offset),
+      .result_ctx     (result_ctx),
+      .result_diff    (result_diff),
+      .result_erasure (result_erasure)
+  );
+
+  // RADIUS-SIDE STATE, L5 AND L6
+  asd_pe_leaf_radius u_radius (
       .clk             (clk),
       .rst_n           (rst_n),
       .init_valid      (init_valid),
       .init_ctx        (init_ctx),
       .kill_ctx        (kill_ctx),
-      .state_ctx       (state_ctx),
-      .state_lambda_ml (state_lambda_ml),
       .l5_valid        (l5_valid),
       .l5_set          (l5_set),
       .l5_x_ml_old     (l5_x_ml_old),
-      .l5_offset_old   (l5_offset_old),
       .l5_offset       (l5_offset),
       .l5_open         (l5_open),
       .radius_ctx      (radius_ctx),
@@ -80,9 +95,7 @@ module asd_pe_leaf
       .radius_layer_max(radius_layer_max),
       .radius_open     (radius_open),
       .result_ctx      (result_ctx),
-      .result_x_ml     (result_x_ml),
-      .result_diff     (result_diff),
-      .result_erasure  (result_erasure)
+      .result_x_ml     (result_x_ml)
   );
 
 endmodule

@@ -13,7 +13,8 @@ rtl/asd_pe_leafset_axis.sv
 rtl/asd_pe_leafset_sum.sv
 rtl/asd_pe_leafset.sv
 rtl/asd_pe_leaf_merge.sv
-rtl/asd_pe_leaf_state.sv
+rtl/asd_pe_leaf_metric.sv
+rtl/asd_pe_leaf_radius.sv
 rtl/asd_pe_leaf.sv
 rtl/asd_pe_job_store.sv
 rtl/asd_pe_kbest.sv

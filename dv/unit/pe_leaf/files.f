@@ -5,6 +5,7 @@ rtl/asd_pe_leafset_axis.sv
 rtl/asd_pe_leafset_sum.sv
 rtl/asd_pe_leafset.sv
 rtl/asd_pe_leaf_merge.sv
-rtl/asd_pe_leaf_state.sv
+rtl/asd_pe_leaf_metric.sv
+rtl/asd_pe_leaf_radius.sv
 rtl/asd_pe_leaf.sv
 dv/unit/pe_leaf/tb_pe_leaf.sv

@@ -1,3 +1,3 @@
 rtl/asd_pkg.sv
 rtl/asd_pe_pkg.sv
-rtl/asd_pe_leaf_state.sv
+rtl/asd_pe_leaf_radius.sv

@@ -1,5 +1,5 @@
-// Soft-output state of the four contexts, with its per-layer maxima and read ports.
-module asd_pe_leaf_state
+// x_ML, per-layer maxima and open bits of the four contexts, written in L6.
+module asd_pe_leaf_radius
   import asd_pkg::*;
   import asd_pe_pkg::*;
 (
@@ -11,10 +11,6 @@ module asd_pe_leaf_state
     input logic [CTX_LOCAL_W-1:0] init_ctx,
     input logic [ CTX_PER_PE-1:0] kill_ctx,
 
-    // LAMBDA_ML READ IN L3
-    input  logic        [CTX_LOCAL_W-1:0] state_ctx,
-    output logic signed [      MET_W-1:0] state_lambda_ml,
-
     // MERGE IN L5
     input logic l5_valid,
     // The bounds and limits of the set are read by the merge alone.
@@ -22,7 +18,6 @@ module asd_pe_leaf_state
     input leafset_merge_t l5_set,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [MAX_LAYERS-1:0][1:0][3:0] l5_x_ml_old,
-    output logic [MAX_BITS-1:0][PED_W-1:0] l5_offset_old,
     input logic [MAX_BITS-1:0][PED_W-1:0] l5_offset,
     input logic [MAX_BITS-1:0] l5_open,
 
@@ -33,62 +28,25 @@ module asd_pe_leaf_state
     output logic [   MAX_BITS-1:0]                 radius_open,
 
     // RESULT READ
-    input  logic [CTX_LOCAL_W-1:0]                  result_ctx,
-    output logic [ MAX_LAYERS-1:0][       1:0][3:0] result_x_ml,
-    output logic [   MAX_BITS-1:0][DIFF_W-1:0]      result_diff,
-    output logic                                    result_erasure
+    input  logic [CTX_LOCAL_W-1:0]           result_ctx,
+    output logic [ MAX_LAYERS-1:0][1:0][3:0] result_x_ml
 );
 
   localparam int PAIRS = MAX_BITS / 2;
 
   // SOFT STATE
-  // lambda_bar is held as its offset from lambda_ML. After a merge every used
-  // offset is at most the clip, so PED_W bits hold it. A start writes offset zero
-  // with lambda_ML at INF, which reads as lambda_bar at INF.
-  logic signed [MET_W-1:0] lambda_ml_q[CTX_PER_PE];
-  logic [CTX_PER_PE-1:0][MAX_BITS-1:0][PED_W-1:0] offset_q;
   logic [MAX_LAYERS-1:0][1:0][3:0] x_ml_q[CTX_PER_PE];
   logic [MAX_LAYERS-1:0][MET_W-1:0] layer_max_q[CTX_PER_PE];
   logic [MAX_BITS-1:0] open_q[CTX_PER_PE];
 
-  assign state_lambda_ml = lambda_ml_q[state_ctx];
-
   // L5 MERGE READ
   assign l5_x_ml_old = x_ml_q[l5_set.ctx];
-  assign l5_offset_old = offset_q[l5_set.ctx];
 
-  // L5 METRIC WRITE
-  // The metrics are written a cycle ahead of x_ML, the maxima and the open bits.
-  // The context's next leaf set reads them four cycles later at the earliest.
+  // L5 WRITE
+  // The same condition writes the metrics, a cycle ahead of the L6 write here.
   logic l5_write;
 
   assign l5_write = l5_valid && !kill_ctx[l5_set.ctx];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int c = 0; c < CTX_PER_PE; c++) begin
-        lambda_ml_q[c] <= MET_INF;
-      end
-    end else begin
-      for (int c = 0; c < CTX_PER_PE; c++) begin
-        if (init_valid && init_ctx == CTX_LOCAL_W'(c)) begin
-          lambda_ml_q[c] <= MET_INF;
-        end else if (l5_write && l5_set.ctx == CTX_LOCAL_W'(c)) begin
-          lambda_ml_q[c] <= l5_set.lambda_ml;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < CTX_PER_PE; c++) begin
-      if (init_valid && init_ctx == CTX_LOCAL_W'(c)) begin
-        offset_q[c] <= '0;
-      end else if (l5_write && l5_set.ctx == CTX_LOCAL_W'(c)) begin
-        offset_q[c] <= l5_offset;
-      end
-    end
-  end
 
   // L5 PAIR MAXIMA
   logic [PAIRS-1:0][PED_W-1:0] l5_pair_max;
@@ -195,14 +153,5 @@ module asd_pe_leaf_state
   assign radius_layer_max = layer_max_q[radius_ctx];
   assign radius_open = open_q[radius_ctx];
   assign result_x_ml = x_ml_q[result_ctx];
-  assign result_erasure = (lambda_ml_q[result_ctx] == MET_INF);
-
-  always_comb begin
-    for (int b = 0; b < MAX_BITS; b++) begin
-      logic [PED_W-1:0] difference;
-      difference = offset_q[result_ctx][b];
-      result_diff[b] = (difference[PED_W-1:DIFF_W] != '0) ? '1 : difference[DIFF_W-1:0];
-    end
-  end
 
 endmodule
