@@ -50,14 +50,12 @@ module asd_pe_leaf
   logic [MAX_LAYERS-1:0][1:0][3:0] l5_x_ml_old;
   logic [MAX_BITS-1:0][PED_W-1:0] l5_offset_old;
   logic [MAX_BITS-1:0][PED_W-1:0] l5_offset;
-  logic [MAX_BITS-1:0] l5_open;
 
   asd_pe_leaf_merge u_merge (
       .l5_set       (l5_set),
       .l5_x_ml_old  (l5_x_ml_old),
       .l5_offset_old(l5_offset_old),
-      .l5_offset    (l5_offset),
-      .l5_open      (l5_open)
+      .l5_offset    (l5_offset)
   );
 
   // METRIC STATE, L5
@@ -89,7 +87,6 @@ module asd_pe_leaf
       .l5_set          (l5_set),
       .l5_x_ml_old     (l5_x_ml_old),
       .l5_offset       (l5_offset),
-      .l5_open         (l5_open),
       .radius_ctx      (radius_ctx),
       .radius_x_ml     (radius_x_ml),
       .radius_layer_max(radius_layer_max),

@@ -12,8 +12,7 @@ module asd_pe_leaf_merge
     input logic [MAX_BITS-1:0][PED_W-1:0] l5_offset_old,
 
     // MERGED OFFSETS
-    output logic [MAX_BITS-1:0][PED_W-1:0] l5_offset,
-    output logic [MAX_BITS-1:0] l5_open
+    output logic [MAX_BITS-1:0][PED_W-1:0] l5_offset
 );
 
   localparam int COMPARE_W = PED_W + 2;
@@ -72,8 +71,6 @@ module asd_pe_leaf_merge
   end
 
   // L5 MERGE
-  // After a merge no used offset is above the clip, so a bit is open when its offset
-  // equals the clip.
   always_comb begin
     for (int b = 0; b < MAX_BITS; b++) begin
       logic [PED_W-1:0] start;
@@ -94,7 +91,6 @@ module asd_pe_leaf_merge
       end else begin
         l5_offset[b] = limit;
       end
-      l5_open[b] = !l5_set.used[b] || (l5_offset[b] == l5_set.clip);
     end
   end
 

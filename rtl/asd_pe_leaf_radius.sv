@@ -19,7 +19,6 @@ module asd_pe_leaf_radius
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [MAX_LAYERS-1:0][1:0][3:0] l5_x_ml_old,
     input logic [MAX_BITS-1:0][PED_W-1:0] l5_offset,
-    input logic [MAX_BITS-1:0] l5_open,
 
     // RADIUS READ IN S3
     input  logic [CTX_LOCAL_W-1:0]                 radius_ctx,
@@ -47,6 +46,17 @@ module asd_pe_leaf_radius
   logic l5_write;
 
   assign l5_write = l5_valid && !kill_ctx[l5_set.ctx];
+
+  // L5 OPEN BITS
+  // After a merge no used offset is above the clip, so a bit is open when its offset
+  // equals the clip.
+  logic [MAX_BITS-1:0] l5_open;
+
+  always_comb begin
+    for (int b = 0; b < MAX_BITS; b++) begin
+      l5_open[b] = !l5_set.used[b] || (l5_offset[b] == l5_set.clip);
+    end
+  end
 
   // L5 PAIR MAXIMA
   logic [PAIRS-1:0][PED_W-1:0] l5_pair_max;
