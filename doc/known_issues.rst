@@ -22,7 +22,7 @@ Missed targets
 Not built or not run
 --------------------
 
-- ``asd_pe`` is not laid out (``make pnr``). It is past 40,000 cells, and so is each of its parts that is a module of its own with the leaf set: ``asd_pe_leafset`` has 54,034 cells and the merge with the soft-output state of ``asd_pe_leaf`` 65,367, so ``syn/pnr.list`` has no line of the PE.
+- ``asd_pe`` is not laid out (``make pnr``). It is past 40,000 cells and its loop is not a module of its own. The six modules of its leaf side are each under 40,000 cells in ``make syn-unit`` and have lines in ``syn/pnr.list``, but those layouts have not been run. The merge (``asd_pe_leaf_merge``) holds no register, so its own run times a path from input port to output port, which kept +0.053 ns of setup slack in synthesis. The split costs 8,988 cells in the hierarchical run of ``asd_pe_leaf`` (128,389 against 119,401), 7,707 of them in the leaf set, because logic no longer folds across the ports between its modules.
 - ``asd_pe_array`` is not laid out at ``NUM_PE`` = 24, because with port shells for the PEs it is past the 40,000 cells of a layout here. ``syn/pnr.list`` runs it at ``NUM_PE`` = 4 instead (``asd_pe_array_pe4``).
 - ``asd_llr`` is not laid out. It is past 40,000 cells and has no lane parameter or lane module to lay out at a reduced size.
 - ``asd_rotate_mac``, the products and sums of the rotation unit, is not laid out. Its synthesis in ``make pnr-unit UNIT=asd_rotate_mac`` gave 58,909 cells, past the 40,000 of a layout here, so the run was stopped and the line taken out of ``syn/pnr.list``.

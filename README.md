@@ -212,7 +212,7 @@ release but `asd_dispatch` (`make synth-unit`).
 | `asd_rotate` | +0.83 ns | 79,665 | 100,000 |
 | `asd_dispatch` | +0.28 ns | 31,667 and 48 RAM macros | |
 | `asd_pe` (one PE, with K-best and the leaf set, `make synth-unit UNIT=asd_pe`) | +0.20 ns | 169,819 and 4 RAM macros (missed) | 160,000 |
-| `asd_pe_leaf` (leaf set, merge and soft-output state, `FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1`) | +0.87 ns | 119,401, of which 54,034 in `asd_pe_leafset` | |
+| `asd_pe_leaf` (leaf set, merge and soft-output state, `FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1`) | +0.90 ns | 128,389, of which 61,741 in `asd_pe_leafset`, in modules of at most 26,984 cells | |
 | `asd_pe_array` at `NUM_PE` = 24 with port shells for the PEs (`syn/shell/asd_pe_array.f`) | +1.72 ns | 121,423 | |
 | `asd_llr` | +0.68 ns | 77,206 | 80,000 |
 | `asd_egress` (before the last change to its RTL) | +1.18 ns | 32,057 and 33 RAM macros | 40,000 |
@@ -469,11 +469,15 @@ rotation cell `asd_qr_rot` (28,364 cells) have not been laid out on the RTL
 of this release, for machine time. At the rates above each needs two hours
 or more.
 
+The six runs of the leaf side of the PE (`asd_pe_leafset_shared`,
+`asd_pe_leafset_axis`, `asd_pe_leafset_sum`, `asd_pe_leaf_merge`,
+`asd_pe_leaf_metric` and `asd_pe_leaf_radius`) have not been made.
+
 These units are not laid out:
 
 | Unit | Reason |
 |---|---|
-| `asd_pe` | 169,819 cells with the leaf set (`make synth-unit UNIT=asd_pe`). Its parts that are modules of their own are past 40,000 cells too: `asd_pe_leaf` has 119,401, of which 54,034 in `asd_pe_leafset` and the rest in the merge and soft-output state (`make syn-unit UNIT=asd_pe_leaf FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1`). Its loop is not a module of its own. |
+| `asd_pe` | 169,819 cells with the leaf set (`make synth-unit UNIT=asd_pe`). Its loop is not a module of its own. The modules of its leaf side are each under 40,000 cells and have lines of their own in `syn/pnr.list`. |
 | `asd_pe_array` at `NUM_PE` = 24 | Past 40,000 cells with port shells for the PEs (see the unit synthesis table). It runs at `NUM_PE` = 4 instead. |
 | `asd_llr` | 77,206 cells, and it has no lane parameter or lane module to lay out at a reduced size. |
 | `asd_rotate_mac` (products and sums of the rotation unit) | Its synthesis in `make pnr-unit UNIT=asd_rotate_mac` gave 58,909 cells, past 40,000, so the run was stopped and the line taken out of `syn/pnr.list`. |
