@@ -23,7 +23,7 @@ Missed targets
 Not built or not run
 --------------------
 
-- ``asd_pe`` is not laid out (``make pnr``). It is past 40,000 cells, and so are the parts of its leaf set: ``asd_pe_leafset`` has 54,034 cells and the merge with the soft-output state of ``asd_pe_leaf`` 65,367. The four stages of its loop (``asd_pe_s1`` to ``asd_pe_s4``, 4,362 to 11,708 cells) are lines of ``syn/pnr.list`` but have not been laid out.
+- ``asd_pe`` is not laid out whole (``make pnr``), because it is past 40,000 cells. The four stages of its loop (``asd_pe_s1`` to ``asd_pe_s4``, 4,362 to 11,708 cells) and the six modules of its leaf side are each under 40,000 cells in ``make syn-unit`` and have lines in ``syn/pnr.list``. The merge (``asd_pe_leaf_merge``) holds no register, so its own run times a path from input port to output port, which kept +0.053 ns of setup slack in synthesis. The split costs 8,988 cells in the hierarchical run of ``asd_pe_leaf`` (128,389 against 119,401), 7,707 of them in the leaf set, because logic no longer folds across the ports between its modules.
 - ``asd_pe_array`` is not laid out at ``NUM_PE`` = 24, because with port shells for the PEs it is past the 40,000 cells of a layout here. ``syn/pnr.list`` runs it at ``NUM_PE`` = 4 instead (``asd_pe_array_pe4``).
 - ``asd_llr`` is past 40,000 cells (80,181 in ``make syn-unit UNIT=asd_llr FILES=rtl/asd_llr.f``), so ``syn/pnr.list`` lays it out in two runs that have not been made yet: one of its 32 lanes (``asd_llr_lane``, 1,955 cells) and the unit with port shells for the lanes (``asd_llr_top``, 23,217 cells).
 - ``asd_rotate_mac``, the products and sums of the rotation unit, is past 40,000 cells (59,154 in ``make syn-unit UNIT=asd_rotate_mac FILES=syn/sub/asd_rotate_mac.f``). ``syn/pnr.list`` lays out one of its two rows of products (``asd_rotate_mac_row``, 26,243 cells), and that run has not been made yet. The Booth recoding of the samples and the level select, about 6,700 cells, are in no layout run.

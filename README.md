@@ -220,7 +220,7 @@ release but `asd_dispatch` (`make synth-unit`).
 | `asd_rotate` | +0.83 ns | 79,665 | 100,000 |
 | `asd_dispatch` | +0.66 ns | 37,249 and 14 RAM macros | |
 | `asd_pe` (one PE, with K-best and the leaf set, `make synth-unit UNIT=asd_pe`) | +0.20 ns | 169,819 and 4 RAM macros (missed) | 160,000 |
-| `asd_pe_leaf` (leaf set, merge and soft-output state, `FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1`) | +0.87 ns | 119,401, of which 54,034 in `asd_pe_leafset` | |
+| `asd_pe_leaf` (leaf set, merge and soft-output state, `FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1`) | +0.90 ns | 128,389, of which 61,741 in `asd_pe_leafset`, in modules of at most 26,984 cells | |
 | `asd_pe_s1` (loop stage S1 of the PE with its output registers, `FILES=syn/sub/asd_pe_s1.f`) | -0.02 ns (0.9 ns input delay) | 11,708 | |
 | `asd_pe_s2` (loop stage S2, `FILES=syn/sub/asd_pe_s2.f`) | +0.20 ns | 10,192 | |
 | `asd_pe_s3` (loop stage S3, `FILES=syn/sub/asd_pe_s3.f`) | +0.61 ns | 7,671 | |
@@ -514,11 +514,15 @@ after synthesis, and the figures are in the synthesis section of the QR
 engine's specification. The line of the level-0 unit rotator leaves its
 row at ports, where the array ties it to a constant.
 
+The six runs of the leaf side of the PE (`asd_pe_leafset_shared`,
+`asd_pe_leafset_axis`, `asd_pe_leafset_sum`, `asd_pe_leaf_merge`,
+`asd_pe_leaf_metric` and `asd_pe_leaf_radius`) have not been made.
+
 These units are not laid out:
 
 | Unit | Reason |
 |---|---|
-| `asd_pe` | 169,819 cells with the leaf set (`make synth-unit UNIT=asd_pe`). Its leaf set is past 40,000 cells too: `asd_pe_leaf` has 119,401, of which 54,034 in `asd_pe_leafset` and the rest in the merge and soft-output state (`make syn-unit UNIT=asd_pe_leaf FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1`). The four stages of its loop are modules of their own below 40,000 cells (`asd_pe_s1` to `asd_pe_s4`) and are lines of `syn/pnr.list`, not laid out so far. |
+| `asd_pe` | 169,819 cells with the leaf set (`make synth-unit UNIT=asd_pe`). The four stages of its loop (`asd_pe_s1` to `asd_pe_s4`) and the six modules of its leaf side are modules of their own below 40,000 cells with lines in `syn/pnr.list`. |
 | `asd_pe_array` at `NUM_PE` = 24 | Past 40,000 cells with port shells for the PEs (see the unit synthesis table). It runs at `NUM_PE` = 4 instead. |
 | `asd_llr` | 80,181 cells (`make syn-unit UNIT=asd_llr FILES=rtl/asd_llr.f`). It is laid out as one of its 32 lanes (`asd_llr_lane`, 1,955 cells) and the unit with port shells for the lanes (`asd_llr_top`, 23,217 cells), runs not made yet. |
 | `asd_rotate_mac` (products and sums of the rotation unit) | 59,154 cells (`make syn-unit UNIT=asd_rotate_mac FILES=syn/sub/asd_rotate_mac.f`). One of its two rows of products is laid out instead (`asd_rotate_mac_row`, 26,243 cells), a run not made yet. The sample recoding and level select, about 6,700 cells, are in no run. |
