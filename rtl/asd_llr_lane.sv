@@ -32,6 +32,20 @@ module asd_llr_lane
   localparam int LEVEL_ROWS[CSA_LEVELS+1] = '{10, 7, 5, 4, 3, 2};
   localparam int LEVEL_GROUPS[CSA_LEVELS] = '{3, 2, 1, 1, 1};
 
+  // Sum of the -2^(2k+25) terms that replace the sign extension of every Booth row
+  function automatic logic [SUM_W-1:0] sign_constant();
+    logic [SUM_W-1:0] total;
+    total = '0;
+    for (int k = 0; k < DIGITS; k++) begin
+      if (2 * k + GAIN_W + 1 < SUM_W) begin
+        total -= SUM_W'(1) << (2 * k + GAIN_W + 1);
+      end
+    end
+    return total;
+  endfunction
+
+  localparam logic [SUM_W-1:0] SIGN_CONSTANT = sign_constant();
+
   // STAGE 2: PRODUCT
   // A product whose operands have bit lengths summing to 33 or more is at least 2^31 and
   // saturates, which the leading-one test below catches. Every other product is below
@@ -56,10 +70,14 @@ module asd_llr_lane
     logic carry;
 
     // Booth rows and their negation bits, with the rounding half in the last row
+    // The sign extension of each row is replaced by ~negative above its top bit. The
+    // -2^(2k+25) terms this leaves are added once as SIGN_CONSTANT in the last row, whose
+    // bits (25, 26, 28, 30, 32) are clear of the negation and rounding bits.
     short_operand = gain_long ? s1_diff[SHORT_W-1:0] : s1_gain[SHORT_W-1:0];
     long_operand = gain_long ? s1_gain : s1_diff;
     padded = {2'b00, short_operand, 1'b0};
     tree = '{default: '0};
+    tree[0][ROWS-1] = SIGN_CONSTANT;
     tree[0][ROWS-1][ROUND_BIT] = 1'b1;
     for (int k = 0; k < DIGITS; k++) begin
       logic [2:0] triple;
@@ -72,7 +90,10 @@ module asd_llr_lane
       two = (triple == 3'b011) || (triple == 3'b100);
       negative = triple[2] && (triple != 3'b111);
       multiple = one ? {1'b0, long_operand} : (two ? {long_operand, 1'b0} : '0);
-      tree[0][k] = (SUM_W'(multiple) ^ {SUM_W{negative}}) << (2 * k);
+      tree[0][k] = SUM_W'(multiple ^ {(GAIN_W + 1) {negative}}) << (2 * k);
+      if (2 * k + GAIN_W + 1 < SUM_W) begin
+        tree[0][k][2*k+GAIN_W+1] = !negative;
+      end
       tree[0][ROWS-1][2*k] = negative;
     end
 
