@@ -216,7 +216,7 @@ release but `asd_dispatch` (`make synth-unit`).
 | `asd_pe` (one PE, with K-best and the leaf set, `make synth-unit UNIT=asd_pe`) | +0.20 ns | 169,819 and 4 RAM macros (missed) | 160,000 |
 | `asd_pe_leaf` (leaf set, merge and soft-output state, `FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1`) | +0.87 ns | 119,401, of which 54,034 in `asd_pe_leafset` | |
 | `asd_pe_array` at `NUM_PE` = 24 with port shells for the PEs (`syn/shell/asd_pe_array.f`) | +1.72 ns | 121,423 | |
-| `asd_llr` (before its lane module, which gives 80,181 cells and +0.96 ns) | +0.68 ns | 77,206 | 80,000 |
+| `asd_llr` | +1.01 ns | 79,410 | 80,000 |
 | `asd_egress` (before the last change to its RTL) | +1.18 ns | 32,057 and 33 RAM macros | 40,000 |
 
 The whole QR engine (`asd_qr`) is synthesized hierarchically with
@@ -499,7 +499,7 @@ These units are not laid out:
 |---|---|
 | `asd_pe` | 169,819 cells with the leaf set (`make synth-unit UNIT=asd_pe`). Its parts that are modules of their own are past 40,000 cells too: `asd_pe_leaf` has 119,401, of which 54,034 in `asd_pe_leafset` and the rest in the merge and soft-output state (`make syn-unit UNIT=asd_pe_leaf FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1`). Its loop is not a module of its own. |
 | `asd_pe_array` at `NUM_PE` = 24 | Past 40,000 cells with port shells for the PEs (see the unit synthesis table). It runs at `NUM_PE` = 4 instead. |
-| `asd_llr` | 80,181 cells (`make syn-unit UNIT=asd_llr FILES=rtl/asd_llr.f`). It is laid out as one of its 32 lanes (`asd_llr_lane`, 1,955 cells) and the unit with port shells for the lanes (`asd_llr_top`, 23,217 cells), runs not made yet. |
+| `asd_llr` | 79,410 cells (`make syn-unit UNIT=asd_llr FILES=rtl/asd_llr.f`). It is laid out as one of its 32 lanes (`asd_llr_lane`, 1,845 cells) and the unit with port shells for the lanes (`asd_llr_top`, 23,217 cells), runs not made yet. |
 | `asd_rotate_mac` (products and sums of the rotation unit) | 59,154 cells (`make syn-unit UNIT=asd_rotate_mac FILES=syn/sub/asd_rotate_mac.f`). One of its two rows of products is laid out instead (`asd_rotate_mac_row`, 26,243 cells), a run not made yet. The sample recoding and level select, about 6,700 cells, are in no run. |
 | `asd_qr_sort` (column sort of the QR engine) | 46,570 cells (`make syn-unit UNIT=asd_qr_sort FILES=rtl/asd_qr.f`), and it has no parameter to reduce it. |
 | Top level of `asd_qr` (input buffer, masking, start schedule, row feed and output stage) | Not a module of its own. It comes to about 69,000 cells in the hierarchical run of `make synth-unit UNIT=asd_qr`. |
