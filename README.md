@@ -226,7 +226,7 @@ release but `asd_dispatch` (`make synth-unit`).
 | `asd_pe_s3` (loop stage S3, `FILES=syn/sub/asd_pe_s3.f`) | +0.61 ns | 7,671 | |
 | `asd_pe_s4` (loop stage S4, `FILES=syn/sub/asd_pe_s4.f`) | +0.30 ns | 4,362 | |
 | `asd_pe_array` at `NUM_PE` = 24 with port shells for the PEs (`syn/shell/asd_pe_array.f`) | +1.72 ns | 121,423 | |
-| `asd_llr` (before its lane module, which gives 80,181 cells and +0.96 ns) | +0.68 ns | 77,206 | 80,000 |
+| `asd_llr` | +1.01 ns | 79,410 | 80,000 |
 | `asd_egress` (before the last change to its RTL) | +1.18 ns | 32,057 and 33 RAM macros | 40,000 |
 
 The whole QR engine (`asd_qr`) is synthesized hierarchically with
@@ -524,7 +524,7 @@ These units are not laid out:
 |---|---|
 | `asd_pe` | 169,819 cells with the leaf set (`make synth-unit UNIT=asd_pe`). The four stages of its loop (`asd_pe_s1` to `asd_pe_s4`) and the six modules of its leaf side are modules of their own below 40,000 cells with lines in `syn/pnr.list`. |
 | `asd_pe_array` at `NUM_PE` = 24 | Past 40,000 cells with port shells for the PEs (see the unit synthesis table). It runs at `NUM_PE` = 4 instead. |
-| `asd_llr` | 80,181 cells (`make syn-unit UNIT=asd_llr FILES=rtl/asd_llr.f`). It is laid out as one of its 32 lanes (`asd_llr_lane`, 1,955 cells) and the unit with port shells for the lanes (`asd_llr_top`, 23,217 cells), runs not made yet. |
+| `asd_llr` | 79,410 cells (`make syn-unit UNIT=asd_llr FILES=rtl/asd_llr.f`). It is laid out as one of its 32 lanes (`asd_llr_lane`, 1,845 cells) and the unit with port shells for the lanes (`asd_llr_top`, 23,217 cells), runs not made yet. |
 | `asd_rotate_mac` (products and sums of the rotation unit) | 59,154 cells (`make syn-unit UNIT=asd_rotate_mac FILES=syn/sub/asd_rotate_mac.f`). One of its two rows of products is laid out instead (`asd_rotate_mac_row`, 26,243 cells), a run not made yet. The sample recoding and level select, about 6,700 cells, are in no run. |
 
 ## Gate-level check
