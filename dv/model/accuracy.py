@@ -30,16 +30,17 @@ FIGURES = {
 
 # RUNS OF THE TOP-LEVEL MODEL
 
-def definition(layers, ports, mods, snr, seed):
+def definition(layers, ports, mods, snr, seed, window=DEFAULT["window"]):
     return {"num_pe": 24, "seed": seed, "symbols": [{
         "slot": 0, "symbol": 0, "strobe": "nr",
-        "config": {"layers": layers, "ports": ports, "mods": list(mods) + [0] * (4 - len(mods))},
+        "config": {"layers": layers, "ports": ports, "mods": list(mods) + [0] * (4 - len(mods)),
+                   "window": window},
         "channel": {"model": "rayleigh", "snr_db": snr}}]}
 
 
-def symbol_run(layers, ports, mods, snr, seed):
+def symbol_run(layers, ports, mods, snr, seed, window):
     """One symbol through the bit-exact model with the default budget policy and timeline."""
-    model = asd_model.TopModel(definition(layers, ports, mods, snr, seed)).run()
+    model = asd_model.TopModel(definition(layers, ports, mods, snr, seed, window)).run()
     load = model.loads[0]
     size = top_plan.GROUP_SIZES[load.group_size]
     words = {tuser & 0xFFF: (tuser, data) for _, tuser, _, _, data, _, _ in model.expected}
@@ -74,12 +75,12 @@ def quantized(value):
 
 def hard_task(task):
     """Vector errors of the model and of the floating-point reference over one symbol."""
-    kind, snr, seed = task
+    kind, snr, seed, window = task
     if kind == "16qam":
         layers, ports, mods = 4, 4, [1, 1, 1, 1]
     else:
         layers, ports, mods = 4, 8, [3, 3, 3, 3]
-    res, load_figures = symbol_run(layers, ports, mods, snr, seed)
+    res, load_figures = symbol_run(layers, ports, mods, snr, seed, window)
     model_errors = sum(int(re["decided"] != re["sent"]) for re in res)
     reference_errors = 0
     if kind == "16qam":
@@ -98,9 +99,9 @@ def hard_task(task):
 
 def llr_task(task):
     """LLR bytes within 2 LSB of clipped floating-point max-log, on every LLR_STRIDE-th RE."""
-    snr, seed = task
+    snr, seed, window = task
     layers, ports, mods = 4, 8, [3, 3, 3, 3]
-    res, load_figures = symbol_run(layers, ports, mods, snr, seed)
+    res, load_figures = symbol_run(layers, ports, mods, snr, seed, window)
     scale = DEFAULT["llr_scale"] / 16.0
     within = total = 0
     for re in res[::LLR_STRIDE]:
@@ -145,11 +146,11 @@ def run(args):
         for snr in snrs:
             for _ in range(math.ceil(count / per_symbol)):
                 seed += 1
-                tasks.append(("hard", (kind, snr, seed)))
+                tasks.append(("hard", (kind, snr, seed, args.window)))
     for snr in args.snr_llr:
         for _ in range(args.symbols_llr):
             seed += 1
-            tasks.append(("llr", (snr, seed)))
+            tasks.append(("llr", (snr, seed, args.window)))
 
     with multiprocessing.Pool(args.jobs) as pool:
         outcomes = pool.map(run_task, tasks, chunksize=1)
@@ -237,6 +238,7 @@ def main():
     parser.add_argument("--vectors-16qam", type=int, default=20000)
     parser.add_argument("--vectors-256qam", type=int, default=4000)
     parser.add_argument("--symbols-llr", type=int, default=1)
+    parser.add_argument("--window", type=int, default=DEFAULT["window"], help="budget window N of every symbol")
     parser.add_argument("--snr-16qam", type=float, nargs="+", default=[16.0, 18.0, 20.0, 22.0, 24.0])
     parser.add_argument("--snr-256qam", type=float, nargs="+", default=[24.0, 26.0, 28.0, 30.0, 32.0])
     parser.add_argument("--snr-llr", type=float, nargs="+", default=[15.0, 20.0, 25.0, 30.0, 35.0])

@@ -48,7 +48,8 @@ def main():
 
     RESULTS.parent.mkdir(parents=True, exist_ok=True)
     RESULTS.unlink(missing_ok=True)
-    status = subprocess.run([sys.executable, str(ACCURACY_SCRIPT), "--out", str(RESULTS)],
+    # Further options (--window, --jobs) go to the model script as they are
+    status = subprocess.run([sys.executable, str(ACCURACY_SCRIPT), "--out", str(RESULTS)] + sys.argv[1:],
                             cwd=ROOT).returncode
     # The script exits 1 when a figure is missed, so only a missing results file is a crash.
     if not RESULTS.exists():
