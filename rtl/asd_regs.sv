@@ -100,7 +100,7 @@ module asd_regs
 
   localparam logic [NUM_CFG_WORDS-1:0][31:0] CFG_RESET = {
     32'h0000_7F40,
-    32'h8320_0100,
+    32'h83FF_0100,
     32'h0010_0054,
     32'h0000_8040,
     P_DEFAULT,

@@ -97,7 +97,7 @@ Register map
    * - 0x058
      - CFG_POOL
      - RW, staged
-     - 0x8320_0100
+     - 0x83FF_0100
    * - 0x05C
      - CFG_LLR
      - RW, staged
@@ -264,7 +264,7 @@ bit 0 with 0 disarms.
    * - CFG_POOL
      - 23:16
      - window N
-     - 32
+     - 255
    * - CFG_POOL
      - 27:24
      - share_shift s

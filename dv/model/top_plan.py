@@ -20,7 +20,7 @@ COUNTERS = {
 DEFAULT_CFG = {
     "layers": 4, "ports": 8, "mods": [3, 3, 3, 3], "per_slot": 0, "group_size": 2, "re_count": 3276,
     "latency": 1024, "pacing": 0x3A000, "search_mode": 0, "kbest_k": 4, "search_clip": 0x80,
-    "allowance": 84, "floor_nodes": 16, "cap_nodes": 256, "window": 32, "share_shift": 3,
+    "allowance": 84, "floor_nodes": 16, "cap_nodes": 256, "window": 255, "share_shift": 3,
     "carry_over": 1, "llr_scale": 0x40, "llr_clip": 127, "bit_order": 0,
 }
 GROUP_SIZES = (4, 6, 12)
