@@ -839,6 +839,102 @@ zero. Layer 1 is the zero column, and the runner checks that bytes 8 to 15
 of every word in the model's expected file are zero before the design
 runs.
 
+Budget window default
+^^^^^^^^^^^^^^^^^^^^^
+
+A credit counts only if its RE is still in the window 3 cycles after the
+result is taken. At the default P of 3.625 cycles the last N REs leave the
+queue within about 3.6 N cycles, while a search of B nodes takes 4 B + 12
+cycles plus its collection. With N = 32 nearly every credit arrives after
+its entry has left, so the pool stays empty and no budget rises above A.
+The window N therefore resets to 255, the largest value of its field.
+
+We measured the two budget tests in the model at the default registers,
+with N written into the first symbol and into every symbol that sets it
+(``python3 dv/model/window_sweep.py <test> <N> ...``). The ready queue has
+a bound Q of 207 at the default L, F and P, and no run had a deadline miss
+or an erasure.
+
+.. list-table:: ``top_easy_then_hard``, 6,552 REs at 35 dB
+   :header-rows: 1
+
+   * - N
+     - Credits applied
+     - Budgets above A
+     - Mean and largest budget
+     - REs visiting more than A
+     - Peak queue
+   * - 32
+     - 32
+     - 0
+     - 84.0, 84
+     - 0
+     - 19
+   * - 64
+     - 3,328
+     - 3,268
+     - 96.0, 133
+     - 88
+     - 47
+   * - 128
+     - 6,467
+     - 3,275
+     - 128.3, 182
+     - 98
+     - 68
+   * - 192
+     - 6,552
+     - 3,325
+     - 132.1, 182
+     - 138
+     - 95
+   * - 255
+     - 6,552
+     - 3,504
+     - 132.4, 182
+     - 302
+     - 111
+
+Most raised budgets go to easy REs, which finish well inside them, and the
+largest budget is set by the time limit. The savings of the easy groups
+raise the first hard REs after the change, and with N = 255 about 300 REs
+visit nodes from the pool.
+
+In ``top_budget_policy`` (13,104 REs at 20 dB) all but three REs use up
+their budget, so every credit is 0 nodes and no budget rises above A at any
+N. Credits applied are 8 as the test is defined (N = 32, then 8), 32 at
+N = 32, 3,292 at N = 64 and 12,971 at N = 128, 192 and 255, of 13,104
+results. The mean budget stays 73.0, the largest 84 and the peak
+queue 74. The test sets N itself, so the new default does not change it.
+
+The accuracy figures were measured with ``python3 dv/tb/run_accuracy.py
+--window <N> --jobs 1 --vectors-16qam 3276 --vectors-256qam 3276``. This is
+``make accuracy`` with one symbol per hard-decision point in place of
+20,000 and 4,000 vectors, so its LLR symbols take other seeds than those of
+the accuracy table above. No RE of either run missed its deadline.
+
+.. list-table:: Accuracy with the reduced vector count
+   :header-rows: 1
+
+   * - N
+     - 16-QAM gap
+     - 256-QAM gap
+     - LLRs within 2 LSB
+     - At 15, 20 and 25 dB
+   * - 32
+     - 0.265 dB
+     - 0.094 dB
+     - 93.57 percent
+     - 79.2, 89.4 and 99.3 percent
+   * - 255
+     - -0.007 dB
+     - 0.094 dB
+     - 93.60 percent
+     - 79.2, 89.4 and 99.5 percent
+
+At 15 and 20 dB every RE uses its whole allowance, so no node returns to
+the pool and the LLR figure there does not depend on N.
+
 Accuracy
 ~~~~~~~~
 
@@ -1709,4 +1805,7 @@ file.
 
 ``run_accuracy.py`` calls ``dv/model/accuracy.py --out <file>``, which writes
 a JSON object with the keys ``hard_16qam_gap_db``, ``hard_256qam_gap_db``
-and ``llr_within_2lsb``.
+and ``llr_within_2lsb``. Further options of ``run_accuracy.py`` go to the model
+script as they are, for example ``--window <N>`` for the budget window of
+every symbol, ``--jobs <n>`` for the number of worker processes and
+``--vectors-16qam <n>`` for a shorter run.
