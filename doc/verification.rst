@@ -907,11 +907,16 @@ N = 32, 3,292 at N = 64 and 12,971 at N = 128, 192 and 255, of 13,104
 results. The mean budget stays 73.0, the largest 84 and the peak
 queue 74. The test sets N itself, so the new default does not change it.
 
+At the new default, ``top_throughput`` applies all 65,520 credits, raises
+37,046 budgets above A and has 4,229 REs that visit more than A, with no
+deadline miss or erasure, and the design matches the model in it.
+
 The accuracy figures were measured with ``python3 dv/tb/run_accuracy.py
 --window <N> --jobs 1 --vectors-16qam 3276 --vectors-256qam 3276``. This is
 ``make accuracy`` with one symbol per hard-decision point in place of
 20,000 and 4,000 vectors, so its LLR symbols take other seeds than those of
-the accuracy table above. No RE of either run missed its deadline.
+the accuracy figures in the next section. No RE of either run missed its
+deadline.
 
 .. list-table:: Accuracy with the reduced vector count
    :header-rows: 1
@@ -932,8 +937,10 @@ the accuracy table above. No RE of either run missed its deadline.
      - 93.60 percent
      - 79.2, 89.4 and 99.5 percent
 
-At 15 and 20 dB every RE uses its whole allowance, so no node returns to
-the pool and the LLR figure there does not depend on N.
+At 15 and 20 dB every LLR RE uses its whole allowance, so no node returns
+to the pool and the LLR figure there does not depend on N. The 16-QAM gap
+narrows because REs at 16 to 22 dB take nodes from the pool, with a 99th
+percentile of 110 to 172 visits per RE against 84 to 90 at N = 32.
 
 Accuracy
 ~~~~~~~~
