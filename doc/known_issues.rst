@@ -36,7 +36,7 @@ Not built or not run
 Weaknesses
 ----------
 
-- ``top_pool_15db``: with the default budget registers at 15 dB every RE uses its whole allowance of 84 visits, so no RE leaves nodes for the surplus pool and no budget is raised from it, against the test's 500. The test stops at this check before its simulation, and ``top_default_15db`` compares words, cycles and counters at this operating point
+- ``top_pool_15db``: with the default budget registers at 15 dB every RE uses its whole allowance of 84 visits, so no RE leaves nodes for the budget window and no budget is raised from it, against the test's 500. The test stops at this check before its simulation, and ``top_default_15db`` compares words, cycles and counters at this operating point
 - ``top_pool_20db``: as ``top_pool_15db`` at 20 dB, where every RE also uses its whole allowance
 - ``make synth`` gives the PE constraints of every unit, so the flush and start inputs of ``asd_pe`` have 0.9 ns of input delay, although they come from flops of the array. The worst path of the design (+0.197 ns) starts at such an input.
 - The top-level testbench judges nothing on the first clock edge of a run (``JUDGE_FIRST_EDGE`` off in the port checker and the LLR sink), so a port that is active on that edge alone is not caught there. A register behind the block's reset synchronizer sees no falling reset edge in simulation when the synchronizer starts at 0, and keeps its random value until that edge (``m_axi_ch_rready`` was high on it in ``top_context_burst``). The checker and the sink judge the first edge in ``unit-topchk`` and ``unit-bfm``.
@@ -62,7 +62,7 @@ Weaknesses
 - ``asd_pe_s1``, the first loop stage of the PE, has -0.017 ns of setup slack alone (``make syn-unit UNIT=asd_pe_s1 FILES=syn/sub/asd_pe_s1.f``), on a path from its ``s1_level`` input through the parent select and the slicer into ``s2_sym_re_q``. The 0.9 ns input delay of a unit alone stands in for the context multiplexer in front of it, which inside the PE selects among context flops by the phase flop, and there the whole PE meets timing. A layout of the stage has the same port delays and starts from this slack.
 - ``unit-pe-array`` drives the array through stand-in PEs in its testbench that follow the PE's collection rule, not through ``asd_pe``.
 - ``make elab`` keeps the hierarchy at NUM_PE=24 and leaves ``asd_pe`` as a black box there. A combinational loop through module ports is found by the flat NUM_PE=1 run only, and at full size by the Verilator lint alone.
-- Most properties of the dispatcher and egress proofs hold only to a bound, 16 and 20 cycles from reset (``make formal``), with one PE, a four-entry ready-queue RAM, eight reorder-buffer entries and a four-word FIFO. abc pdr proves three properties of the dispatcher harness and four of the egress harness without a bound (listed in the verification plan), and it did not close the others within the 300 seconds that ``make formal`` allows.
+- Most properties of the dispatcher and egress proofs hold only to a bound, 16 and 20 cycles from reset (``make formal``), with one PE, a four-entry ready-queue RAM, eight reorder-buffer entries and a four-word FIFO. The five properties of the budget window (among them that S equals the sum of the balances held) are proved to 12 cycles only, in a task of their own with a four-slot window and N at most 3 (``make formal-dispatch-window``), because the solver did not finish step 11 within 10 minutes with the other properties beside them. A copy of the RTL without the same-cycle credit of a leaving entry fails at step 11, so 12 is the shortest bound that catches it. abc pdr proves three properties of the dispatcher harness and four of the egress harness without a bound (listed in the verification plan), and it did not close the others within the 300 seconds that ``make formal`` allows.
 - ``make synth`` has been run on every line of ``syn/units.list`` and through ``make synth-report``, which passes. Its figures carry no wire delay or clock tree, and only the units and cells listed under place and route in the README have been laid out.
 - ``make synth`` drops the parameters of a black-boxed instance without comparing them with the defaults its unit was built with. A top level at another ``NUM_PE`` would be timed against units built for 24.
 - Writing the slow-corner timing model of a unit took 14.6 minutes for ``asd_dispatch`` (31,000 cells and 48 RAM macros), 2.9 minutes for ``asd_chan_fetch`` and 2.6 minutes for ``asd_qr`` (about one million cells), and 2 minutes or less for every other unit (``make synth``, on a shared machine). ``asd_re_ingest`` and ``asd_chan_store``, with 48 and 54 RAM macros, took a minute or less, so the time follows neither the cell count nor the macro count.
