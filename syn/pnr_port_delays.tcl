@@ -28,6 +28,12 @@ proc asd_refer_port_delays {} {
   set pins [all_registers -clock_pins]
   set skipped 0
 
+  # A module without registers has no tree, so its port delays stay on the ideal edge
+  if {[llength $pins] == 0} {
+    puts "port delays: no register clock pin, delays kept on the ideal edge"
+    return
+  }
+
   # EXTREMES PER CORNER
   foreach pin $pins {
     set arrivals {}
