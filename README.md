@@ -96,7 +96,7 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 |---|---|---|---|
 | Default-budget LLRs within 2 LSB of clipped max-log, 15 to 35 dB pooled | at least 95% of bits | 93.7% (78.5% at 15 dB, 90.4% at 20 dB) | `make accuracy` |
 | Channel fetch rate with 256 cycles of memory latency to the first beat | 0.5 beat per cycle | 0.469 | `make unit-chan_fetch` |
-| One PE with K-best and the leaf set | at most 160,000 cells | 169,819 cells | `make synth-unit UNIT=asd_pe` |
+| One PE with K-best and the leaf set | at most 160,000 cells | 172,536 cells | `make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f` |
 | `.ci/run` on a clean clone | about half an hour | 33 minutes (1,951 s) on eight cores | `.ci/run` |
 | Place and route of `asd_egress` | no DRC, no unrouted net, no negative slack | stopped in detailed route with 15,291 violations after its first iteration | `make pnr-unit UNIT=asd_egress` |
 | Place and route of `asd_re_ingest` | as above | stopped in detailed placement (181 of 26,891 instances without a legal site) | `make pnr-unit UNIT=asd_re_ingest` |
@@ -210,16 +210,17 @@ release but `asd_dispatch` (`make synth-unit`).
 
 | Unit | Worst setup slack | Cells | Budget |
 |---|---|---|---|
-| `asd_regs` | +1.43 ns | 7,645 | |
+| `asd_regs` (before the reset value of the window field changed) | +1.43 ns | 7,645 | |
 | `asd_timing` (before the last change to its RTL) | +0.73 ns | 39,584 | |
 | `asd_re_ingest` (before the last change to its RTL) | +0.40 ns | 20,456 and 48 RAM macros | 40,000 |
 | `asd_chan_fetch` | +0.54 ns | 33,164 and 4 RAM macros | |
 | `asd_chan_store` | +1.13 ns | 35,681 and 48 RAM macros | |
 | `asd_qr_diag` (diagonal cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.70 ns | 21,236 | |
 | `asd_qr_rot` (24-bit R rotation cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.64 ns | 28,364 | |
-| `asd_rotate` | +0.83 ns | 79,665 | 100,000 |
+| `asd_rotate` (before its products were split into rows) | +0.83 ns | 79,665 | 100,000 |
+| `asd_rotate_mac_row` (one row of the rotation products, `FILES=syn/sub/asd_rotate_mac_row.f`) | +0.20 ns | 26,243 | |
 | `asd_dispatch` | +0.66 ns | 37,249 and 14 RAM macros | |
-| `asd_pe` (one PE, with K-best and the leaf set, `make synth-unit UNIT=asd_pe`) | +0.20 ns | 169,819 and 4 RAM macros (missed) | 160,000 |
+| `asd_pe` (one PE, with K-best and the leaf set, `FILES=rtl/asd_pe.f`) | +0.29 ns | 172,536 and 4 RAM macros (missed) | 160,000 |
 | `asd_pe_leaf` (leaf set, merge and soft-output state, `FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1`) | +0.90 ns | 128,389, of which 61,741 in `asd_pe_leafset`, in modules of at most 26,984 cells | |
 | `asd_pe_s1` (loop stage S1 of the PE with its output registers, `FILES=syn/sub/asd_pe_s1.f`) | -0.02 ns (0.9 ns input delay) | 11,708 | |
 | `asd_pe_s2` (loop stage S2, `FILES=syn/sub/asd_pe_s2.f`) | +0.20 ns | 10,192 | |
@@ -239,6 +240,10 @@ design is synthesized by `make synth`, units and cells of it are laid out by
 below).
 
 ## Full-size synthesis
+
+The figures of this section were measured on release 1.0, before the
+budget window, the new tilings of the ready queue and the channel store and
+the module splits for layout, and `make synth` has not been run since.
 
 We synthesize the full design bottom-up, because the flat netlist at
 `NUM_PE` = 24 projects to several million cells and does not fit in the
@@ -424,9 +429,12 @@ The table holds every run of `syn/pnr.list` that ended, with the figures
 that `make pnr-report` printed for it. Slack is the worst at each corner,
 and the total negative slack of every passing run is zero at both. Cells
 are counted after layout, with buffers and tie cells and without fill, tap
-cells and RAM macros. The layouts ran on the RTL of this release, on three
-or four cores (`PNR_CORES`) of a machine shared with other builds, so their
-times are only a guide.
+cells and RAM macros. The first five runs were made on the RTL before the
+budget window and the module splits, which leave their cells unchanged
+(the reset value of one register field of `asd_regs` aside). The last four
+ran on the present RTL, except that the LLR lane has since had its Booth
+rows narrowed. All ran on two to five cores (`PNR_CORES`) of a machine
+shared with other builds and tests, so their times are only a guide.
 
 | Run | Cells | RAM macros | Cell area (um2) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted nets | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -435,6 +443,10 @@ times are only a guide.
 | `asd_qr_rot_q` | 17,151 | 0 | 2,187 | 40.5% | +0.560 ns | +0.052 ns | +1.370 ns | +0.021 ns | 0 | 0 | PASS |
 | `asd_qr_noise` | 2,714 | 0 | 305 | 40.3% | +0.933 ns | +0.096 ns | +1.573 ns | +0.043 ns | 0 | 0 | PASS |
 | `asd_rotate_group` | 16,033 | 0 | 2,043 | 41.5% | +0.311 ns | +0.012 ns | +1.263 ns | +0.002 ns | 0 | 0 | PASS |
+| `asd_qr_rot` | 29,701 | 0 | 3,703 | 40.1% | +0.364 ns | +0.064 ns | +1.270 ns | +0.030 ns | 0 | 0 | PASS |
+| `asd_qr_bank` | 6,452 | 0 | 958 | 41.4% | +0.525 ns | +0.057 ns | +0.837 ns | +0.024 ns | 0 | 0 | PASS |
+| `asd_qr_rank` | 1,289 | 0 | 169 | 46.3% | +1.403 ns | +0.038 ns | +1.776 ns | +0.022 ns | 0 | 0 | PASS |
+| `asd_llr_lane` (before its narrower Booth rows) | 1,956 | 0 | 245 | 41.1% | +0.805 ns | +0.052 ns | +1.522 ns | +0.023 ns | 0 | 0 | PASS |
 
 `asd_qr_noise`, `asd_qr_rot_q` and `asd_qr_diag` were laid out before the
 port delays were referred to the clock tree, and their figures are those
@@ -452,6 +464,10 @@ flow's logs):
 | `asd_qr_diag` | 76.5 min | 54.4 min | 6.4 GB |
 | `asd_qr_rot_q` | 67.5 min | 47.1 min | 5.6 GB |
 | `asd_qr_noise` | 12.9 min | 7.8 min | 2.5 GB |
+| `asd_qr_rot` | 154.3 min | 98.0 min | 9.5 GB |
+| `asd_qr_bank` | 48.3 min | 38.6 min | 3.2 GB |
+| `asd_qr_rank` | 7.9 min | 4.2 min | 1.3 GB |
+| `asd_llr_lane` | 17.9 min | 11.1 min | 1.7 GB |
 
 Two lines of `syn/pnr.list` missed after two attempts each, and we list
 their best figures here:
@@ -476,13 +492,14 @@ their best figures here:
   macros, found no legal site in the 203 um die
   (`make pnr-unit UNIT=asd_re_ingest`).
 
-`asd_egress` and `asd_re_ingest` now have floorplans of their own, with
-the macros in a ring and the cells in the middle (a 210 by 150 um die for
-the 33 macros of `asd_egress`, 190 by 195 um for the 48 of
-`asd_re_ingest`). Both were checked through tap cells with
-`make pnr-floorplan`, and neither layout has been run on them yet.
+The four units with many RAM macros have floorplans of their own, with the
+macros in a ring and the cells in the middle: `asd_egress` (33 macros, a
+210 by 150 um die), `asd_re_ingest` (48, 190 by 195 um), `asd_chan_store`
+(48, 440 by 405 um) and `asd_dispatch` (14, 235 by 175 um). Each was
+checked through tap cells with `make pnr-floorplan`, and none of these
+layouts has been run on them yet.
 
-Two runs were started on this release and stopped in detailed route, to
+Two runs were started on release 1.0 and stopped in detailed route, to
 leave the machine's memory and cores to the tests at the end of the work.
 Neither had failed a check when it was stopped:
 
@@ -499,33 +516,51 @@ Neither had failed a check when it was stopped:
   the first iteration of detailed route with no violation so far, at 7.4 GB
   (`make pnr-unit UNIT=asd_pe_array_pe4`).
 
-`asd_chan_store` (27,556 cells and 54 RAM macros), `asd_dispatch` (37,249
-cells and 14 RAM macros), `asd_timing` (39,018 cells) and the 24-bit R
-rotation cell `asd_qr_rot` (28,364 cells) have not been laid out on the RTL
-of this release, for machine time. At the rates above each needs two hours
-or more.
+Two new lines failed on their first attempt, and both causes are fixed in
+the scripts, with no second attempt made yet:
 
-The rest of the QR engine has lines of its own, which have not been run:
-the column norm and the rank of the sort, the input feed, one row bank of
-the input buffer, the four deskew FIFOs (`asd_fifo` at the widths of their
-instances), the output stage, and the diagonal, R, Q and unit rotator cells
-of level 0 at the parameters of that level. Each is below 40,000 cells
-after synthesis, and the figures are in the synthesis section of the QR
-engine's specification. The line of the level-0 unit rotator leaves its
-row at ports, where the array ties it to a constant.
+- `asd_qr_out` stopped in pin placement (`PPL-0024`), because its 2,995
+  ports need about 288 um of die edge and the 40% utilization gave 193 um.
+  It now has a die of 100 by 100 um from `syn/floorplan/asd_qr_out.mk`, and
+  `asd_qr_feed` (4,394 ports) one of 130 by 130 um.
+- `asd_pe_s4` stopped after clock tree synthesis, because it holds no
+  register and the port delays had no clock pin to be referred to. A module
+  without registers now keeps its port delays on the ideal edge
+  (`syn/pnr_port_delays.tcl`). `asd_pe_leaf_merge` has no register either.
 
-The six runs of the leaf side of the PE (`asd_pe_leafset_shared`,
-`asd_pe_leafset_axis`, `asd_pe_leafset_sum`, `asd_pe_leaf_merge`,
-`asd_pe_leaf_metric` and `asd_pe_leaf_radius`) have not been made.
+These lines of `syn/pnr.list` have not been laid out (cells and macros
+after synthesis, `make syn-unit` with the file list of the line):
 
-These units are not laid out:
+| Run | Part of | Cells | RAM macros |
+|---|---|---|---|
+| `asd_egress` | | 32,057 | 33 |
+| `asd_re_ingest` | | 20,456 | 48 |
+| `asd_chan_store` | | 35,681 | 48 |
+| `asd_chan_fetch` | | 33,164 | 4 |
+| `asd_dispatch` | | 37,249 | 14 |
+| `asd_timing` | | 39,584 | 0 |
+| `asd_rotate_mac_row` | `asd_rotate` (one of two rows) | 26,243 | 0 |
+| `asd_llr_top` | `asd_llr` (with port shells for its lanes) | 23,217 | 0 |
+| `asd_pe_array_pe4` | `asd_pe_array` at `NUM_PE` = 4 | 30,551 | 0 |
+| `asd_pe_s1` to `asd_pe_s4` | `asd_pe` (loop stages) | 11,708, 10,192, 7,671, 4,362 | 0 |
+| `asd_pe_leafset_shared`, `_axis`, `_sum` | `asd_pe` (leaf set) | 6,616, 17,141, 20,143 | 0 |
+| `asd_pe_leaf_merge`, `_metric`, `_radius` | `asd_pe` (merge and soft state) | 24,403, 26,984, 14,458 | 0 |
+| `asd_qr_norm`, `asd_qr_feed`, `asd_qr_out` | `asd_qr` (sort and top level) | 12,362, 13,402, 4,470 | 0 |
+| `asd_qr_fifo_l0` to `_l2`, `asd_qr_fifo_meta` | `asd_qr` (deskew FIFOs) | 19,527, 11,716, 8,326, 6,191 | 0 |
+| `asd_qr_diag_l0`, `asd_qr_rot_l0`, `asd_qr_rot_q_l0`, `asd_qr_phase_l0` | `asd_qr` (level-0 cells) | 19,944, 29,609, 12,573, 8,889 | 0 |
 
-| Unit | Reason |
-|---|---|
-| `asd_pe` | 169,819 cells with the leaf set (`make synth-unit UNIT=asd_pe`). The four stages of its loop (`asd_pe_s1` to `asd_pe_s4`) and the six modules of its leaf side are modules of their own below 40,000 cells with lines in `syn/pnr.list`. |
-| `asd_pe_array` at `NUM_PE` = 24 | Past 40,000 cells with port shells for the PEs (see the unit synthesis table). It runs at `NUM_PE` = 4 instead. |
-| `asd_llr` | 79,410 cells (`make syn-unit UNIT=asd_llr FILES=rtl/asd_llr.f`). It is laid out as one of its 32 lanes (`asd_llr_lane`, 1,845 cells) and the unit with port shells for the lanes (`asd_llr_top`, 23,217 cells), runs not made yet. |
-| `asd_rotate_mac` (products and sums of the rotation unit) | 59,154 cells (`make syn-unit UNIT=asd_rotate_mac FILES=syn/sub/asd_rotate_mac.f`). One of its two rows of products is laid out instead (`asd_rotate_mac_row`, 26,243 cells), a run not made yet. The sample recoding and level select, about 6,700 cells, are in no run. |
+The line of the level-0 unit rotator leaves its row at ports, where the
+array ties it to a constant, so its figure is an upper bound.
+
+Units past 40,000 cells are laid out by parts. What is in no run:
+
+| Unit | Size | Parts |
+|---|---|---|
+| `asd_pe` | 172,536 cells and 4 RAM macros (`make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f`) | the four loop stages and the six leaf-side modules above. The context state, job store, node store, K-best lists, result and context update of the PE top are in no run. |
+| `asd_pe_array` at `NUM_PE` = 24 | 121,423 cells with port shells for the PEs | laid out at `NUM_PE` = 4 |
+| `asd_llr` | 79,410 cells (`make syn-unit UNIT=asd_llr FILES=rtl/asd_llr.f`) | one of its 32 lanes and the unit with port shells for the lanes |
+| `asd_rotate` | 79,665 cells before its products were split into rows | the group register set (`asd_rotate_group`) and one row of products. The sample recoding and level select, about 6,700 cells, and the rest of the unit top are in no run. |
+| `asd_qr` | 949,973 cells before its top level was split (`make synth-unit UNIT=asd_qr`) | every cell type of the array at levels 0 to 3, the noise unit, the column norm and rank, the feed, one bank of the input buffer, the deskew FIFOs and the output stage |
 
 ## Gate-level check
 
