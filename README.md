@@ -97,35 +97,30 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | Default-budget LLRs within 2 LSB of clipped max-log, 15 to 35 dB pooled | at least 95% of bits | 93.7% (78.5% at 15 dB, 90.4% at 20 dB) | `make accuracy` |
 | Channel fetch rate with 256 cycles of memory latency to the first beat | 0.5 beat per cycle | 0.469 | `make unit-chan_fetch` |
 | One PE with K-best and the leaf set | at most 160,000 cells | 172,536 cells | `make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f` |
-| `.ci/run` on a clean clone | about half an hour | 33 minutes (1,951 s) on eight cores | `.ci/run` |
-| Place and route of `asd_egress` | no DRC, no unrouted net, no negative slack | stopped in detailed route with 15,291 violations after its first iteration | `make pnr-unit UNIT=asd_egress` |
-| Place and route of `asd_re_ingest` | as above | stopped in detailed placement (181 of 26,891 instances without a legal site) | `make pnr-unit UNIT=asd_re_ingest` |
+| `.ci/run` on a clean clone | about half an hour | 33 minutes (1,951 s) on eight cores at commit 4e8524a | `.ci/run` |
+| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 9 of 39 lines laid out, all of them passing; the other 30 not run | `make pnr-unit UNIT=<run>` |
+| Place and route of `asd_egress` | as above | stopped in detailed route with 15,291 violations after its first iteration, before its floorplan | `make pnr-unit UNIT=asd_egress` |
+| Place and route of `asd_re_ingest` | as above | stopped in detailed placement (181 of 26,891 instances without a legal site), before its floorplan | `make pnr-unit UNIT=asd_re_ingest` |
 
-These runs were not made on the RTL of 1.0, or not at all:
+These runs were not made on the present RTL, or not at all:
 
-- Place and route of `asd_chan_fetch` and `asd_pe_array_pe4`, which were
-  stopped in detailed route with no failed check, and of `asd_chan_store`,
-  `asd_dispatch`, `asd_timing` and `asd_qr_rot`, which were not started
-  (`make pnr`, see place and route).
-- `top_one_pe` with all eleven netlists (`make gate`) on the fixed
-  dispatcher. The dispatcher's own netlist passes its reset check and
-  `top_one_pe` alone (`make gate GATE_ONLY=asd_dispatch`).
+- Place and route of 30 of the 39 lines of `syn/pnr.list`, among them
+  every unit with RAM macros on its new floorplan (see place and route).
+- `make gate`. The netlists were last checked on release 1.0 with the
+  capped-surplus pool, before the budget window, the new tilings of the
+  ready queue and the channel store and the module splits.
+- `make synth`, whose figures are of release 1.0 as well.
 - The accuracy figures in RTL. `make accuracy` runs the bit-exact model,
   which matches the RTL word for word in the top-level tests.
 - `.ci/run` on a machine of two cores. It was last timed with two cores
   with 39 top-level tests.
-- Place and route of the full design, of `asd_pe`, of `asd_pe_array` at
-  `NUM_PE` = 24, each past the 40,000 cells of a layout on the build
-  machine.
-- Place and route of the LLR lane, of `asd_llr` with port shells for its
-  lanes and of one row of the rotation unit's products, which were added to
-  the layout list after this release.
-- Place and route of the parts of the QR column sort and top level, of the
-  deskew FIFOs and of the level-0 cells of the QR array, which have lines
-  in `syn/pnr.list` but have not been run.
+- Place and route of the full design, of `asd_pe` whole and of
+  `asd_pe_array` at `NUM_PE` = 24, each past the 40,000 cells of a layout
+  on the build machine.
 
 Most properties of the dispatcher and egress proofs hold to a bound only,
-16 and 20 cycles from reset (`make formal`).
+16 and 20 cycles from reset, and the five properties of the budget window
+to 12 (`make formal`).
 
 ## Running the tests
 
@@ -608,6 +603,10 @@ Verilog and Verilator. `make gate-netlist UNIT=<module>` builds one
 netlist, and `make gate GATE_ONLY=<modules>` checks some units again and
 reports the others as not run. Netlists, flattened netlists and libraries
 are reused while they are up to date.
+
+The gate-level check has not been run since the budget window, the new
+tilings of the ready queue and the channel store, and the module splits
+for layout, so every figure below is of release 1.0.
 
 We ran the gate-level check on the RTL of this release before the fix of
 the dispatcher's abort credit, which adds one flop to `asd_dispatch`, with
