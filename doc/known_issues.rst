@@ -15,23 +15,21 @@ Missed targets
 - The LLR accuracy figure, measured with ``make accuracy`` on the model's leaf-set search, is 0.937 of bits within 2 LSB of clipped max-log, pooled over 15 to 35 dB at 4 layers, 8 ports and 256-QAM with the default registers, below the requirement's 0.95. It is 0.785 at 15 dB, 0.904 at 20 dB, 0.996 at 25 dB, 0.999 at 30 dB and 1.000 at 35 dB. At 15 and 20 dB every RE uses its whole allowance of 84 visits (mean and 99th percentile), so the figure there is set by the budget. The mean falls to 33.6 visits per RE at 30 dB and 33.0 at 35 dB. The hard-decision gaps are -0.008 dB (4x4 16-QAM) and 0.000 dB (4-layer 256-QAM), and no RE of these runs missed its deadline. The search in the design is the second scheme measured against this target. Variants of its completion step (completion in decreasing bit order, completion of levels 2 and up only, two greedy branches below each flip, and combinations of these) were then tried in a copy of the model on the same symbols, and none of them reached 0.95. The loss is mostly at 15 dB, where completion already takes a large share of the 84 visits of every RE, so closing the gap needs more visits per RE at low SNR or a cheaper depth-first walk, not a different completion.
 - The channel fetch unit carries 0.5 beat per cycle only while each burst is outstanding for at most 256 cycles. With 256 cycles from the address handshake to the first beat, the largest latency of the testbench memory, eight 16-beat bursts carry 0.469 beat per cycle (printed by ``make unit-chan_fetch``). That is below the QR's rate of one group per 8 cycles but above the 0.28 beat per cycle that a per-symbol reload of 819 groups needs.
 - ``asd_pe`` synthesizes to 169,819 cells and 4 RAM macros with +0.197 ns of setup slack (``make synth-unit UNIT=asd_pe``), above its cell budget of 160,000 (the unit synthesis table of the README). The first version of the leaf set gave 191,576 cells and +0.232 ns (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``). Its arithmetic (``asd_pe_leafset``) was then redesigned, down to 54,034 cells, with +0.872 ns for the leaf set, the merge and the soft-output state together (``make syn-unit UNIT=asd_pe_leaf FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1``, 119,401 cells). What is left in the leaf set is mostly its pipeline registers (about 3,400 flops), the two products R_00 b and the two squares b^2, the multiples of c and eleven 54-bit sums. Further cuts need a binary search for the best point and one subtraction per flip point that gives both the choice and the cost. Without the leaf set the PE was 118,908 cells (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``) against the earlier budget of 80,000. With its loop split into the stage modules ``asd_pe_s1`` to ``asd_pe_s4`` the flat PE comes to 174,154 cells and 4 RAM macros with +0.164 ns (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``), against 169,819 and +0.197 ns for the same target on the RTL before the split. The elaborated designs have the same 11,878 flop bits and differ by twelve 4-bit multiplexers before mapping, so the growth comes from the mapping of a netlist in another order. With its leaf side split into modules as well, the same target gives 172,536 cells and +0.290 ns.
-- The layout of ``asd_egress`` missed after two attempts (``make pnr-unit UNIT=asd_egress``). With the port delays on the ideal edge and a 0 ns minimum input delay, the hold repair after clock tree synthesis reached its buffer limit and left -0.394 ns at the write data inputs of the RAM macros. With a 0.40 ns minimum input delay the run passed clock tree synthesis and global route, where the flow's own report gave +0.594 ns of setup and +0.019 ns of hold slack over both corners, but its first iteration of detailed route took 58 minutes and left 15,291 violations at a peak of 15.4 GB, and the run was stopped 126 minutes in. It has not been run with the port delays referred to the clock tree.
-- The layout of ``asd_re_ingest`` missed after two attempts (``make pnr-unit UNIT=asd_re_ingest``). With the port delays on the ideal edge it left -0.262 ns of hold slack at ``abort_q`` after the hold repair of clock tree synthesis. With the delays referred to the tree it stopped in detailed placement (``DPL-0036``), where 181 of its 26,891 instances, glue cells between its 48 RAM macros, found no legal site in the 203 um die.
+- The layout of ``asd_egress`` missed after two attempts (``make pnr-unit UNIT=asd_egress``). With the port delays on the ideal edge and a 0 ns minimum input delay, the hold repair after clock tree synthesis reached its buffer limit and left -0.394 ns at the write data inputs of the RAM macros. With a 0.40 ns minimum input delay the run passed clock tree synthesis and global route, where the flow's own report gave +0.594 ns of setup and +0.019 ns of hold slack over both corners, but its first iteration of detailed route took 58 minutes and left 15,291 violations at a peak of 15.4 GB, and the run was stopped 126 minutes in. It has not been run with the port delays referred to the clock tree, nor on the floorplan it now has (``syn/floorplan/asd_egress.mk``).
+- The layout of ``asd_re_ingest`` missed after two attempts (``make pnr-unit UNIT=asd_re_ingest``). With the port delays on the ideal edge it left -0.262 ns of hold slack at ``abort_q`` after the hold repair of clock tree synthesis. With the delays referred to the tree it stopped in detailed placement (``DPL-0036``), where 181 of its 26,891 instances, glue cells between its 48 RAM macros, found no legal site in the 203 um die. It has not been run on the floorplan it now has (``syn/floorplan/asd_re_ingest.mk``).
 - ``.ci/run`` took 33 minutes (1,951 s) in its last clean run, at commit 4e8524a with 66 top-level tests and 107 tests in all, on all eight cores of the build machine with no other job, above the half hour that CI aims at. A run at commit 32e33ac took 29 minutes (1,714 s) with two layouts on the machine for its first 26 minutes, so the time varies by some minutes from run to run. Most of the time is the coverage run, in which the model's top-level case writer and the top-level builds and simulations take the largest part. The suite has not been timed on two cores since commit 859a834, when it took 41 minutes (2,441 s) with 39 top-level tests on a clean clone limited to two cores (``taskset -c 0,1``, so ``JOBS`` is 2).
 
 Not built or not run
 --------------------
 
+- Of the 39 lines of ``syn/pnr.list``, 9 have been laid out and pass (``make pnr-unit UNIT=<run>``): ``asd_regs``, ``asd_qr_diag``, ``asd_qr_rot``, ``asd_qr_rot_q``, ``asd_qr_noise``, ``asd_rotate_group``, ``asd_qr_bank``, ``asd_qr_rank`` and ``asd_llr_lane`` (the last before its Booth rows were narrowed). The other 30 have not been run for machine time, among them every unit with RAM macros on its new floorplan, the LLR unit with port shells for its lanes, one row of the rotation products, the loop stages and leaf-side modules of the PE, and the remaining parts of the QR engine. ``asd_chan_fetch`` and ``asd_pe_array_pe4`` were stopped in detailed route on release 1.0 with no failed check. The README lists every line with its cells and macros.
+- ``asd_qr_out`` failed its first layout in pin placement, because its 2,995 ports need more die edge than the 40% utilization gives, and ``asd_pe_s4`` failed after clock tree synthesis, because it holds no register and its port delays had no clock pin to be referred to. Both causes are fixed in the scripts (a die sized by the ports in ``syn/floorplan/asd_qr_out.mk``, and port delays kept on the ideal edge for a module without registers), and neither has had a second attempt.
+- The context state, job store, node store, K-best lists, result and context update at the top of ``asd_pe`` (about 12,000 cells) are in no layout run, and neither are the sample recoding and level select of ``asd_rotate_mac`` (about 6,700 cells) and the rest of the ``asd_rotate`` top. The level-0 unit rotator of the QR array is laid out with its row at ports, because no parameter of ``asd_qr_rot`` ties it to the constant of the array.
+- ``make gate`` and ``make synth`` have not been run since the budget window, the new tilings of the ready queue and the channel store, and the module splits, so the gate-level checks and the full-design figures in the README are of release 1.0, with the capped-surplus pool. ``top_one_pe`` with all eleven netlists in place ran before the fix of the dispatcher's abort credit as well.
 - ``asd_pe`` is not laid out whole (``make pnr``), because it is past 40,000 cells. The four stages of its loop (``asd_pe_s1`` to ``asd_pe_s4``, 4,362 to 11,708 cells) and the six modules of its leaf side are each under 40,000 cells in ``make syn-unit`` and have lines in ``syn/pnr.list``. The merge (``asd_pe_leaf_merge``) holds no register, so its own run times a path from input port to output port, which kept +0.053 ns of setup slack in synthesis. The split costs 8,988 cells in the hierarchical run of ``asd_pe_leaf`` (128,389 against 119,401), 7,707 of them in the leaf set, because logic no longer folds across the ports between its modules.
 - ``asd_pe_array`` is not laid out at ``NUM_PE`` = 24, because with port shells for the PEs it is past the 40,000 cells of a layout here. ``syn/pnr.list`` runs it at ``NUM_PE`` = 4 instead (``asd_pe_array_pe4``).
-- ``asd_llr`` is past 40,000 cells (79,410 in ``make syn-unit UNIT=asd_llr FILES=rtl/asd_llr.f``), so ``syn/pnr.list`` lays it out in two runs that have not been made yet: one of its 32 lanes (``asd_llr_lane``, 1,845 cells) and the unit with port shells for the lanes (``asd_llr_top``, 23,217 cells).
-- ``asd_rotate_mac``, the products and sums of the rotation unit, is past 40,000 cells (59,154 in ``make syn-unit UNIT=asd_rotate_mac FILES=syn/sub/asd_rotate_mac.f``). ``syn/pnr.list`` lays out one of its two rows of products (``asd_rotate_mac_row``, 26,243 cells), and that run has not been made yet. The Booth recoding of the samples and the level select, about 6,700 cells, are in no layout run.
-- The parts of the QR column sort and top level (``asd_qr_norm``, ``asd_qr_rank``, ``asd_qr_feed``, ``asd_qr_bank``, ``asd_qr_out``), the deskew FIFOs and the level-0 cells of the QR array have lines in ``syn/pnr.list`` but are not laid out yet (``make pnr-unit UNIT=<run>``). The line of the level-0 unit rotator leaves its row at ports, because no parameter of ``asd_qr_rot`` ties it to the constant 1.0 of the array.
 - The hierarchical synthesis of ``asd_qr`` (``make synth-unit UNIT=asd_qr``) and its gate-level netlist (``make gate GATE_ONLY=asd_qr``) have not been run since its top level and column sort were split into modules.
 - The full design has 5,431,951 cells and 283 RAM macros (``make synth``), 4.08 million of them in the 24 PEs and 0.95 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` lays out units and cells of up to about 40,000 cells instead.
-- Of the lines of ``syn/pnr.list``, ``asd_chan_fetch`` and ``asd_pe_array_pe4`` were stopped in detailed route on their first attempt to free the machine, with no failed check by then, and ``asd_chan_store``, ``asd_dispatch``, ``asd_timing`` and ``asd_qr_rot`` have not been laid out on the RTL of this release, for machine time (``make pnr-unit UNIT=<run>``). The figures of the stopped runs are in the README under place and route. ``asd_rotate_group`` passed, but the logs of its run were not kept, so its time and peak memory are not known.
-- The dispatcher with the budget window has been synthesized alone (``make syn-unit``), but not in the full design (``make synth``) and not at gate level (``make gate GATE_ONLY=asd_dispatch``), so the full-design figures and the gate-level check of the dispatcher are of the capped-surplus pool.
-- ``top_one_pe`` with all eleven netlists in place (``make gate``) ran before the fix of the dispatcher's abort credit, which adds one flop to ``asd_dispatch``. Only the dispatcher's netlist has been checked since (``make gate GATE_ONLY=asd_dispatch``), alone in ``top_one_pe``.
 
 Weaknesses
 ----------
