@@ -114,7 +114,7 @@ module asd_llr
     end
   end
 
-  // STAGE 2: PRODUCTS
+  // STAGE 2: GAIN PREFIX AND SIDE FIELDS
   logic s2_valid;
   side_t s2_side;
   logic [MAG_W-1:0] s2_clip;
@@ -144,7 +144,7 @@ module asd_llr
     end
   end
 
-  // STAGE 3: ROUND, CLIP AND SIGN
+  // STAGE 3: HARD DECISIONS AND LANES
   logic s3_valid;
   pack_side_t s3_side;
   logic [MAX_BITS-1:0][LLR_W-1:0] s3_llr;

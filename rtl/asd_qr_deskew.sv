@@ -15,7 +15,7 @@ module asd_qr_deskew
     output qr_meta_t                                   deskew_out_meta
 );
 
-  localparam int META_DEPTH = 20;  // groups between start and output, 146 / 8 rounded up
+  localparam int META_DEPTH = 20;  // groups in flight, 146 / 8 rounded up, and a spare
   localparam int LEVEL0_DEPTH = 9;  // a push and a pop meet on one cycle, so one spare entry each
   localparam int LEVEL1_DEPTH = 6;
   localparam int LEVEL2_DEPTH = 4;
