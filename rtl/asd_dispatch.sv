@@ -477,7 +477,7 @@ module asd_dispatch
   );
 
   // POOL
-  // Steps of the next turn's cycle: clear, the leave of this one, and the credit of the next.
+  // This turn's clear, join and leave, and the credit of the next turn
   wide_t credit_adjust;
   wide_t pool_base;
   /* verilator lint_off UNUSEDSIGNAL */
