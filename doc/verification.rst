@@ -394,6 +394,16 @@ The reference model checks on every join that the window holds at most N_w
 entries, that each balance lies between -256 and 511 and that S lies
 between -256 N_w and A_w N_w.
 
+``unit-dispatch-queue`` drives the ready queue alone and compares
+``out_valid``, the head job and ``count`` on every cycle with an ideal
+first-in first-out list, under random pushes and pops, pops held off,
+clears and resets. On every cycle it also checks that the bank a buffered
+write drains to sees neither a read nor a second write. It counts the
+storage events of the review of the queue tiling (a write meeting a read
+of its bank, a drain and refill on one cycle, a read of the entry drained
+the cycle before, a clear on a meet and on a drain, a reset with the
+buffer full, 512 entries held) and fails when one of them never happens.
+
 Leaf set and search exactness
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
