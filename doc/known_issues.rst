@@ -17,12 +17,12 @@ Missed targets
 - ``asd_pe`` synthesizes to 169,819 cells and 4 RAM macros with +0.197 ns of setup slack (``make synth-unit UNIT=asd_pe``), above its cell budget of 160,000 (the unit synthesis table of the README). The first version of the leaf set gave 191,576 cells and +0.232 ns (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``). Its arithmetic (``asd_pe_leafset``) was then redesigned, down to 54,034 cells, with +0.872 ns for the leaf set, the merge and the soft-output state together (``make syn-unit UNIT=asd_pe_leaf FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1``, 119,401 cells). What is left in the leaf set is mostly its pipeline registers (about 3,400 flops), the two products R_00 b and the two squares b^2, the multiples of c and eleven 54-bit sums. Further cuts need a binary search for the best point and one subtraction per flip point that gives both the choice and the cost. Without the leaf set the PE was 118,908 cells (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``) against the earlier budget of 80,000. With its loop split into the stage modules ``asd_pe_s1`` to ``asd_pe_s4`` the flat PE comes to 174,154 cells and 4 RAM macros with +0.164 ns (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``), against 169,819 and +0.197 ns for the same target on the RTL before the split. The elaborated designs have the same 11,878 flop bits and differ by twelve 4-bit multiplexers before mapping, so the growth comes from the mapping of a netlist in another order. With its leaf side split into modules as well, the same target gives 172,536 cells and +0.290 ns.
 - The layout of ``asd_egress`` missed after two attempts (``make pnr-unit UNIT=asd_egress``). With the port delays on the ideal edge and a 0 ns minimum input delay, the hold repair after clock tree synthesis reached its buffer limit and left -0.394 ns at the write data inputs of the RAM macros. With a 0.40 ns minimum input delay the run passed clock tree synthesis and global route, where the flow's own report gave +0.594 ns of setup and +0.019 ns of hold slack over both corners, but its first iteration of detailed route took 58 minutes and left 15,291 violations at a peak of 15.4 GB, and the run was stopped 126 minutes in. It has not been run with the port delays referred to the clock tree, nor on the floorplan it now has (``syn/floorplan/asd_egress.mk``).
 - The layout of ``asd_re_ingest`` missed after two attempts (``make pnr-unit UNIT=asd_re_ingest``). With the port delays on the ideal edge it left -0.262 ns of hold slack at ``abort_q`` after the hold repair of clock tree synthesis. With the delays referred to the tree it stopped in detailed placement (``DPL-0036``), where 181 of its 26,891 instances, glue cells between its 48 RAM macros, found no legal site in the 203 um die. It has not been run on the floorplan it now has (``syn/floorplan/asd_re_ingest.mk``).
-- ``.ci/run`` took 33 minutes (1,951 s) in its last clean run, at commit 4e8524a with 66 top-level tests and 107 tests in all, on all eight cores of the build machine with no other job, above the half hour that CI aims at. A run at commit 32e33ac took 29 minutes (1,714 s) with two layouts on the machine for its first 26 minutes, so the time varies by some minutes from run to run. Most of the time is the coverage run, in which the model's top-level case writer and the top-level builds and simulations take the largest part. The suite has not been timed on two cores since commit 859a834, when it took 41 minutes (2,441 s) with 39 top-level tests on a clean clone limited to two cores (``taskset -c 0,1``, so ``JOBS`` is 2).
+- ``.ci/run`` took 33 minutes (1,951 s) in its last clean run, at commit 4e8524a with 66 top-level tests and 107 tests in all, on all eight cores of the build machine with no other job, above the half hour that CI aims at. A run at commit 32e33ac took 29 minutes (1,714 s) with two layouts on the machine for its first 26 minutes, so the time varies by some minutes from run to run. Most of the time is the coverage run, in which the model's top-level case writer and the top-level builds and simulations take the largest part. The suite has not been timed on two cores since commit 859a834, when it took 41 minutes (2,441 s) with 39 top-level tests on a clean clone limited to two cores (``taskset -c 0,1``, so ``JOBS`` is 2). The suite at commit cdda15f, with 68 top-level tests, 110 tests in all and the budget window's own proof task, took 44 minutes (2,660 s) on a clean clone while two layouts ran on the machine, so it has not been timed on an idle machine.
 
 Not built or not run
 --------------------
 
-- Of the 39 lines of ``syn/pnr.list``, 9 have been laid out and pass (``make pnr-unit UNIT=<run>``): ``asd_regs``, ``asd_qr_diag``, ``asd_qr_rot``, ``asd_qr_rot_q``, ``asd_qr_noise``, ``asd_rotate_group``, ``asd_qr_bank``, ``asd_qr_rank`` and ``asd_llr_lane`` (the last before its Booth rows were narrowed). The other 30 have not been run for machine time, among them every unit with RAM macros on its new floorplan, the LLR unit with port shells for its lanes, one row of the rotation products, the loop stages and leaf-side modules of the PE, and the remaining parts of the QR engine. ``asd_chan_fetch`` and ``asd_pe_array_pe4`` were stopped in detailed route on release 1.0 with no failed check. The README lists every line with its cells and macros.
+- Of the 39 lines of ``syn/pnr.list``, 11 have been laid out and pass (``make pnr-unit UNIT=<run>``): ``asd_regs``, ``asd_qr_diag``, ``asd_qr_rot``, ``asd_qr_rot_q``, ``asd_qr_noise``, ``asd_rotate_group``, ``asd_qr_bank``, ``asd_qr_rank``, ``asd_qr_fifo_meta``, ``asd_pe_s3`` and ``asd_llr_lane`` (the last before its Booth rows were narrowed). The other 28 have not been run for machine time, among them every unit with RAM macros on its new floorplan, the LLR unit with port shells for its lanes, one row of the rotation products, three of the four loop stages and the leaf-side modules of the PE, and the remaining parts of the QR engine. ``asd_chan_fetch`` and ``asd_pe_array_pe4`` were stopped in detailed route on release 1.0 with no failed check. The README lists every line with its cells and macros.
 - ``asd_qr_out`` failed its first layout in pin placement, because its 2,995 ports need more die edge than the 40% utilization gives, and ``asd_pe_s4`` failed after clock tree synthesis, because it holds no register and its port delays had no clock pin to be referred to. Both causes are fixed in the scripts (a die sized by the ports in ``syn/floorplan/asd_qr_out.mk``, and port delays kept on the ideal edge for a module without registers), and neither has had a second attempt.
 - The context state, job store, node store, K-best lists, result and context update at the top of ``asd_pe`` (about 12,000 cells) are in no layout run, and neither are the sample recoding and level select of ``asd_rotate_mac`` (about 6,700 cells) and the rest of the ``asd_rotate`` top. The level-0 unit rotator of the QR array is laid out with its row at ports, because no parameter of ``asd_qr_rot`` ties it to the constant of the array.
 - ``make gate`` and ``make synth`` have not been run since the budget window, the new tilings of the ready queue and the channel store, and the module splits, so the gate-level checks and the full-design figures in the README are of release 1.0, with the capped-surplus pool. ``top_one_pe`` with all eleven netlists in place ran before the fix of the dispatcher's abort credit as well.

@@ -82,11 +82,13 @@ layout and gate-level scripts of this repository, with every feature listed
 above. No line of `doc/known_issues.rst` describes a wrong word or a lost
 RE in operation within the interface rules of the specification, or a hang.
 
-In the last clean run of `.ci/run` (`make lint coverage elab formal
-mutants`, at commit 4e8524a), 104 of its 107 tests passed, and `accuracy`,
-`top_pool_15db` and `top_pool_20db` were reported as known failures.
-Coverage, the cover points, the proofs and the mutants met their targets,
-with the figures given under measured results.
+In the last run of `make lint coverage elab formal mutants` on a clean
+clone (commit cdda15f, with later commits changing documents and comments
+only), 107 of its 110 tests passed, and `accuracy`, `top_pool_15db` and
+`top_pool_20db` were reported as known failures. Coverage, the cover
+points, the proofs and the mutants met their targets, with the figures
+given under measured results. That run shared the machine with two
+layouts, so its time is not a figure of the suite.
 
 ### What 1.0 does not meet
 
@@ -97,14 +99,14 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | Default-budget LLRs within 2 LSB of clipped max-log, 15 to 35 dB pooled | at least 95% of bits | 93.7% (78.5% at 15 dB, 90.4% at 20 dB) | `make accuracy` |
 | Channel fetch rate with 256 cycles of memory latency to the first beat | 0.5 beat per cycle | 0.469 | `make unit-chan_fetch` |
 | One PE with K-best and the leaf set | at most 160,000 cells | 172,536 cells | `make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f` |
-| `.ci/run` on a clean clone | about half an hour | 33 minutes (1,951 s) on eight cores at commit 4e8524a | `.ci/run` |
-| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 9 of 39 lines laid out, all of them passing; the other 30 not run | `make pnr-unit UNIT=<run>` |
+| `.ci/run` on a clean clone | about half an hour | 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 44 minutes (2,660 s) at commit cdda15f beside two layouts | `.ci/run` |
+| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 11 of 39 lines laid out, all of them passing; the other 28 not run | `make pnr-unit UNIT=<run>` |
 | Place and route of `asd_egress` | as above | stopped in detailed route with 15,291 violations after its first iteration, before its floorplan | `make pnr-unit UNIT=asd_egress` |
 | Place and route of `asd_re_ingest` | as above | stopped in detailed placement (181 of 26,891 instances without a legal site), before its floorplan | `make pnr-unit UNIT=asd_re_ingest` |
 
 These runs were not made on the present RTL, or not at all:
 
-- Place and route of 30 of the 39 lines of `syn/pnr.list`, among them
+- Place and route of 28 of the 39 lines of `syn/pnr.list`, among them
   every unit with RAM macros on its new floorplan (see place and route).
 - `make gate`. The netlists were last checked on release 1.0 with the
   capped-surplus pool, before the budget window, the new tilings of the
@@ -132,10 +134,12 @@ This is the command that CI runs through `.ci/run`. It needs Verilator 5,
 slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, Verible and
 Python 3 with NumPy, and uses ccache when it is installed. On a clean clone
 limited to two cores (`taskset -c 0,1`), `.ci/run` took 41 minutes with 39
-top-level tests. The last clean run, at commit 4e8524a with 66 top-level
-tests and 107 tests in all, took 33 minutes (1,951 s) on eight cores and no
-other job, and one at commit 32e33ac, with two layouts on the machine for
-its first 26 minutes, took 29 minutes (1,714 s). The suite has not been
+top-level tests. The last clean run on an idle machine, at commit 4e8524a
+with 66 top-level tests and 107 tests in all, took 33 minutes (1,951 s) on
+eight cores, and one at commit 32e33ac, with two layouts on the machine for
+its first 26 minutes, took 29 minutes (1,714 s). The last run, at commit
+cdda15f with 68 top-level tests and 110 tests in all, took 44 minutes
+(2,660 s) with two layouts on the machine throughout. The suite has not been
 timed on two cores since.
 
 - `make lint` runs Verilator `-Wall` and slang on each shipped build.
@@ -177,13 +181,13 @@ as does `make pnr` (place and route, described below).
 
 | Figure | Target | Measured | How |
 |---|---|---|---|
-| Top-level tests, every word, cycle and `tuser` as the model gives | all pass | 64 of 66 pass, and `top_pool_15db` and `top_pool_20db` stop at their own check of budgets raised from the pool (see known issues) | `make coverage` |
+| Top-level tests, every word, cycle and `tuser` as the model gives | all pass | 66 of 68 pass, and `top_pool_15db` and `top_pool_20db` stop at their own check of budgets raised from the pool (see known issues) | `make coverage` |
 | Throughput at 4 layers, 8 ports, 256-QAM, 20 symbols at NR strobe spacing, four per SNR point from 15 to 35 dB | 91.7 M RE/s, zero deadline misses | no deadline miss, no flush, no erasure at P = 3.625 | `make coverage` (`top_throughput`) |
 | 4x4 16-QAM hard decision, gap to exhaustive ML at VER 1e-2 | <= 0.5 dB | -0.008 dB | `make accuracy` |
 | 4-layer 256-QAM hard decision, gap to a floating-point sphere decoder | <= 1.0 dB | 0.000 dB | `make accuracy` |
 | Default-budget LLRs within 2 LSB of clipped max-log, 15 to 35 dB pooled | >= 95% of bits | 93.7% (missed) | `make accuracy` |
 | Channel fetch rate with eight 16-beat bursts covering 256 cycles of memory latency | 0.5 beat per cycle | 0.469 with 256 cycles from the address handshake to the first beat (missed), 0.500 with each burst outstanding 256 cycles | `make unit-chan_fetch` |
-| Line and branch coverage of `rtl/` over the whole suite | 90% each | 95.9% of 2,214 lines, 97.6% of 1,030 branches | `make coverage` |
+| Line and branch coverage of `rtl/` over the whole suite | 90% each | 95.8% of 2,261 lines, 97.4% of 1,084 branches | `make coverage` |
 | Cover points of the test plan | every one hit | 8 of 8 | `make coverage` |
 | Dispatcher and egress proofs | every property | all pass, to 16 (dispatcher, 12 for its five budget window properties) and 20 (egress) cycles from reset, three properties of the dispatcher and four of the egress without a bound | `make formal` |
 | Whole QR engine at 3.0 ns, ASAP7 slow corner, floorplan stage | at most 1,000,000 cells, positive setup slack | 949,973 cells, no RAM macro, +1.05 ns | `make synth-unit UNIT=asd_qr` |
@@ -426,7 +430,7 @@ and the total negative slack of every passing run is zero at both. Cells
 are counted after layout, with buffers and tie cells and without fill, tap
 cells and RAM macros. The first five runs were made on the RTL before the
 budget window and the module splits, which leave their cells unchanged
-(the reset value of one register field of `asd_regs` aside). The last four
+(the reset value of one register field of `asd_regs` aside). The last six
 ran on the present RTL, except that the LLR lane has since had its Booth
 rows narrowed. All ran on two to five cores (`PNR_CORES`) of a machine
 shared with other builds and tests, so their times are only a guide.
@@ -442,6 +446,8 @@ shared with other builds and tests, so their times are only a guide.
 | `asd_qr_bank` | 6,452 | 0 | 958 | 41.4% | +0.525 ns | +0.057 ns | +0.837 ns | +0.024 ns | 0 | 0 | PASS |
 | `asd_qr_rank` | 1,289 | 0 | 169 | 46.3% | +1.403 ns | +0.038 ns | +1.776 ns | +0.022 ns | 0 | 0 | PASS |
 | `asd_llr_lane` (before its narrower Booth rows) | 1,956 | 0 | 245 | 41.1% | +0.805 ns | +0.052 ns | +1.522 ns | +0.023 ns | 0 | 0 | PASS |
+| `asd_qr_fifo_meta` | 5,966 | 0 | 890 | 41.3% | +1.177 ns | +0.062 ns | +1.670 ns | +0.026 ns | 0 | 0 | PASS |
+| `asd_pe_s3` | 9,597 | 0 | 1,160 | 47.3% | +0.301 ns | +0.045 ns | +1.268 ns | +0.019 ns | 0 | 0 | PASS |
 
 `asd_qr_noise`, `asd_qr_rot_q` and `asd_qr_diag` were laid out before the
 port delays were referred to the clock tree, and their figures are those
@@ -463,6 +469,8 @@ flow's logs):
 | `asd_qr_bank` | 48.3 min | 38.6 min | 3.2 GB |
 | `asd_qr_rank` | 7.9 min | 4.2 min | 1.3 GB |
 | `asd_llr_lane` | 17.9 min | 11.1 min | 1.7 GB |
+| `asd_qr_fifo_meta` | 49.4 min | 41.4 min | 2.7 GB |
+| `asd_pe_s3` | 47.1 min | 31.9 min | 3.9 GB |
 
 Two lines of `syn/pnr.list` missed after two attempts each, and we list
 their best figures here:
@@ -537,11 +545,11 @@ after synthesis, `make syn-unit` with the file list of the line):
 | `asd_rotate_mac_row` | `asd_rotate` (one of two rows) | 26,243 | 0 |
 | `asd_llr_top` | `asd_llr` (with port shells for its lanes) | 23,217 | 0 |
 | `asd_pe_array_pe4` | `asd_pe_array` at `NUM_PE` = 4 | 30,551 | 0 |
-| `asd_pe_s1` to `asd_pe_s4` | `asd_pe` (loop stages) | 11,708, 10,192, 7,671, 4,362 | 0 |
+| `asd_pe_s1`, `asd_pe_s2`, `asd_pe_s4` | `asd_pe` (loop stages) | 11,708, 10,192, 4,362 | 0 |
 | `asd_pe_leafset_shared`, `_axis`, `_sum` | `asd_pe` (leaf set) | 6,616, 17,141, 20,143 | 0 |
 | `asd_pe_leaf_merge`, `_metric`, `_radius` | `asd_pe` (merge and soft state) | 24,403, 26,984, 14,458 | 0 |
 | `asd_qr_norm`, `asd_qr_feed`, `asd_qr_out` | `asd_qr` (sort and top level) | 12,362, 13,402, 4,470 | 0 |
-| `asd_qr_fifo_l0` to `_l2`, `asd_qr_fifo_meta` | `asd_qr` (deskew FIFOs) | 19,527, 11,716, 8,326, 6,191 | 0 |
+| `asd_qr_fifo_l0` to `_l2` | `asd_qr` (deskew FIFOs) | 19,527, 11,716, 8,326 | 0 |
 | `asd_qr_diag_l0`, `asd_qr_rot_l0`, `asd_qr_rot_q_l0`, `asd_qr_phase_l0` | `asd_qr` (level-0 cells) | 19,944, 29,609, 12,573, 8,889 | 0 |
 
 The line of the level-0 unit rotator leaves its row at ports, where the
