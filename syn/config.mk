@@ -79,8 +79,8 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.6
 
 # FLOORPLAN
-# A layout of a unit with many RAM macros takes its die and its macro places from a file of its
-# own, syn/floorplan/<run>.mk, in place of the utilization above.
+# A layout whose die is set by its RAM macros or by its ports takes its die, and any macro
+# places, from a file of its own, syn/floorplan/<run>.mk, in place of the utilization above.
 ifneq ($(PNR_RUN),)
 -include $(SYN_DIR)/floorplan/$(PNR_RUN).mk
 endif
