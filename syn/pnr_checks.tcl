@@ -1,9 +1,35 @@
+# CLOCKS
+set checks_file [open $::env(REPORTS_DIR)/6_checks.rpt w]
+puts $checks_file "recovery_removal_checks [sta::recovery_removal_checks_enabled]"
+foreach clock [all_clocks] {
+  puts $checks_file [format "clock %s period %.1f" [get_name $clock] [get_property $clock period]]
+}
+
+# CONSTRAINT CHECKS
+# The worst slack leaves out every endpoint without a required time, such as an output without an
+# output delay or a register without a clock, so the warnings of check_setup are written as well.
+# A warning that does not give its own count counts once.
+sta::redirect_string_begin
+check_setup -verbose
+set setup_text [sta::redirect_string_end]
+set constraint_warnings 0
+foreach line [split $setup_text "\n"] {
+  if {![string match "Warning*" $line]} {
+    continue
+  }
+  if {![regexp {^Warning: There (?:is|are) ([0-9]+) (.+)\.$} $line -> count kind]} {
+    set count 1
+    set kind [string trim [regsub {^Warning:?} $line ""]]
+  }
+  incr constraint_warnings $count
+  puts $checks_file [format "constraint %d %s" $count $kind]
+}
+puts $checks_file "constraint_warnings $constraint_warnings"
+
 # CORNER TIMING
 # The flow's final report gives the worst slack over both corners together, so each corner's
 # setup and hold figures are written here, with its failing paths. Setup includes recovery
 # and hold includes removal on the async reset pins.
-set checks_file [open $::env(REPORTS_DIR)/6_checks.rpt w]
-puts $checks_file "recovery_removal_checks [sta::recovery_removal_checks_enabled]"
 foreach corner $::env(CORNERS) {
   foreach {check min_max} {setup max hold min} {
     set worst [sta::worst_slack -corner $corner -$min_max]

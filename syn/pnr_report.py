@@ -8,6 +8,12 @@ from pathlib import Path
 NUMBER = r"-?[0-9]+(?:\.[0-9]+)?(?:[eE][+-]?[0-9]+)?"
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+# 333 MHz
+CLOCK = "clk"
+CLOCK_PERIOD = 3000.0
+# OpenSTA gives a check with no timed path an infinite slack (1e30 s, written in picoseconds), so
+# a worst slack of a second or more means that nothing was timed.
+UNTIMED_SLACK = 1e12
 # Physical-only cells and the RAM macros are left out of the cell count and area.
 UNCOUNTED_CELLS = ("Fill cell", "Tap cell", "Antenna cell", "Macro")
 
@@ -30,7 +36,8 @@ def read_runs(list_path):
 
 # CORNER TIMING AND UNROUTED NETS
 def read_checks(path):
-    checks = {"slack": {}, "paths": [], "nets": None, "unrouted": None}
+    checks = {"slack": {}, "paths": [], "nets": None, "unrouted": None, "clocks": {},
+              "constraints": [], "constraint_warnings": None}
     recovery_removal = None
     corner = "|".join(CORNERS)
     for line in path.read_text().splitlines():
@@ -40,6 +47,22 @@ def read_checks(path):
         match = re.fullmatch(r"recovery_removal_checks ([01])", text)
         if match:
             recovery_removal = match.group(1) == "1"
+            continue
+        match = re.fullmatch(rf"clock (\S+) period ({NUMBER})", text)
+        if match:
+            if match.group(1) in checks["clocks"]:
+                raise ReportError(f"two lines for clock {match.group(1)} in {path.name}")
+            checks["clocks"][match.group(1)] = float(match.group(2))
+            continue
+        match = re.fullmatch(r"constraint ([0-9]+) (\S.*)", text)
+        if match:
+            checks["constraints"].append((int(match.group(1)), match.group(2)))
+            continue
+        match = re.fullmatch(r"constraint_warnings ([0-9]+)", text)
+        if match:
+            if checks["constraint_warnings"] is not None:
+                raise ReportError(f"two constraint warning counts in {path.name}")
+            checks["constraint_warnings"] = int(match.group(1))
             continue
         match = re.fullmatch(rf"corner ({corner}) (setup|hold) worst ({NUMBER}) total ({NUMBER})",
                              text)
@@ -67,10 +90,20 @@ def read_checks(path):
 
     if recovery_removal is not True:
         raise ReportError(f"recovery and removal checks are not enabled in {path.name}")
+    if CLOCK not in checks["clocks"]:
+        raise ReportError(f"no clock {CLOCK} in {path.name}")
+    if checks["constraint_warnings"] is None:
+        raise ReportError(f"no constraint check in {path.name}")
+    listed = sum(count for count, _ in checks["constraints"])
+    if listed != checks["constraint_warnings"]:
+        raise ReportError(f"constraint warnings in {path.name} add up to {listed}, "
+                          f"not {checks['constraint_warnings']}")
     for corner in CORNERS:
         for check in CHECKS:
             if (corner, check) not in checks["slack"]:
                 raise ReportError(f"no {check} slack at {corner} in {path.name}")
+            if abs(checks["slack"][(corner, check)][0]) >= UNTIMED_SLACK:
+                raise ReportError(f"no timed {check} path at {corner} in {path.name}")
     if checks["nets"] is None:
         raise ReportError(f"no net count in {path.name}")
     if checks["nets"] == 0:
@@ -183,6 +216,14 @@ def run_figures(home, run, module):
         failures.append(f"{drc} DRC violations")
     if checks["unrouted"]:
         failures.append(f"{checks['unrouted']} unrouted nets")
+    for name, period in checks["clocks"].items():
+        if name == CLOCK and period != CLOCK_PERIOD:
+            failures.append(f"clock {name} at {period:.1f} ps, not {CLOCK_PERIOD:.1f} ps")
+        elif name != CLOCK:
+            failures.append(f"clock {name} besides {CLOCK}")
+    if checks["constraint_warnings"]:
+        kinds = ", ".join(f"{count} {kind}" for count, kind in checks["constraints"])
+        failures.append(f"{checks['constraint_warnings']} constraint warnings ({kinds})")
     # The slack is printed to 0.1 ps, so a slack just below zero reads as -0.0 and is kept
     # negative by its sign.
     for (corner, check), (worst, _) in checks["slack"].items():

@@ -48,6 +48,8 @@ Elapsed time: 0:23.49[h:]min:sec. CPU time: user 24.73 sys 1.38 (111%). Peak mem
 """
 
 CHECKS = """recovery_removal_checks 1
+clock clk period 3000.0
+constraint_warnings 0
 corner WC setup worst 1015.7 total 0.0
 corner WC hold worst 107.3 total 0.0
 corner BC setup worst 1617.9 total 0.0
@@ -252,6 +254,10 @@ def main():
                         f"no {match.group(2)} slack at {match.group(1)}")
     expect_fail(checks, "no net count", edit("checks", "nets 2724 unrouted 0\n", ""),
                 "no net count")
+    expect_fail(checks, "no clock line", edit("checks", "clock clk period 3000.0\n", ""),
+                "no clock clk")
+    expect_fail(checks, "no constraint check", edit("checks", "constraint_warnings 0\n", ""),
+                "no constraint check")
     expect_fail(checks, "no signal nets", edit("checks", "nets 2724", "nets 0"),
                 "no signal nets")
     for name in ("finish__design__instance__utilization\"",
@@ -292,6 +298,15 @@ def main():
     nets = "nets 2724 unrouted 0"
     expect_fail(checks, "two net counts", edit("checks", nets, f"{nets}\n{nets}"),
                 "two net counts")
+    expect_fail(checks, "two lines for the clock",
+                edit("checks", "clock clk period 3000.0", "clock clk period 3000.0\n"
+                     "clock clk period 3000.0"), "two lines for clock clk")
+    expect_fail(checks, "two constraint warning counts",
+                edit("checks", "constraint_warnings 0", "constraint_warnings 0\n"
+                     "constraint_warnings 0"), "two constraint warning counts")
+    expect_fail(checks, "constraint warnings that do not add up",
+                edit("checks", "constraint_warnings 0", "constraint 1 unconstrained endpoint\n"
+                     "constraint_warnings 0"), "add up to 1, not 0")
     expect_fail(checks, "empty DRC report beside a count of 3",
                 edit("route", "= 0.", "= 3."), "lists 0 violations and 5_2_route.log 3")
     expect_fail(checks, "DRC report of 2 beside a count of 0",
@@ -312,6 +327,31 @@ def main():
                    f"path {corner} {check} -12.6 {check} data_q[3]$_DFF_P_/Q out_data[3]")
         expect_fail(checks, f"negative {check} slack at {corner}", edit("checks", line, failing),
                     f"negative {check} slack at {corner}", row={column: "-0.013/-0.040"})
+    # A check with no timed path, here hold at BC with every hold path false, as OpenSTA writes it
+    untimed = "1000000019043269116898905829602460421849088.0"
+    expect_fail(checks, "hold not timed at BC",
+                edit("checks", "corner BC hold worst 52.7", f"corner BC hold worst {untimed}"),
+                "no timed hold path at BC")
+    expect_fail(checks, "setup not timed at WC",
+                edit("checks", "corner WC setup worst 1015.7", f"corner WC setup worst {untimed}"),
+                "no timed setup path at WC")
+    expect_fail(checks, "output without an output delay",
+                edit("checks", "constraint_warnings 0",
+                     "constraint 1 output port missing set_output_delay\n"
+                     "constraint 1 unconstrained endpoint\nconstraint_warnings 2"),
+                "2 constraint warnings \\(1 output port missing set_output_delay, "
+                "1 unconstrained endpoint\\)")
+    expect_fail(checks, "register without a clock",
+                edit("checks", "constraint_warnings 0",
+                     "constraint 3 unclocked register/latch pins\nconstraint_warnings 3"),
+                "3 constraint warnings")
+    expect_fail(checks, "clock at 4.0 ns",
+                edit("checks", "clock clk period 3000.0", "clock clk period 4000.0"),
+                "clock clk at 4000.0 ps, not 3000.0 ps")
+    expect_fail(checks, "second clock",
+                edit("checks", "clock clk period 3000.0",
+                     "clock clk period 3000.0\nclock clk_slow period 6000.0"),
+                "clock clk_slow besides clk")
     expect_fail(checks, "slack that rounds to -0.0",
                 edit("checks", "corner BC hold worst 52.7 total 0.0",
                      "corner BC hold worst -0.0 total -0.0"),
