@@ -389,15 +389,21 @@ and the flow's final report:
   once, against them. The SDC written after that step keeps the reference
   pins, so global route and the final report use them too.
 - `syn/pnr_checks.tcl` runs at the end of the flow's final report. It writes
-  the setup and hold slack of each corner, the failing paths and the count
-  of unrouted signal nets to `6_checks.rpt`, because the flow's own report
-  gives the worst slack over both corners together.
+  the clock period, the warnings of `check_setup`, the setup and hold slack
+  of each corner, the failing paths and the count of unrouted signal nets to
+  `6_checks.rpt`, because the flow's own report gives the worst slack over
+  both corners together.
 - A cell of a larger unit has its own file list under `syn/sub`, and a line
   can set parameters of its top module (the Q cell is `asd_qr_rot` at
   `W` = 18 and `NUM_ITER` = 14).
 
 A run passes when every net is routed, the detailed router reports no DRC
-violation, and no setup or hold slack is negative at either corner.
+violation, and no setup or hold slack is negative at either corner. The
+worst slack leaves out an endpoint that has no required time, so the run
+must also be clocked by `clk` alone at 3.0 ns and `check_setup` must give no
+warning (a port without a delay, an unconstrained endpoint, a register
+without a clock or a combinational loop). OpenSTA gives a check with no
+timed path an infinite slack, and such a corner fails as well.
 
 `make pnr` runs every line in order, one layout at a time on four cores
 (`PNR_CORES`), and then `make pnr-report`. `make pnr-unit UNIT=<run>` runs
@@ -423,8 +429,10 @@ port constraints.
 The script has a self-test of its own (`syn-pnr-report` in `dv/tests.list`,
 run by `make test`). It writes the reports of a passing run to a temporary
 folder and then breaks them one at a time: a missing report, a removed
-section, an unparsed line, DRC violations, an unrouted net and a negative
-setup or hold slack at each corner. It needs no flow tools.
+section, an unparsed line, DRC violations, an unrouted net, a negative
+setup or hold slack at each corner, a check with no timed path, a
+constraint warning and a clock other than `clk` at 3.0 ns. It needs no flow
+tools.
 
 A unit laid out without its large modules takes port shells in their place
 (`syn/shell`). A shell has the module's ports, and every input bit reaches
