@@ -24,6 +24,34 @@ foreach line [split $setup_text "\n"] {
   incr constraint_warnings $count
   puts $checks_file [format "constraint %d %s" $count $kind]
 }
+
+# check_setup takes a port with a maximum delay and no minimum as constrained, and the hold paths
+# of such a port are not timed at all. Every port but the clock must therefore show an early and
+# a late time for both edges at every corner.
+proc asd_port_times_complete {command port corner} {
+  sta::redirect_string_begin
+  $command -scene $corner -digits 1 $port
+  set text [sta::redirect_string_end]
+  set time {-?[0-9.]+}
+  return [regexp "\\(clk \\^\\) r $time:$time f $time:$time" $text]
+}
+
+set incomplete_ports 0
+set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports -quiet clk]]
+foreach {command ports} [list report_arrival $inputs report_required [all_outputs]] {
+  foreach port $ports {
+    foreach corner $::env(CORNERS) {
+      if {![asd_port_times_complete $command $port $corner]} {
+        incr incomplete_ports
+        break
+      }
+    }
+  }
+}
+if {$incomplete_ports > 0} {
+  incr constraint_warnings $incomplete_ports
+  puts $checks_file "constraint $incomplete_ports ports without a minimum and a maximum delay"
+}
 puts $checks_file "constraint_warnings $constraint_warnings"
 
 # CORNER TIMING

@@ -341,6 +341,11 @@ def main():
                      "constraint 1 unconstrained endpoint\nconstraint_warnings 2"),
                 "2 constraint warnings \\(1 output port missing set_output_delay, "
                 "1 unconstrained endpoint\\)")
+    expect_fail(checks, "input with a maximum delay and no minimum",
+                edit("checks", "constraint_warnings 0",
+                     "constraint 1 ports without a minimum and a maximum delay\n"
+                     "constraint_warnings 1"),
+                "1 constraint warnings \\(1 ports without a minimum and a maximum delay\\)")
     expect_fail(checks, "register without a clock",
                 edit("checks", "constraint_warnings 0",
                      "constraint 3 unclocked register/latch pins\nconstraint_warnings 3"),

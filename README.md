@@ -400,10 +400,13 @@ and the flow's final report:
 A run passes when every net is routed, the detailed router reports no DRC
 violation, and no setup or hold slack is negative at either corner. The
 worst slack leaves out an endpoint that has no required time, so the run
-must also be clocked by `clk` alone at 3.0 ns and `check_setup` must give no
+must also be clocked by `clk` alone at 3.0 ns, and `check_setup` must give no
 warning (a port without a delay, an unconstrained endpoint, a register
-without a clock or a combinational loop). OpenSTA gives a check with no
-timed path an infinite slack, and such a corner fails as well.
+without a clock or a combinational loop). `check_setup` takes a port with a
+maximum delay alone as constrained, although its hold paths are not timed,
+so every port but the clock must also have an arrival or a required time
+for its minimum and its maximum delay at both corners. OpenSTA gives a check
+with no timed path an infinite slack, and such a corner fails as well.
 
 `make pnr` runs every line in order, one layout at a time on four cores
 (`PNR_CORES`), and then `make pnr-report`. `make pnr-unit UNIT=<run>` runs
