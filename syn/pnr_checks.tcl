@@ -27,11 +27,15 @@ foreach line [split $setup_text "\n"] {
 
 # check_setup takes a port with a maximum delay and no minimum as constrained, and the hold paths
 # of such a port are not timed at all. Every port but the clock must therefore show an early and
-# a late time for both edges at every corner.
+# a late time for both edges at every corner. An output tied to a constant has no time at all and
+# is left to check_setup.
 proc asd_port_times_complete {command port corner} {
   sta::redirect_string_begin
   $command -scene $corner -digits 1 $port
   set text [sta::redirect_string_end]
+  if {[string trim $text] eq ""} {
+    return 1
+  }
   set time {-?[0-9.]+}
   return [regexp "\\(clk \\^\\) r $time:$time f $time:$time" $text]
 }
