@@ -56,6 +56,29 @@ if {$incomplete_ports > 0} {
   incr constraint_warnings $incomplete_ports
   puts $checks_file "constraint $incomplete_ports ports without a minimum and a maximum delay"
 }
+
+# TIMING EXCEPTIONS
+# A layout is timed without exceptions, and an exception takes its paths out of the worst slack
+# with no warning of check_setup (a false path from rst_n drops every recovery and removal check),
+# so each one in the constraints of the layout counts as a warning.
+set exception_commands {set_false_path set_multicycle_path set_max_delay set_min_delay
+  set_disable_timing set_case_analysis set_logic_zero set_logic_one set_logic_dc set_clock_groups}
+set sdc_file [file join $::env(REPORTS_DIR) 6_checks.sdc]
+write_sdc -no_timestamp $sdc_file
+set sdc [open $sdc_file]
+set sdc_text [read $sdc]
+close $sdc
+file delete $sdc_file
+set exceptions 0
+foreach line [split $sdc_text "\n"] {
+  if {[regexp {^\s*(\w+)} $line -> command] && $command in $exception_commands} {
+    incr exceptions
+  }
+}
+if {$exceptions > 0} {
+  incr constraint_warnings $exceptions
+  puts $checks_file "constraint $exceptions timing exceptions"
+}
 puts $checks_file "constraint_warnings $constraint_warnings"
 
 # CORNER TIMING

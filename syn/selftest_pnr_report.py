@@ -346,6 +346,10 @@ def main():
                      "constraint 1 ports without a minimum and a maximum delay\n"
                      "constraint_warnings 1"),
                 "1 constraint warnings \\(1 ports without a minimum and a maximum delay\\)")
+    expect_fail(checks, "false path from the reset",
+                edit("checks", "constraint_warnings 0",
+                     "constraint 1 timing exceptions\nconstraint_warnings 1"),
+                "1 constraint warnings \\(1 timing exceptions\\)")
     expect_fail(checks, "register without a clock",
                 edit("checks", "constraint_warnings 0",
                      "constraint 3 unclocked register/latch pins\nconstraint_warnings 3"),

@@ -405,8 +405,11 @@ warning (a port without a delay, an unconstrained endpoint, a register
 without a clock or a combinational loop). `check_setup` takes a port with a
 maximum delay alone as constrained, although its hold paths are not timed,
 so every port but the clock must also have an arrival or a required time
-for its minimum and its maximum delay at both corners. OpenSTA gives a check
-with no timed path an infinite slack, and such a corner fails as well.
+for its minimum and its maximum delay at both corners. A timing exception
+(a false or multicycle path, a path delay, disabled timing or case analysis)
+counts as a warning as well, because it takes paths out of the worst slack
+without one. OpenSTA gives a check with no timed path an infinite slack, and
+such a corner fails too.
 
 `make pnr` runs every line in order, one layout at a time on four cores
 (`PNR_CORES`), and then `make pnr-report`. `make pnr-unit UNIT=<run>` runs
