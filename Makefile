@@ -334,6 +334,7 @@ pnr-unit:
 	read -r run module files params <<< "$$line"; \
 	test -f "$$files" || { echo "pnr-unit $$run: file list $$files missing FAIL"; exit 1; }; \
 	work=$(PNR_HOME)/$$run; rm -rf $$work; mkdir -p $$work; \
+	$(PYTHON) syn/pnr_report.py --stamp $(PNR_HOME) $(PNR_RUNS) $$run || exit 1; \
 	verilog=$$(grep -v -E '^\s*(#|$$|\+define|rtl/chk/|dv/bind/|rtl/sim_models/)' $$files | sed 's#^#$(CURDIR)/#' | tr '\n' ' '); \
 	echo "pnr-unit $$run: layout, log in $$work/flow.log"; \
 	$(MAKE) --no-print-directory -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk \

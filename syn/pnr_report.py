@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import hashlib
 import json
 import math
 import re
@@ -30,8 +31,63 @@ def read_runs(list_path):
             continue
         if len(fields) < 3:
             raise ReportError(f"line '{line}' of {list_path.name} has no module or file list")
-        runs.append((fields[0], fields[1]))
+        runs.append((fields[0], fields[1], fields))
     return runs
+
+
+# RUN STAMP
+# A layout writes the line of the run list it is made from and a digest of each file that its
+# synthesis reads into its folder before it starts, so that the folder of an older layout (of
+# other RTL, parameters or floorplan) is not read as the present one. File lists name their files
+# from the root of the repository, the folder above the run list's own.
+STAMP = "run.txt"
+UNSYNTHESIZED = re.compile(r"\s*(#|$|\+define|rtl/chk/|dv/bind/|rtl/sim_models/)")
+
+
+def stamp_lines(repo, run, fields):
+    names = [fields[2]]
+    file_list = repo / fields[2]
+    if not file_list.is_file():
+        raise ReportError(f"file list {fields[2]} missing")
+    names += [line.strip() for line in file_list.read_text().splitlines()
+              if not UNSYNTHESIZED.match(line)]
+    floorplan = f"syn/floorplan/{run}.mk"
+    if (repo / floorplan).is_file():
+        names.append(floorplan)
+    lines = ["line " + " ".join(fields)]
+    for name in names:
+        path = repo / name
+        if not path.is_file():
+            raise ReportError(f"source {name} missing")
+        lines.append(f"file {name} {hashlib.sha256(path.read_bytes()).hexdigest()}")
+    return lines
+
+
+def read_stamp(path):
+    lines = path.read_text().splitlines()
+    if not lines or not lines[0].startswith("line "):
+        raise ReportError(f"{path.name} does not begin with the line of its run")
+    digests = {}
+    for text in lines[1:]:
+        match = re.fullmatch(r"file (\S+) ([0-9a-f]{64})", text)
+        if not match:
+            raise ReportError(f"unparsed line in {path.name}: '{text}'")
+        digests[match.group(1)] = match.group(2)
+    return lines[0], digests
+
+
+def stale_sources(path, repo, run, fields):
+    line, digests = read_stamp(path)
+    present = stamp_lines(repo, run, fields)
+    if line != present[0]:
+        return f"laid out from the line '{line[5:]}'"
+    current = dict(text.split()[1:] for text in present[1:])
+    changed = sorted(name for name in set(digests) | set(current)
+                     if digests.get(name) != current.get(name))
+    if changed:
+        more = f" and {len(changed) - 3} more" if len(changed) > 3 else ""
+        return f"laid out from other sources ({', '.join(changed[:3])}{more})"
+    return None
 
 
 # CORNER TIMING AND UNROUTED NETS
@@ -163,7 +219,8 @@ def read_drc(path, log_path):
     return count
 
 
-def run_figures(home, run, module):
+def run_figures(home, repo, run, fields):
+    module = fields[1]
     work = home / run
     if not work.is_dir():
         raise ReportError(f"not run, {work} missing")
@@ -175,6 +232,7 @@ def run_figures(home, run, module):
         "checks": reports / "6_checks.rpt",
         "drc": reports / "5_route_drc.rpt",
         "route": logs / "5_2_route.log",
+        "stamp": work / STAMP,
     }
     for path in paths.values():
         if not path.exists():
@@ -229,6 +287,9 @@ def run_figures(home, run, module):
     for (corner, check), (worst, _) in checks["slack"].items():
         if math.copysign(1.0, worst) < 0:
             failures.append(f"negative {check} slack at {corner}")
+    stale = stale_sources(paths["stamp"], repo, run, fields)
+    if stale:
+        failures.append(stale)
     figures["failures"] = failures
     return figures
 
@@ -237,20 +298,41 @@ def ns(picoseconds):
     return f"{picoseconds / 1000:+.3f}"
 
 
-def main():
-    if len(sys.argv) not in (3, 4):
-        print("usage: pnr_report.py <pnr folder> <run list> [run]")
+def write_stamp(home, list_path, runs, run):
+    repo = list_path.resolve().parent.parent
+    try:
+        fields = next(fields for name, _, fields in runs if name == run)
+        text = "\n".join(stamp_lines(repo, run, fields)) + "\n"
+    except StopIteration:
+        print(f"pnr-report: no run {run} in {list_path} FAIL")
         return 1
-    home, list_path = Path(sys.argv[1]), Path(sys.argv[2])
+    except ReportError as error:
+        print(f"pnr-report {run}: {error} FAIL")
+        return 1
+    (home / run).mkdir(parents=True, exist_ok=True)
+    (home / run / STAMP).write_text(text)
+    return 0
+
+
+def main():
+    stamp = len(sys.argv) == 5 and sys.argv[1] == "--stamp"
+    arguments = sys.argv[2:] if stamp else sys.argv[1:]
+    if len(arguments) not in (2, 3) or (stamp and len(arguments) != 3):
+        print("usage: pnr_report.py [--stamp] <pnr folder> <run list> [run]")
+        return 1
+    home, list_path = Path(arguments[0]), Path(arguments[1])
+    repo = list_path.resolve().parent.parent
     try:
         runs = read_runs(list_path)
     except ReportError as error:
         print(f"pnr-report: {error} FAIL")
         return 1
-    if len(sys.argv) == 4:
-        runs = [(run, module) for run, module in runs if run == sys.argv[3]]
+    if stamp:
+        return write_stamp(home, list_path, runs, arguments[2])
+    if len(arguments) == 3:
+        runs = [entry for entry in runs if entry[0] == arguments[2]]
         if not runs:
-            print(f"pnr-report: no run {sys.argv[3]} in {list_path} FAIL")
+            print(f"pnr-report: no run {arguments[2]} in {list_path} FAIL")
             return 1
 
     columns = ["Run", "Cells", "Macros", "Area (um2)", "Util (%)"]
@@ -260,9 +342,9 @@ def main():
     rows = []
     failed = 0
     details = []
-    for run, module in runs:
+    for run, _, fields in runs:
         try:
-            figures = run_figures(home, run, module)
+            figures = run_figures(home, repo, run, fields)
         except ReportError as error:
             rows.append([run] + ["-"] * (len(columns) - 2) + ["FAIL"])
             details.append(f"{run}: {error}")

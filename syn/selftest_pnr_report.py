@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import contextlib
+import hashlib
 import io
 import re
 import sys
@@ -77,7 +78,25 @@ VIOLATION_COMMENT = """violation type: Cut Spacing
 \tbbox = (3.0000, 7.5600) - (3.0180, 7.5960) on Layer V1
 """
 
+# Sources of the run, named from the root of the repository. Synthesis does not read the
+# checker, so the stamp leaves it out.
+def sources(run):
+    return {f"rtl/{run}.f": "rtl/asd_pkg.sv\nrtl/chk/asd_unit_chk.sv\nrtl/asd_unit.sv\n",
+            "rtl/asd_pkg.sv": "package asd_pkg;\nendpackage\n",
+            "rtl/asd_unit.sv": "module asd_unit;\nendmodule\n",
+            "rtl/chk/asd_unit_chk.sv": "module asd_unit_chk;\nendmodule\n"}
+
+
+def stamp(run, params=""):
+    files = sources(run)
+    lines = [f"line {run} {MODULE} rtl/{run}.f{params}"]
+    for name in (f"rtl/{run}.f", "rtl/asd_pkg.sv", "rtl/asd_unit.sv"):
+        lines.append(f"file {name} {hashlib.sha256(files[name].encode()).hexdigest()}")
+    return "\n".join(lines) + "\n"
+
+
 LAYOUT = {
+    "stamp": "run.txt",
     "metrics": "logs/asap7/{module}/base/6_report.json",
     "final": "logs/asap7/{module}/base/6_report.log",
     "checks": "reports/asap7/{module}/base/6_checks.rpt",
@@ -91,7 +110,7 @@ EXPECTED_ROW = [RUN, "2,585", "2", "298", "40.3", "+1.016/+0.000", "+0.107/+0.00
 
 def complete_run():
     return {"metrics": METRICS, "final": FINAL_LOG, "checks": CHECKS, "drc": "",
-            "route": ROUTE_LOG.format(count=0)}
+            "route": ROUTE_LOG.format(count=0), "stamp": stamp(RUN)}
 
 
 def write_run(home, run, module, files):
@@ -105,18 +124,30 @@ def write_run(home, run, module, files):
         path.write_text(text)
 
 
-def report(runs, select=None):
+# The run list lies in syn/ of a synthetic repository, which holds the sources of every run.
+# changes maps a source to its new text, or to None to remove it.
+def report(runs, select=None, changes=None, params="", stamp_run=None):
     with tempfile.TemporaryDirectory() as folder:
-        home = Path(folder) / "pnr"
+        repo = Path(folder)
+        home = repo / "pnr"
         home.mkdir()
         lines = ["# <run> <module> <file list>"]
         for run, files in runs:
-            lines.append(f"{run} {MODULE} rtl/{run}.f")
+            lines.append(f"{run} {MODULE} rtl/{run}.f{params}")
             if files is not None:
                 write_run(home, run, MODULE, files)
-        run_list = Path(folder) / "pnr.list"
+            texts = sources(run)
+            texts.update(changes or {})
+            for name, text in texts.items():
+                if text is not None:
+                    (repo / name).parent.mkdir(parents=True, exist_ok=True)
+                    (repo / name).write_text(text)
+        run_list = repo / "syn" / "pnr.list"
+        run_list.parent.mkdir(exist_ok=True)
         run_list.write_text("\n".join(lines) + "\n")
         arguments = ["pnr_report.py", str(home), str(run_list)] + ([select] if select else [])
+        if stamp_run:
+            arguments = ["pnr_report.py", "--stamp", str(home), str(run_list), stamp_run]
         # The script is called in this process to keep the test short. A crash is returned as
         # its own status and fails every check.
         output = io.StringIO()
@@ -130,6 +161,8 @@ def report(runs, select=None):
             output.write(traceback.format_exc())
         finally:
             sys.argv = saved
+        if stamp_run and (home / stamp_run / "run.txt").exists():
+            output.write((home / stamp_run / "run.txt").read_text())
     return status, output.getvalue()
 
 
@@ -182,10 +215,10 @@ def replace(key, text):
     return change
 
 
-def expect_fail(checks, name, change, reason, row=None):
+def expect_fail(checks, name, change, reason, row=None, **arguments):
     files = complete_run()
     change(files)
-    status, output = report([(RUN, files)])
+    status, output = report([(RUN, files)], **arguments)
     checks.check(status == 1, f"{name}: exit status {status}, expected 1", output)
     found = table_row(output, RUN)
     checks.check(found is not None and found[-1] == "FAIL", f"{name}: row is not FAIL", output)
@@ -226,6 +259,38 @@ def main():
     checks.check(re.search(r"^unit_b: not run", output, re.MULTILINE) is not None,
                  "missing run not named", output)
     checks.check("pnr-report: 2 runs, 1 failed" in output, "two runs: no count", output)
+
+    status, output = report([(RUN, complete_run())],
+                            changes={"rtl/chk/asd_unit_chk.sv": "module asd_unit_chk;\n\nendmodule\n"})
+    checks.check(status == 0 and table_row(output, RUN) == EXPECTED_ROW,
+                 f"checker changed after the layout: exit status {status}", output)
+
+    # RUN STAMP
+    status, output = report([], stamp_run=RUN)
+    checks.check(status == 1 and "no run unit_a" in output, "stamp of a run not in the list", output)
+    status, output = report([(RUN, None)], stamp_run=RUN, params=" W=18")
+    checks.check(status == 0 and output == stamp(RUN, " W=18"),
+                 f"stamp written by the script: exit status {status}", output)
+    status, output = report([(RUN, None)], stamp_run=RUN, changes={"rtl/asd_unit.sv": None})
+    checks.check(status == 1 and "source rtl/asd_unit.sv missing" in output,
+                 f"stamp of a run without its source: exit status {status}", output)
+    expect_fail(checks, "source changed after the layout", lambda files: None,
+                r"laid out from other sources \(rtl/asd_unit.sv\)", row={11: "FAIL"},
+                changes={"rtl/asd_unit.sv": "module asd_unit;\n  logic spare;\nendmodule\n"})
+    expect_fail(checks, "parameters given after the layout", lambda files: None,
+                "laid out from the line 'unit_a asd_unit rtl/unit_a.f'", params=" W=18")
+    expect_fail(checks, "file added to the file list", lambda files: None,
+                r"laid out from other sources \(rtl/asd_extra.sv, rtl/unit_a.f\)",
+                changes={"rtl/unit_a.f": "rtl/asd_pkg.sv\nrtl/asd_extra.sv\nrtl/asd_unit.sv\n",
+                         "rtl/asd_extra.sv": "module asd_extra;\nendmodule\n"})
+    expect_fail(checks, "floorplan given after the layout", lambda files: None,
+                r"laid out from other sources \(syn/floorplan/unit_a.mk\)",
+                changes={"syn/floorplan/unit_a.mk": "export DIE_AREA = 0 0 60 60\n"})
+    expect_fail(checks, "file list removed after the layout", lambda files: None,
+                "file list rtl/unit_a.f missing", changes={"rtl/unit_a.f": None})
+    expect_fail(checks, "stray line in the stamp",
+                edit("stamp", "file rtl/asd_pkg.sv", "source rtl/asd_pkg.sv"),
+                "unparsed line in run.txt")
 
     # MISSING REPORTS
     for key in LAYOUT:

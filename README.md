@@ -100,7 +100,7 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | Channel fetch rate with 256 cycles of memory latency to the first beat | 0.5 beat per cycle | 0.469 | `make unit-chan_fetch` |
 | One PE with K-best and the leaf set | at most 160,000 cells | 172,536 cells | `make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f` |
 | `.ci/run` on a clean clone | about half an hour | 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check | `.ci/run` |
-| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 15 of 46 lines laid out, all of them passing; the other 31 not finished | `make pnr-unit UNIT=<run>` |
+| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 15 of 46 lines laid out, all of them passing the checks of their time but made before `run.txt`, so `make pnr-report` now fails them; the other 31 not finished | `make pnr-unit UNIT=<run>` |
 | Place and route of `asd_egress` | as above | on its floorplan, +0.571 ns of setup slack and no overflow after global route, then stopped in the first iteration of detailed route (no violation at 10%) | `make pnr-unit UNIT=asd_egress` |
 | Place and route of `asd_re_ingest` | as above | on its floorplan, -0.6 ps of setup slack (reset recovery) and no overflow after global route, then stopped in the first iteration of detailed route | `make pnr-unit UNIT=asd_re_ingest` |
 
@@ -420,6 +420,14 @@ or section, an unparsed line or a failing run. The router's DRC report is
 empty on a clean run, so its count must match the last count in the router's
 log. A slack that rounds to -0.0 ps counts as negative.
 
+Before a layout starts, `make pnr-unit` writes `run.txt` to the run's
+folder, with the run's line of `syn/pnr.list` and a SHA-256 digest of its
+file list, of every file that synthesis reads from that list and of its
+floorplan file. The report fails a run without `run.txt`, or whose line or
+files have changed since, so the folder of an older layout is never read as
+one of the present sources. `make pnr-retime` keeps the file, because it
+times the same layout again.
+
 `make pnr-floorplan UNIT=<run>` runs a line through synthesis, floorplan,
 macro placement and tap cells only, in `build/floorplan/<run>`, and prints
 the die, the place of every macro, the rows and the share of the rows that
@@ -437,8 +445,9 @@ run by `make test`). It writes the reports of a passing run to a temporary
 folder and then breaks them one at a time: a missing report, a removed
 section, an unparsed line, DRC violations, an unrouted net, a negative
 setup or hold slack at each corner, a check with no timed path, a
-constraint warning and a clock other than `clk` at 3.0 ns. It needs no flow
-tools.
+constraint warning, a clock other than `clk` at 3.0 ns, and a source, file
+list, floorplan or line of the run list changed after the layout. It needs
+no flow tools.
 
 A unit laid out without its large modules takes port shells in their place
 (`syn/shell`). A shell has the module's ports, and every input bit reaches
@@ -458,7 +467,9 @@ detailed route (see the times below).
 ### Results
 
 The table holds every run of `syn/pnr.list` that ended, with the figures
-that `make pnr-report` printed for it. Slack is the worst at each corner,
+that `make pnr-report` printed for it. These runs were made before a layout
+wrote `run.txt` and before the clock and constraint checks, so the present
+report fails each of them until it is laid out again (see known issues). Slack is the worst at each corner,
 and the total negative slack of every passing run is zero at both. Cells
 are counted after layout, with buffers and tie cells and without fill, tap
 cells and RAM macros. The first five runs were made on the RTL before the
