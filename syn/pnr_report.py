@@ -9,9 +9,8 @@ from pathlib import Path
 NUMBER = r"-?[0-9]+(?:\.[0-9]+)?(?:[eE][+-]?[0-9]+)?"
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
-# 333 MHz
 CLOCK = "clk"
-CLOCK_PERIOD = 3000.0
+CLOCK_PERIOD = 3000.0  # ps, 333 MHz
 # OpenSTA gives a check with no timed path an infinite slack (1e30 s, written in picoseconds), so
 # a worst slack of a second or more means that nothing was timed.
 UNTIMED_SLACK = 1e12
@@ -298,8 +297,7 @@ def ns(picoseconds):
     return f"{picoseconds / 1000:+.3f}"
 
 
-def write_stamp(home, list_path, runs, run):
-    repo = list_path.resolve().parent.parent
+def write_stamp(home, repo, list_path, runs, run):
     try:
         fields = next(fields for name, _, fields in runs if name == run)
         text = "\n".join(stamp_lines(repo, run, fields)) + "\n"
@@ -315,7 +313,7 @@ def write_stamp(home, list_path, runs, run):
 
 
 def main():
-    stamp = len(sys.argv) == 5 and sys.argv[1] == "--stamp"
+    stamp = len(sys.argv) > 1 and sys.argv[1] == "--stamp"
     arguments = sys.argv[2:] if stamp else sys.argv[1:]
     if len(arguments) not in (2, 3) or (stamp and len(arguments) != 3):
         print("usage: pnr_report.py [--stamp] <pnr folder> <run list> [run]")
@@ -328,7 +326,7 @@ def main():
         print(f"pnr-report: {error} FAIL")
         return 1
     if stamp:
-        return write_stamp(home, list_path, runs, arguments[2])
+        return write_stamp(home, repo, list_path, runs, arguments[2])
     if len(arguments) == 3:
         runs = [entry for entry in runs if entry[0] == arguments[2]]
         if not runs:
