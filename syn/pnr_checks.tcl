@@ -25,6 +25,7 @@ foreach line [split $setup_text "\n"] {
   puts $checks_file [format "constraint %d %s" $count $kind]
 }
 
+# PORT DELAYS
 # check_setup takes a port with a maximum delay and no minimum as constrained, and the hold paths
 # of such a port are not timed at all. Every port but the clock must therefore show an early and
 # a late time for both edges at every corner. An output tied to a constant has no time at all and
