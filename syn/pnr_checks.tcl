@@ -1,9 +1,91 @@
+# CLOCKS
+set checks_file [open $::env(REPORTS_DIR)/6_checks.rpt w]
+puts $checks_file "recovery_removal_checks [sta::recovery_removal_checks_enabled]"
+foreach clock [all_clocks] {
+  puts $checks_file [format "clock %s period %.1f" [get_name $clock] [get_property $clock period]]
+}
+
+# CONSTRAINT CHECKS
+# The worst slack leaves out every endpoint without a required time, such as an output without an
+# output delay or a register without a clock, so the warnings of check_setup are written as well.
+# A warning that does not give its own count counts once.
+sta::redirect_string_begin
+check_setup -verbose
+set setup_text [sta::redirect_string_end]
+set constraint_warnings 0
+foreach line [split $setup_text "\n"] {
+  if {![string match "Warning*" $line]} {
+    continue
+  }
+  if {![regexp {^Warning: There (?:is|are) ([0-9]+) (.+)\.$} $line -> count kind]} {
+    set count 1
+    set kind [string trim [regsub {^Warning:?} $line ""]]
+  }
+  incr constraint_warnings $count
+  puts $checks_file [format "constraint %d %s" $count $kind]
+}
+
+# PORT DELAYS
+# check_setup takes a port with a maximum delay and no minimum as constrained, and the hold paths
+# of such a port are not timed at all. Every port but the clock must therefore show an early and
+# a late time for both edges at every corner. An output tied to a constant has no time at all and
+# is left to check_setup.
+proc asd_port_times_complete {command port corner} {
+  sta::redirect_string_begin
+  $command -scene $corner -digits 1 $port
+  set text [sta::redirect_string_end]
+  if {[string trim $text] eq ""} {
+    return 1
+  }
+  set time {-?[0-9.]+}
+  return [regexp "\\(clk \\^\\) r $time:$time f $time:$time" $text]
+}
+
+set incomplete_ports 0
+set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports -quiet clk]]
+foreach {command ports} [list report_arrival $inputs report_required [all_outputs]] {
+  foreach port $ports {
+    foreach corner $::env(CORNERS) {
+      if {![asd_port_times_complete $command $port $corner]} {
+        incr incomplete_ports
+        break
+      }
+    }
+  }
+}
+if {$incomplete_ports > 0} {
+  incr constraint_warnings $incomplete_ports
+  puts $checks_file "constraint $incomplete_ports ports without a minimum and a maximum delay"
+}
+
+# TIMING EXCEPTIONS
+# A layout is timed without exceptions, and an exception takes its paths out of the worst slack
+# with no warning of check_setup (a false path from rst_n drops every recovery and removal check),
+# so each one in the constraints of the layout counts as a warning.
+set exception_commands {set_false_path set_multicycle_path set_max_delay set_min_delay
+  set_disable_timing set_case_analysis set_logic_zero set_logic_one set_logic_dc set_clock_groups}
+set sdc_file [file join $::env(REPORTS_DIR) 6_checks.sdc]
+write_sdc -no_timestamp $sdc_file
+set sdc [open $sdc_file]
+set sdc_text [read $sdc]
+close $sdc
+file delete $sdc_file
+set exceptions 0
+foreach line [split $sdc_text "\n"] {
+  if {[regexp {^\s*(\w+)} $line -> command] && $command in $exception_commands} {
+    incr exceptions
+  }
+}
+if {$exceptions > 0} {
+  incr constraint_warnings $exceptions
+  puts $checks_file "constraint $exceptions timing exceptions"
+}
+puts $checks_file "constraint_warnings $constraint_warnings"
+
 # CORNER TIMING
 # The flow's final report gives the worst slack over both corners together, so each corner's
 # setup and hold figures are written here, with its failing paths. Setup includes recovery
 # and hold includes removal on the async reset pins.
-set checks_file [open $::env(REPORTS_DIR)/6_checks.rpt w]
-puts $checks_file "recovery_removal_checks [sta::recovery_removal_checks_enabled]"
 foreach corner $::env(CORNERS) {
   foreach {check min_max} {setup max hold min} {
     set worst [sta::worst_slack -corner $corner -$min_max]

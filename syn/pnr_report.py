@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import hashlib
 import json
 import math
 import re
@@ -8,6 +9,11 @@ from pathlib import Path
 NUMBER = r"-?[0-9]+(?:\.[0-9]+)?(?:[eE][+-]?[0-9]+)?"
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+CLOCK = "clk"
+CLOCK_PERIOD = 3000.0  # ps, 333 MHz
+# OpenSTA gives a check with no timed path an infinite slack (1e30 s, written in picoseconds), so
+# a worst slack of a second or more means that nothing was timed.
+UNTIMED_SLACK = 1e12
 # Physical-only cells and the RAM macros are left out of the cell count and area.
 UNCOUNTED_CELLS = ("Fill cell", "Tap cell", "Antenna cell", "Macro")
 
@@ -24,13 +30,69 @@ def read_runs(list_path):
             continue
         if len(fields) < 3:
             raise ReportError(f"line '{line}' of {list_path.name} has no module or file list")
-        runs.append((fields[0], fields[1]))
+        runs.append((fields[0], fields[1], fields))
     return runs
+
+
+# RUN STAMP
+# A layout writes the line of the run list it is made from and a digest of each file that its
+# synthesis reads into its folder before it starts, so that the folder of an older layout (of
+# other RTL, parameters or floorplan) is not read as the present one. File lists name their files
+# from the root of the repository, the folder above the run list's own.
+STAMP = "run.txt"
+UNSYNTHESIZED = re.compile(r"\s*(#|$|\+define|rtl/chk/|dv/bind/|rtl/sim_models/)")
+
+
+def stamp_lines(repo, run, fields):
+    names = [fields[2]]
+    file_list = repo / fields[2]
+    if not file_list.is_file():
+        raise ReportError(f"file list {fields[2]} missing")
+    names += [line.strip() for line in file_list.read_text().splitlines()
+              if not UNSYNTHESIZED.match(line)]
+    floorplan = f"syn/floorplan/{run}.mk"
+    if (repo / floorplan).is_file():
+        names.append(floorplan)
+    lines = ["line " + " ".join(fields)]
+    for name in names:
+        path = repo / name
+        if not path.is_file():
+            raise ReportError(f"source {name} missing")
+        lines.append(f"file {name} {hashlib.sha256(path.read_bytes()).hexdigest()}")
+    return lines
+
+
+def read_stamp(path):
+    lines = path.read_text().splitlines()
+    if not lines or not lines[0].startswith("line "):
+        raise ReportError(f"{path.name} does not begin with the line of its run")
+    digests = {}
+    for text in lines[1:]:
+        match = re.fullmatch(r"file (\S+) ([0-9a-f]{64})", text)
+        if not match:
+            raise ReportError(f"unparsed line in {path.name}: '{text}'")
+        digests[match.group(1)] = match.group(2)
+    return lines[0], digests
+
+
+def stale_sources(path, repo, run, fields):
+    line, digests = read_stamp(path)
+    present = stamp_lines(repo, run, fields)
+    if line != present[0]:
+        return f"laid out from the line '{line[5:]}'"
+    current = dict(text.split()[1:] for text in present[1:])
+    changed = sorted(name for name in set(digests) | set(current)
+                     if digests.get(name) != current.get(name))
+    if changed:
+        more = f" and {len(changed) - 3} more" if len(changed) > 3 else ""
+        return f"laid out from other sources ({', '.join(changed[:3])}{more})"
+    return None
 
 
 # CORNER TIMING AND UNROUTED NETS
 def read_checks(path):
-    checks = {"slack": {}, "paths": [], "nets": None, "unrouted": None}
+    checks = {"slack": {}, "paths": [], "nets": None, "unrouted": None, "clocks": {},
+              "constraints": [], "constraint_warnings": None}
     recovery_removal = None
     corner = "|".join(CORNERS)
     for line in path.read_text().splitlines():
@@ -40,6 +102,22 @@ def read_checks(path):
         match = re.fullmatch(r"recovery_removal_checks ([01])", text)
         if match:
             recovery_removal = match.group(1) == "1"
+            continue
+        match = re.fullmatch(rf"clock (\S+) period ({NUMBER})", text)
+        if match:
+            if match.group(1) in checks["clocks"]:
+                raise ReportError(f"two lines for clock {match.group(1)} in {path.name}")
+            checks["clocks"][match.group(1)] = float(match.group(2))
+            continue
+        match = re.fullmatch(r"constraint ([0-9]+) (\S.*)", text)
+        if match:
+            checks["constraints"].append((int(match.group(1)), match.group(2)))
+            continue
+        match = re.fullmatch(r"constraint_warnings ([0-9]+)", text)
+        if match:
+            if checks["constraint_warnings"] is not None:
+                raise ReportError(f"two constraint warning counts in {path.name}")
+            checks["constraint_warnings"] = int(match.group(1))
             continue
         match = re.fullmatch(rf"corner ({corner}) (setup|hold) worst ({NUMBER}) total ({NUMBER})",
                              text)
@@ -67,10 +145,20 @@ def read_checks(path):
 
     if recovery_removal is not True:
         raise ReportError(f"recovery and removal checks are not enabled in {path.name}")
+    if CLOCK not in checks["clocks"]:
+        raise ReportError(f"no clock {CLOCK} in {path.name}")
+    if checks["constraint_warnings"] is None:
+        raise ReportError(f"no constraint check in {path.name}")
+    listed = sum(count for count, _ in checks["constraints"])
+    if listed != checks["constraint_warnings"]:
+        raise ReportError(f"constraint warnings in {path.name} add up to {listed}, "
+                          f"not {checks['constraint_warnings']}")
     for corner in CORNERS:
         for check in CHECKS:
             if (corner, check) not in checks["slack"]:
                 raise ReportError(f"no {check} slack at {corner} in {path.name}")
+            if abs(checks["slack"][(corner, check)][0]) >= UNTIMED_SLACK:
+                raise ReportError(f"no timed {check} path at {corner} in {path.name}")
     if checks["nets"] is None:
         raise ReportError(f"no net count in {path.name}")
     if checks["nets"] == 0:
@@ -130,7 +218,8 @@ def read_drc(path, log_path):
     return count
 
 
-def run_figures(home, run, module):
+def run_figures(home, repo, run, fields):
+    module = fields[1]
     work = home / run
     if not work.is_dir():
         raise ReportError(f"not run, {work} missing")
@@ -142,6 +231,7 @@ def run_figures(home, run, module):
         "checks": reports / "6_checks.rpt",
         "drc": reports / "5_route_drc.rpt",
         "route": logs / "5_2_route.log",
+        "stamp": work / STAMP,
     }
     for path in paths.values():
         if not path.exists():
@@ -183,11 +273,22 @@ def run_figures(home, run, module):
         failures.append(f"{drc} DRC violations")
     if checks["unrouted"]:
         failures.append(f"{checks['unrouted']} unrouted nets")
+    for name, period in checks["clocks"].items():
+        if name == CLOCK and period != CLOCK_PERIOD:
+            failures.append(f"clock {name} at {period:.1f} ps, not {CLOCK_PERIOD:.1f} ps")
+        elif name != CLOCK:
+            failures.append(f"clock {name} besides {CLOCK}")
+    if checks["constraint_warnings"]:
+        kinds = ", ".join(f"{count} {kind}" for count, kind in checks["constraints"])
+        failures.append(f"{checks['constraint_warnings']} constraint warnings ({kinds})")
     # The slack is printed to 0.1 ps, so a slack just below zero reads as -0.0 and is kept
     # negative by its sign.
     for (corner, check), (worst, _) in checks["slack"].items():
         if math.copysign(1.0, worst) < 0:
             failures.append(f"negative {check} slack at {corner}")
+    stale = stale_sources(paths["stamp"], repo, run, fields)
+    if stale:
+        failures.append(stale)
     figures["failures"] = failures
     return figures
 
@@ -196,20 +297,40 @@ def ns(picoseconds):
     return f"{picoseconds / 1000:+.3f}"
 
 
-def main():
-    if len(sys.argv) not in (3, 4):
-        print("usage: pnr_report.py <pnr folder> <run list> [run]")
+def write_stamp(home, repo, list_path, runs, run):
+    try:
+        fields = next(fields for name, _, fields in runs if name == run)
+        text = "\n".join(stamp_lines(repo, run, fields)) + "\n"
+    except StopIteration:
+        print(f"pnr-report: no run {run} in {list_path} FAIL")
         return 1
-    home, list_path = Path(sys.argv[1]), Path(sys.argv[2])
+    except ReportError as error:
+        print(f"pnr-report {run}: {error} FAIL")
+        return 1
+    (home / run).mkdir(parents=True, exist_ok=True)
+    (home / run / STAMP).write_text(text)
+    return 0
+
+
+def main():
+    stamp = len(sys.argv) > 1 and sys.argv[1] == "--stamp"
+    arguments = sys.argv[2:] if stamp else sys.argv[1:]
+    if len(arguments) not in (2, 3) or (stamp and len(arguments) != 3):
+        print("usage: pnr_report.py [--stamp] <pnr folder> <run list> [run]")
+        return 1
+    home, list_path = Path(arguments[0]), Path(arguments[1])
+    repo = list_path.resolve().parent.parent
     try:
         runs = read_runs(list_path)
     except ReportError as error:
         print(f"pnr-report: {error} FAIL")
         return 1
-    if len(sys.argv) == 4:
-        runs = [(run, module) for run, module in runs if run == sys.argv[3]]
+    if stamp:
+        return write_stamp(home, repo, list_path, runs, arguments[2])
+    if len(arguments) == 3:
+        runs = [entry for entry in runs if entry[0] == arguments[2]]
         if not runs:
-            print(f"pnr-report: no run {sys.argv[3]} in {list_path} FAIL")
+            print(f"pnr-report: no run {arguments[2]} in {list_path} FAIL")
             return 1
 
     columns = ["Run", "Cells", "Macros", "Area (um2)", "Util (%)"]
@@ -219,9 +340,9 @@ def main():
     rows = []
     failed = 0
     details = []
-    for run, module in runs:
+    for run, _, fields in runs:
         try:
-            figures = run_figures(home, run, module)
+            figures = run_figures(home, repo, run, fields)
         except ReportError as error:
             rows.append([run] + ["-"] * (len(columns) - 2) + ["FAIL"])
             details.append(f"{run}: {error}")

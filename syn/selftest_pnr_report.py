@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import contextlib
+import hashlib
 import io
 import re
 import sys
@@ -48,6 +49,8 @@ Elapsed time: 0:23.49[h:]min:sec. CPU time: user 24.73 sys 1.38 (111%). Peak mem
 """
 
 CHECKS = """recovery_removal_checks 1
+clock clk period 3000.0
+constraint_warnings 0
 corner WC setup worst 1015.7 total 0.0
 corner WC hold worst 107.3 total 0.0
 corner BC setup worst 1617.9 total 0.0
@@ -75,7 +78,25 @@ VIOLATION_COMMENT = """violation type: Cut Spacing
 \tbbox = (3.0000, 7.5600) - (3.0180, 7.5960) on Layer V1
 """
 
+# Sources of the run, named from the root of the repository. Synthesis does not read the
+# checker, so the stamp leaves it out.
+def sources(run):
+    return {f"rtl/{run}.f": "rtl/asd_pkg.sv\nrtl/chk/asd_unit_chk.sv\nrtl/asd_unit.sv\n",
+            "rtl/asd_pkg.sv": "package asd_pkg;\nendpackage\n",
+            "rtl/asd_unit.sv": "module asd_unit;\nendmodule\n",
+            "rtl/chk/asd_unit_chk.sv": "module asd_unit_chk;\nendmodule\n"}
+
+
+def stamp(run, params=""):
+    files = sources(run)
+    lines = [f"line {run} {MODULE} rtl/{run}.f{params}"]
+    for name in (f"rtl/{run}.f", "rtl/asd_pkg.sv", "rtl/asd_unit.sv"):
+        lines.append(f"file {name} {hashlib.sha256(files[name].encode()).hexdigest()}")
+    return "\n".join(lines) + "\n"
+
+
 LAYOUT = {
+    "stamp": "run.txt",
     "metrics": "logs/asap7/{module}/base/6_report.json",
     "final": "logs/asap7/{module}/base/6_report.log",
     "checks": "reports/asap7/{module}/base/6_checks.rpt",
@@ -89,7 +110,7 @@ EXPECTED_ROW = [RUN, "2,585", "2", "298", "40.3", "+1.016/+0.000", "+0.107/+0.00
 
 def complete_run():
     return {"metrics": METRICS, "final": FINAL_LOG, "checks": CHECKS, "drc": "",
-            "route": ROUTE_LOG.format(count=0)}
+            "route": ROUTE_LOG.format(count=0), "stamp": stamp(RUN)}
 
 
 def write_run(home, run, module, files):
@@ -103,18 +124,30 @@ def write_run(home, run, module, files):
         path.write_text(text)
 
 
-def report(runs, select=None):
+# The run list lies in syn/ of a synthetic repository, which holds the sources of every run.
+# changes maps a source to its new text, or to None to remove it.
+def report(runs, select=None, changes=None, params="", stamp_run=None):
     with tempfile.TemporaryDirectory() as folder:
-        home = Path(folder) / "pnr"
+        repo = Path(folder)
+        home = repo / "pnr"
         home.mkdir()
         lines = ["# <run> <module> <file list>"]
         for run, files in runs:
-            lines.append(f"{run} {MODULE} rtl/{run}.f")
+            lines.append(f"{run} {MODULE} rtl/{run}.f{params}")
             if files is not None:
                 write_run(home, run, MODULE, files)
-        run_list = Path(folder) / "pnr.list"
+            texts = sources(run)
+            texts.update(changes or {})
+            for name, text in texts.items():
+                if text is not None:
+                    (repo / name).parent.mkdir(parents=True, exist_ok=True)
+                    (repo / name).write_text(text)
+        run_list = repo / "syn" / "pnr.list"
+        run_list.parent.mkdir(exist_ok=True)
         run_list.write_text("\n".join(lines) + "\n")
         arguments = ["pnr_report.py", str(home), str(run_list)] + ([select] if select else [])
+        if stamp_run:
+            arguments = ["pnr_report.py", "--stamp", str(home), str(run_list), stamp_run]
         # The script is called in this process to keep the test short. A crash is returned as
         # its own status and fails every check.
         output = io.StringIO()
@@ -128,6 +161,8 @@ def report(runs, select=None):
             output.write(traceback.format_exc())
         finally:
             sys.argv = saved
+        if stamp_run and (home / stamp_run / "run.txt").exists():
+            output.write((home / stamp_run / "run.txt").read_text())
     return status, output.getvalue()
 
 
@@ -180,10 +215,10 @@ def replace(key, text):
     return change
 
 
-def expect_fail(checks, name, change, reason, row=None):
+def expect_fail(checks, name, change, reason, row=None, **arguments):
     files = complete_run()
     change(files)
-    status, output = report([(RUN, files)])
+    status, output = report([(RUN, files)], **arguments)
     checks.check(status == 1, f"{name}: exit status {status}, expected 1", output)
     found = table_row(output, RUN)
     checks.check(found is not None and found[-1] == "FAIL", f"{name}: row is not FAIL", output)
@@ -225,6 +260,38 @@ def main():
                  "missing run not named", output)
     checks.check("pnr-report: 2 runs, 1 failed" in output, "two runs: no count", output)
 
+    status, output = report([(RUN, complete_run())],
+                            changes={"rtl/chk/asd_unit_chk.sv": "module asd_unit_chk;\n\nendmodule\n"})
+    checks.check(status == 0 and table_row(output, RUN) == EXPECTED_ROW,
+                 f"checker changed after the layout: exit status {status}", output)
+
+    # RUN STAMP
+    status, output = report([], stamp_run=RUN)
+    checks.check(status == 1 and "no run unit_a" in output, "stamp of a run not in the list", output)
+    status, output = report([(RUN, None)], stamp_run=RUN, params=" W=18")
+    checks.check(status == 0 and output == stamp(RUN, " W=18"),
+                 f"stamp written by the script: exit status {status}", output)
+    status, output = report([(RUN, None)], stamp_run=RUN, changes={"rtl/asd_unit.sv": None})
+    checks.check(status == 1 and "source rtl/asd_unit.sv missing" in output,
+                 f"stamp of a run without its source: exit status {status}", output)
+    expect_fail(checks, "source changed after the layout", lambda files: None,
+                r"laid out from other sources \(rtl/asd_unit.sv\)", row={11: "FAIL"},
+                changes={"rtl/asd_unit.sv": "module asd_unit;\n  logic spare;\nendmodule\n"})
+    expect_fail(checks, "parameters given after the layout", lambda files: None,
+                "laid out from the line 'unit_a asd_unit rtl/unit_a.f'", params=" W=18")
+    expect_fail(checks, "file added to the file list", lambda files: None,
+                r"laid out from other sources \(rtl/asd_extra.sv, rtl/unit_a.f\)",
+                changes={"rtl/unit_a.f": "rtl/asd_pkg.sv\nrtl/asd_extra.sv\nrtl/asd_unit.sv\n",
+                         "rtl/asd_extra.sv": "module asd_extra;\nendmodule\n"})
+    expect_fail(checks, "floorplan given after the layout", lambda files: None,
+                r"laid out from other sources \(syn/floorplan/unit_a.mk\)",
+                changes={"syn/floorplan/unit_a.mk": "export DIE_AREA = 0 0 60 60\n"})
+    expect_fail(checks, "file list removed after the layout", lambda files: None,
+                "file list rtl/unit_a.f missing", changes={"rtl/unit_a.f": None})
+    expect_fail(checks, "stray line in the stamp",
+                edit("stamp", "file rtl/asd_pkg.sv", "source rtl/asd_pkg.sv"),
+                "unparsed line in run.txt")
+
     # MISSING REPORTS
     for key in LAYOUT:
         expect_fail(checks, f"no {key} report", remove(key), "missing")
@@ -252,6 +319,10 @@ def main():
                         f"no {match.group(2)} slack at {match.group(1)}")
     expect_fail(checks, "no net count", edit("checks", "nets 2724 unrouted 0\n", ""),
                 "no net count")
+    expect_fail(checks, "no clock line", edit("checks", "clock clk period 3000.0\n", ""),
+                "no clock clk")
+    expect_fail(checks, "no constraint check", edit("checks", "constraint_warnings 0\n", ""),
+                "no constraint check")
     expect_fail(checks, "no signal nets", edit("checks", "nets 2724", "nets 0"),
                 "no signal nets")
     for name in ("finish__design__instance__utilization\"",
@@ -292,6 +363,15 @@ def main():
     nets = "nets 2724 unrouted 0"
     expect_fail(checks, "two net counts", edit("checks", nets, f"{nets}\n{nets}"),
                 "two net counts")
+    expect_fail(checks, "two lines for the clock",
+                edit("checks", "clock clk period 3000.0", "clock clk period 3000.0\n"
+                     "clock clk period 3000.0"), "two lines for clock clk")
+    expect_fail(checks, "two constraint warning counts",
+                edit("checks", "constraint_warnings 0", "constraint_warnings 0\n"
+                     "constraint_warnings 0"), "two constraint warning counts")
+    expect_fail(checks, "constraint warnings that do not add up",
+                edit("checks", "constraint_warnings 0", "constraint 1 unconstrained endpoint\n"
+                     "constraint_warnings 0"), "add up to 1, not 0")
     expect_fail(checks, "empty DRC report beside a count of 3",
                 edit("route", "= 0.", "= 3."), "lists 0 violations and 5_2_route.log 3")
     expect_fail(checks, "DRC report of 2 beside a count of 0",
@@ -312,6 +392,40 @@ def main():
                    f"path {corner} {check} -12.6 {check} data_q[3]$_DFF_P_/Q out_data[3]")
         expect_fail(checks, f"negative {check} slack at {corner}", edit("checks", line, failing),
                     f"negative {check} slack at {corner}", row={column: "-0.013/-0.040"})
+    # A check with no timed path, here hold at BC with every hold path false, as OpenSTA writes it
+    untimed = "1000000019043269116898905829602460421849088.0"
+    expect_fail(checks, "hold not timed at BC",
+                edit("checks", "corner BC hold worst 52.7", f"corner BC hold worst {untimed}"),
+                "no timed hold path at BC")
+    expect_fail(checks, "setup not timed at WC",
+                edit("checks", "corner WC setup worst 1015.7", f"corner WC setup worst {untimed}"),
+                "no timed setup path at WC")
+    expect_fail(checks, "output without an output delay",
+                edit("checks", "constraint_warnings 0",
+                     "constraint 1 output port missing set_output_delay\n"
+                     "constraint 1 unconstrained endpoint\nconstraint_warnings 2"),
+                "2 constraint warnings \\(1 output port missing set_output_delay, "
+                "1 unconstrained endpoint\\)")
+    expect_fail(checks, "input with a maximum delay and no minimum",
+                edit("checks", "constraint_warnings 0",
+                     "constraint 1 ports without a minimum and a maximum delay\n"
+                     "constraint_warnings 1"),
+                "1 constraint warnings \\(1 ports without a minimum and a maximum delay\\)")
+    expect_fail(checks, "false path from the reset",
+                edit("checks", "constraint_warnings 0",
+                     "constraint 1 timing exceptions\nconstraint_warnings 1"),
+                "1 constraint warnings \\(1 timing exceptions\\)")
+    expect_fail(checks, "register without a clock",
+                edit("checks", "constraint_warnings 0",
+                     "constraint 3 unclocked register/latch pins\nconstraint_warnings 3"),
+                "3 constraint warnings")
+    expect_fail(checks, "clock at 4.0 ns",
+                edit("checks", "clock clk period 3000.0", "clock clk period 4000.0"),
+                "clock clk at 4000.0 ps, not 3000.0 ps")
+    expect_fail(checks, "second clock",
+                edit("checks", "clock clk period 3000.0",
+                     "clock clk period 3000.0\nclock clk_slow period 6000.0"),
+                "clock clk_slow besides clk")
     expect_fail(checks, "slack that rounds to -0.0",
                 edit("checks", "corner BC hold worst 52.7 total 0.0",
                      "corner BC hold worst -0.0 total -0.0"),
