@@ -100,14 +100,15 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | Channel fetch rate with 256 cycles of memory latency to the first beat | 0.5 beat per cycle | 0.469 | `make unit-chan_fetch` |
 | One PE with K-best and the leaf set | at most 160,000 cells | 172,536 cells | `make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f` |
 | `.ci/run` on a clean clone | about half an hour | 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check | `.ci/run` |
-| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 15 of 46 lines laid out, all of them passing; the other 31 not finished | `make pnr-unit UNIT=<run>` |
+| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 16 of 46 lines laid out, all of them passing; the other 30 not finished | `make pnr-unit UNIT=<run>` |
 | Place and route of `asd_egress` | as above | on its floorplan, +0.571 ns of setup slack and no overflow after global route, then stopped in the first iteration of detailed route (no violation at 10%) | `make pnr-unit UNIT=asd_egress` |
 | Place and route of `asd_re_ingest` | as above | on its floorplan, -0.6 ps of setup slack (reset recovery) and no overflow after global route, then stopped in the first iteration of detailed route | `make pnr-unit UNIT=asd_re_ingest` |
 
 These runs were not made on the present RTL, or not at all:
 
-- Place and route of 31 of the 46 lines of `syn/pnr.list`, among them
-  every unit with RAM macros on its new floorplan (see place and route).
+- Place and route of 30 of the 46 lines of `syn/pnr.list`, among them
+  the four units with many RAM macros on their new floorplans (see place
+  and route).
 - `top_one_pe_window_zero` on the netlists (`make gate
   GATE_TEST=top_one_pe_window_zero`). It passed with the netlist of
   `asd_dispatch` alone, built before the dispatcher's change was merged.
@@ -473,6 +474,7 @@ tests, so their times are only a guide.
 | `asd_qr_out` | 8,891 | 0 | 1,151 | 16.1% | +1.250 ns | +0.044 ns | +1.660 ns | +0.020 ns | 0 | 0 | PASS |
 | `asd_qr_fifo_meta` | 5,679 | 0 | 927 | 40.6% | +1.258 ns | +0.066 ns | +1.692 ns | +0.028 ns | 0 | 0 | PASS |
 | `asd_pe_context` | 4,702 | 0 | 614 | 42.9% | +0.542 ns | +0.050 ns | +0.836 ns | +0.021 ns | 0 | 0 | PASS |
+| `asd_pe_nodes` | 3,249 | 4 | 322 | 55.1% | +1.462 ns | +0.030 ns | +1.750 ns | +0.008 ns | 0 | 0 | PASS |
 
 `asd_qr_noise`, `asd_qr_rot_q` and `asd_qr_diag` were laid out before the
 port delays were referred to the clock tree, and their figures are those
@@ -500,6 +502,7 @@ flow's logs):
 | `asd_qr_out` | 96.5 min | 79.4 min | 5.0 GB |
 | `asd_qr_fifo_meta` | 59.3 min | 48.2 min | 4.6 GB |
 | `asd_pe_context` | 19.0 min | 12.7 min | 2.7 GB |
+| `asd_pe_nodes` | 33.4 min | 27.6 min | 2.8 GB |
 
 Two lines of `syn/pnr.list` missed after two attempts each before they had
 floorplans, and we list their best figures here:
@@ -581,11 +584,28 @@ after 1,477 hold buffers, because most of its inputs go straight into
 flops, and stopped with -9 ps left at the reset pin of `qr_store_valid`.
 With a limit of one buffer per instance (`syn/pnr_cts.tcl`), the most the
 resizer takes, the run then passed with 8,891 cells, most of the new ones
-hold buffers. The node store of the PE (`asd_pe_nodes`), whose inputs go
-straight into RAM pins, reached that limit too on its first attempt, after
-2,513 hold buffers, and `asd_pe_result` stopped in pin placement on its
-first attempt (1,762 ports on a die of 158 um of edge) and has a die sized
-by its ports since (`syn/floorplan/asd_pe_result.mk`), not yet laid out.
+hold buffers. `asd_pe_result` stopped in pin placement on its first attempt
+(1,762 ports on a die of 158 um of edge) and has a die sized by its ports
+since (`syn/floorplan/asd_pe_result.mk`), not yet laid out.
+
+The node store of the PE (`asd_pe_nodes`) reached that limit too on its
+first attempt, after 2,513 hold buffers on 535 endpoints. The flow's macro
+placement had put its four RAM tiles in one row, with their clock pins in
+4 um gaps that the 2 um halos filled. Clock tree synthesis clocked the tiles
+up to 30 ps before the flops, but detailed placement then moved their clock
+buffers about 25 um to the nearest free rows. The tiles were thus clocked up
+to 70 ps (84 ps at the fast corner) after the earliest flop, to which the
+inputs are referred, and the worst hold slack on their write data was
+-110 ps before the repair. The TritonCTS options for macro sinks
+(`-macro_clustering_size`, `-macro_clustering_max_diameter`) and
+`-balance_levels` left that tree unchanged, and its latency balancing runs
+before detailed placement, where the skew arose. A register in front of the
+RAM pins would not have helped either, because its paths into the tiles
+have the same skew. The tiles now stand two to a column in a ring floorplan
+(`syn/floorplan/asd_pe_nodes.mk`, a 44 by 62 um die), with their pins facing
+the rows. There the tiles are the earliest clock pins and the flops are at
+most 39 ps later, and the run passed with 1,205 hold buffers on 361
+endpoints.
 
 `asd_pe_s4` stopped after clock tree synthesis on its first attempt,
 because it holds no register and the port delays had no clock pin to be
@@ -620,7 +640,6 @@ after synthesis, `make syn-unit` with the file list of the line):
 | `asd_pe_array_pe4` | `asd_pe_array` at `NUM_PE` = 4 | 30,551 | 0 |
 | `asd_pe_s1`, `asd_pe_s2`, `asd_pe_s4` | `asd_pe` (loop stages) | 11,019, 10,192, 4,362 | 0 |
 | `asd_pe_kbest`, `asd_pe_job_store`, `asd_pe_result` | `asd_pe` (search state) | 9,476, 20,573, 2,801 | 0 |
-| `asd_pe_nodes` | `asd_pe` (node store) | 1,316 | 4 |
 | `asd_pe_top` | `asd_pe` (with port shells for all its modules but S4) | 13,006 | 0 |
 | `asd_pe_leafset_shared`, `_axis`, `_sum` | `asd_pe` (leaf set) | 6,616, 17,141, 20,143 | 0 |
 | `asd_pe_leaf_merge`, `_metric`, `_radius` | `asd_pe` (merge and soft state) | 24,403, 26,984, 14,458 | 0 |
