@@ -75,13 +75,23 @@ module asd_re_ingest
   } hold_t;
 
   // RESET RELEASE
+  // The entry valid bits, the sequence state, the occupant flag and the read answer take their
+  // reset from delayed_rst_n_q, which releases one cycle after rst_n, to keep the reset port off
+  // the recovery checks of the buffer. None of them can change on that cycle, because tready is
+  // still low and no rotation read is pending.
   logic live_q;
+  logic delayed_rst_n_q;
 
+  // Both flops are kept, because synthesis would merge the two and put tready behind the reset
+  // tree.
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q <= 1'b0;
+      delayed_rst_n_q <= 1'b0;
     end else begin
       live_q <= 1'b1;
+      delayed_rst_n_q <= 1'b1;
     end
   end
 
@@ -183,8 +193,8 @@ module asd_re_ingest
   assign accept = s_axis_re_tvalid && s_axis_re_tready;
 
   // SEQUENCE STATE
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge delayed_rst_n_q) begin
+    if (!delayed_rst_n_q) begin
       seen_q <= '0;
     end else begin
       for (int tag = 0; tag < NUM_SYM_TAGS; tag++) begin
@@ -197,8 +207,8 @@ module asd_re_ingest
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge delayed_rst_n_q) begin
+    if (!delayed_rst_n_q) begin
       last_k_q <= '0;
     end else begin
       for (int tag = 0; tag < NUM_SYM_TAGS; tag++) begin
@@ -294,8 +304,8 @@ module asd_re_ingest
       .wdata(write_record)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge delayed_rst_n_q) begin
+    if (!delayed_rst_n_q) begin
       occupant_fresh_q <= 1'b0;
     end else begin
       occupant_fresh_q <= accept;
@@ -504,8 +514,8 @@ module asd_re_ingest
     entry_set[hold_entry] = write_fire;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge delayed_rst_n_q) begin
+    if (!delayed_rst_n_q) begin
       entry_valid_q <= '0;
     end else begin
       entry_valid_q <= entry_set | (entry_valid_q & ~entry_clear);
@@ -513,8 +523,8 @@ module asd_re_ingest
   end
 
   // READ ANSWER
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge delayed_rst_n_q) begin
+    if (!delayed_rst_n_q) begin
       ing_rot_rd_hit <= 1'b0;
       ing_rot_rd_sample <= '0;
     end else begin

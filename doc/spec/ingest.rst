@@ -253,6 +253,15 @@ until the beats of a newer symbol come.
 Reset frees every entry, clears the sequence state, the eras and the scrub
 pointers, and empties the holding register. RAM contents are not reset.
 
+The valid bits, the sequence state, the occupant flag of the hold copy and the
+read answer registers take their reset from a flop that releases one cycle after ``rst_n``, so that the reset
+port reaches only the flops whose first clock edge out of reset depends on
+the inputs (the table edges, the eras, the scrub pointers, the holding
+register and the abort and read strobes). None of the delayed flops can
+change on the first cycle after the release, because ``tready`` is low and no
+rotation read is pending on that cycle, so the later release is not seen at
+the ports.
+
 Records, eras and scrub
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -332,4 +341,6 @@ wrap. It asserts that:
 - two uses of a tag begin at least 257 cycles apart;
 - rotation reads are at least two cycles apart, and no beat is written on
   the cycle its own RE is read;
-- ``tready`` is low during reset.
+- ``tready`` is low during reset;
+- on the first cycle after the reset release no beat is accepted or
+  written and no read hits.

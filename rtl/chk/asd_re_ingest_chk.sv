@@ -8,13 +8,16 @@ module asd_re_ingest_chk
 ) (
     input logic clk,
     input logic rst_n,
+    input logic delayed_rst_n,
 
     input logic                          s_axis_re_tready,
+    input logic                          accept,
     input sym_entry_t [NUM_SYM_TAGS-1:0] tim_sym_table,
     input logic                          tim_abort,
     input logic                          rot_ing_rd_valid,
     input sym_tag_t                      rot_ing_rd_tag,
     input re_index_t                     rot_ing_rd_k,
+    input logic                          read_hit,
     input logic                          ing_rot_rd_hit,
     input iq_t        [   MAX_PORTS-1:0] ing_rot_rd_sample,
     input logic                          hold_write,
@@ -179,6 +182,12 @@ module asd_re_ingest_chk
   // simulation, not by the level, so the check starts one edge into the reset.
   a_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n [* 2] |-> !s_axis_re_tready);
+
+  // The valid bits, the sequence state, the occupant flag and the read answer leave reset a
+  // cycle after rst_n. That is exact only while nothing would change them on the release cycle.
+  a_quiet_on_delayed_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !delayed_rst_n |-> !accept && !write_fire && !read_hit);
 
   // BACK-PRESSURE
   a_ready_exactly_for_held_entry :
