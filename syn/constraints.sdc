@@ -17,11 +17,13 @@ set_output_delay -max $output_delay_max -clock clk [all_outputs]
 set_output_delay -min $output_delay_min -clock clk [all_outputs]
 
 # RESET
-# Before placement the reset is false-pathed from the port and into every black-boxed unit,
-# because the reset net is not buffered until placement. Only data pins are timed there. A
-# layout keeps the reset timed, so recovery and removal are checked on every async reset pin.
+# Before placement the reset is false-pathed from the port, into every async reset pin and into
+# every black-boxed unit, because no reset net is buffered until placement. Only data pins are
+# timed there. A layout keeps the reset timed, so recovery and removal are checked on every
+# async reset pin.
 if {![info exists ::env(SYN_STAGE)] || $::env(SYN_STAGE) ne "pnr"} {
   set_false_path -from [get_ports rst_n]
+  set_false_path -to [all_registers -async_pins]
   set unit_resets [get_pins -quiet */rst_n]
   if {[llength $unit_resets] > 0} {
     set_false_path -through $unit_resets
