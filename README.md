@@ -102,7 +102,7 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | `.ci/run` on a clean clone | about half an hour | 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check | `.ci/run` |
 | Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 15 of 46 lines laid out, all of them passing; the other 31 not finished | `make pnr-unit UNIT=<run>` |
 | Place and route of `asd_egress` | as above | on its floorplan, +0.571 ns of setup slack and no overflow after global route, then stopped in the first iteration of detailed route (no violation at 10%) | `make pnr-unit UNIT=asd_egress` |
-| Place and route of `asd_re_ingest` | as above | on its floorplan, -0.6 ps of setup slack (reset recovery) and no overflow after global route, then stopped in the first iteration of detailed route | `make pnr-unit UNIT=asd_re_ingest` |
+| Place and route of `asd_re_ingest` | as above | on its floorplan and the RTL before the delayed reset of its entry valid bits, -0.6 ps of setup slack (reset recovery) and no overflow after global route, then stopped in the first iteration of detailed route | `make pnr-unit UNIT=asd_re_ingest` |
 
 These runs were not made on the present RTL, or not at all:
 
@@ -202,7 +202,7 @@ are not simulated in RTL.
 
 Unit synthesis at 3.0 ns on the ASAP7 slow corner (`make syn-unit`,
 floorplan stage, before placement). The Budget column gives the cell
-budget of each unit, besides the RAM macros. The three rows marked as
+budget of each unit, besides the RAM macros. The two rows marked as
 measured before the last change to their RTL are not figures of this
 release. The full-size table below gives every unit on the RTL of this
 release but `asd_dispatch` (`make synth-unit`).
@@ -211,7 +211,7 @@ release but `asd_dispatch` (`make synth-unit`).
 |---|---|---|---|
 | `asd_regs` (before the reset value of the window field changed) | +1.43 ns | 7,645 | |
 | `asd_timing` (before the last change to its RTL) | +0.73 ns | 39,584 | |
-| `asd_re_ingest` (before the last change to its RTL) | +0.40 ns | 20,456 and 48 RAM macros | 40,000 |
+| `asd_re_ingest` | +0.34 ns | 20,271 and 48 RAM macros | 40,000 |
 | `asd_chan_fetch` | +0.54 ns | 33,164 and 4 RAM macros | |
 | `asd_chan_store` | +1.13 ns | 35,681 and 48 RAM macros | |
 | `asd_qr_diag` (diagonal cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.70 ns | 21,236 | |
@@ -273,12 +273,12 @@ counts plus the top glue. It fails on a missing report, an unparsed line or
 a negative slack.
 
 Every port has a maximum input or output delay of 0.9 ns and a minimum of
-0 ns. The reset is not timed before placement, because its net is not
-buffered yet. It is false-pathed from `rst_n` and into the reset pin of every
-black-boxed unit. The models are written for the slow corner only, because a
-model takes minutes per corner to write and hold is not checked at this
-stage. `read_slang` keeps every parameter of a black-boxed unit on its
-instances, and OpenROAD refuses them in the netlist, so
+0 ns. The reset is not timed before placement, because no reset net is
+buffered yet. It is false-pathed from `rst_n`, into every async reset pin and
+into the reset pin of every black-boxed unit. The models are written for the
+slow corner only, because a model takes minutes per corner to write and hold
+is not checked at this stage. `read_slang` keeps every parameter of a
+black-boxed unit on its instances, and OpenROAD refuses them in the netlist, so
 `syn/blackbox_params.tcl` drops them before synthesis. Every unit is built
 with its default parameters, which are the values at `NUM_PE` = 24.
 
@@ -371,10 +371,10 @@ and the flow's final report:
   macros of its ready queue. The pins of the unit
   are kept off the left and right edges, which the columns cover. The flow
   places the macros of the other runs with a 2 um halo.
-- The reset is timed from placement on. The false path on `rst_n` is kept
-  for the floorplan-stage runs of `make syn-unit` and `make synth` only, and
-  a layout checks recovery and removal on every async reset pin. The layout
-  SDC has no timing exception.
+- The reset is timed from placement on. The false paths of the reset are
+  kept for the floorplan-stage runs of `make syn-unit` and `make synth`
+  only, and a layout checks recovery and removal on every async reset pin.
+  The layout SDC has no timing exception.
 - Once the clock tree is built, the port delays are referred to it
   (`syn/pnr_port_delays.tcl`). In the chip every unit sits behind one
   balanced tree, so the neighbouring flops that drive an input or capture an
@@ -550,6 +550,11 @@ checked through tap cells with `make pnr-floorplan`. On them:
   The run was stopped at the end of the work, 60% through the first
   iteration of detailed route with 5,137 violations and 14.1 GB in use,
   on two cores, 123 minutes in (`make pnr-unit UNIT=asd_re_ingest`).
+  Since then the entry valid bits, the sequence state, the occupant flag and
+  the read answer take their reset from a flop that releases one cycle after
+  `rst_n`. In the netlist of `make syn-unit` the port drives 71 async reset
+  pins in place of 1,404, and the flop drives the other 1,334. The layout
+  has not been run on that RTL.
 - `asd_chan_store` and `asd_dispatch` have not been run on theirs.
 
 Two runs were started on release 1.0 and stopped in detailed route, to
@@ -610,7 +615,7 @@ after synthesis, `make syn-unit` with the file list of the line):
 | Run | Part of | Cells | RAM macros |
 |---|---|---|---|
 | `asd_egress` | | 32,057 | 33 |
-| `asd_re_ingest` | | 20,456 | 48 |
+| `asd_re_ingest` | | 20,271 | 48 |
 | `asd_chan_store` | | 35,681 | 48 |
 | `asd_chan_fetch` | | 33,164 | 4 |
 | `asd_dispatch` | | 36,576 | 14 |
@@ -706,7 +711,7 @@ layout and 23.5 minutes beside three).
 |---|---|---|---|---|---|---|---|
 | `asd_regs` | current | defaults | 7,645 | 0.7 min | 0.18 GB | pass | 6 |
 | `asd_timing` | current | `NUM_PE` = 1 | 39,508 | 4.6 min | 0.30 GB | pass | 14 |
-| `asd_re_ingest` | current | defaults | 20,398 | 4.7 min | 0.30 GB | pass | 5 |
+| `asd_re_ingest` | before the delayed reset of its entry valid bits | defaults | 20,398 | 4.7 min | 0.30 GB | pass | 5 |
 | `asd_chan_fetch` | current | defaults | 33,349 | 2.0 min | 0.23 GB | pass | 8 |
 | `asd_chan_store` | current | defaults | 35,691 | 1.7 min | 0.26 GB | pass | 3 |
 | `asd_rotate` | current | defaults | 79,551 | 12.1 min | 0.39 GB | pass | 6 |
