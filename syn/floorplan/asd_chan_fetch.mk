@@ -1,0 +1,14 @@
+# 4 fakeregfile_128x64 (8.36 x 33.6 um) of the beat buffer, two in each column with their pins
+# facing the rows between the columns, which are 125 by 94 um. The width is set by the 2,494
+# ports, which take about 240 um of the top and bottom edges at 10 pins per um, and the height
+# gives the cells about 40% of the rows.
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 150 98
+export CORE_AREA = 2 2 148 96
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
+export FLOORPLAN_CHANNEL = 10
+export FLOORPLAN_SPACING = 1.08
+export FLOORPLAN_ROW_DEPTH = 1
+export FLOORPLAN_TALL_FIRST = 1
+# The macro columns cover the left and right edges.
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
