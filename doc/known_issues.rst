@@ -22,7 +22,7 @@ Missed targets
 Not built or not run
 --------------------
 
-- Of the 46 lines of ``syn/pnr.list``, 16 have been laid out and pass (``make pnr-unit UNIT=<run>``): ``asd_regs``, ``asd_qr_diag``, ``asd_qr_rot``, ``asd_qr_rot_q``, ``asd_qr_noise``, ``asd_rotate_group``, ``asd_qr_bank``, ``asd_qr_rank``, ``asd_pe_s3``, ``asd_llr_lane``, ``asd_qr_fifo_l2``, ``asd_rotate_top``, ``asd_qr_out``, ``asd_qr_fifo_meta``, ``asd_pe_context`` and ``asd_pe_nodes``. The other 30 have not been finished for machine time, among them the four units with many RAM macros on their new floorplans, the LLR unit with port shells for its lanes, one row of the rotation products, three of the four loop stages, the leaf-side modules and three search-state modules of the PE and its top with port shells, and the feed, norm and two deskew FIFOs and the level-0 cells of the QR engine. ``asd_chan_fetch`` and ``asd_pe_array_pe4`` were stopped in detailed route on release 1.0 with no failed check, and ``asd_pe_s1`` and ``asd_qr_feed`` in detailed route on this release (the README gives their stage). A layout of about 30,000 cells takes two hours or more and 10 to 13 GB of the machine's 24 GB, so we lay out one large unit at a time beside small ones, and a session finishes about a third of the lines. The README lists every line with its cells and macros.
+- Of the 46 lines of ``syn/pnr.list``, 16 have been laid out and pass (``make pnr-unit UNIT=<run>``): ``asd_regs``, ``asd_qr_diag``, ``asd_qr_rot``, ``asd_qr_rot_q``, ``asd_qr_noise``, ``asd_rotate_group``, ``asd_qr_bank``, ``asd_qr_rank``, ``asd_pe_s3``, ``asd_llr_lane``, ``asd_qr_fifo_l2``, ``asd_rotate_top``, ``asd_qr_out``, ``asd_qr_fifo_meta``, ``asd_pe_context`` and ``asd_pe_nodes``. The other 30 have not been finished for machine time, among them the four units with many RAM macros and the channel fetch unit on their new floorplans, the LLR unit with port shells for its lanes, one row of the rotation products, three of the four loop stages, the leaf-side modules and three search-state modules of the PE and its top with port shells, and the feed, norm and two deskew FIFOs and the level-0 cells of the QR engine. ``asd_chan_fetch`` and ``asd_pe_array_pe4`` were stopped in detailed route on release 1.0 with no failed check, and ``asd_pe_s1`` and ``asd_qr_feed`` in detailed route on this release (the README gives their stage). A layout of about 30,000 cells takes two hours or more and 10 to 13 GB of the machine's 24 GB, so we lay out one large unit at a time beside small ones, and a session finishes about a third of the lines. The README lists every line with its cells and macros.
 - ``asd_pe_s4`` failed its first layout after clock tree synthesis, because it holds no register and its port delays had no clock pin to be referred to. The cause is fixed in the scripts (port delays kept on the ideal edge for a module without registers), and it has not had a second attempt. ``asd_qr_out`` passed on its second attempt once the hold repair after clock tree synthesis could add more buffers than 20% of the instances (``syn/pnr_cts.tcl``). ``asd_pe_nodes`` reached even that limit of one buffer per instance after 2,513 hold buffers on its first attempt. The flow's macro placement had left the clock pins of its four RAM tiles in gaps that the halos filled, and detailed placement moved their clock buffers far enough that the tiles were clocked up to 84 ps after the flops. It passed on a ring floorplan of its own on the second attempt. ``asd_pe_result`` stopped in pin placement (1,762 ports) and has a die sized by its ports since, not yet laid out.
 - The top of ``asd_pe`` is laid out by its modules as well: the context state, K-best lists, job store, node store and result each have a line, and the PE's own logic with port shells for all its modules but S4 has ``asd_pe_top`` (13,006 cells). With shells for the loop stages and the leaf side alone it came to 45,301 cells (``make syn-unit UNIT=asd_pe``), past the 40,000 of a layout here, and that run was stopped after three minutes. The sample recoding and level select of ``asd_rotate_mac`` and the rest of the ``asd_rotate`` top have a line of their own (``asd_rotate_top``, with port shells for the product rows and the group values). The level-0 unit rotator of the QR array is laid out with its row at ports, because no parameter of ``asd_qr_rot`` ties it to the constant of the array.
 - ``make synth`` has not been run since the budget window, the new tilings of the ready queue and the channel store, and the module splits, so the full-design figures in the README are of release 1.0, with the capped-surplus pool.

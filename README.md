@@ -632,6 +632,18 @@ the rows. There the tiles are the earliest clock pins and the flops are at
 most 39 ps later, and the run passed with 1,205 hold buffers on 361
 endpoints.
 
+The channel fetch unit has a ring floorplan of the same kind
+(`syn/floorplan/asd_chan_fetch.mk`, a 150 by 98 um die), with two of the
+four tiles of its beat buffer in each column. The write data of the tiles
+comes straight from the 256 read data ports, and its layout on the flow's
+placement needed 1,884 hold buffers (see above). The die is as wide as its
+2,494 ports need on the top and bottom edges, and the cells take 39.8% of
+the rows. Every clock pin of the tiles faces the rows, 2 um from the
+nearest site, with about 15 um2 of free sites in a 6 by 4 um window beside
+it. The floorplan was checked through tap cells with `make pnr-floorplan`,
+and the pin placer fitted every port on a copy of it. The unit has not been
+laid out on it.
+
 `asd_pe_s4` stopped after clock tree synthesis on its first attempt,
 because it holds no register and the port delays had no clock pin to be
 referred to. A module without registers now keeps its port delays on the
