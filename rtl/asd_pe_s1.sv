@@ -46,6 +46,8 @@ module asd_pe_s1
   b_cplx_t s1_b;
   label_t s1_slice_re;
   label_t s1_slice_im;
+  label_t s1_flip_child_re;
+  label_t s1_flip_child_im;
   logic s1_up_re;
   logic s1_up_im;
   mod_e s1_mod;
@@ -78,8 +80,10 @@ module asd_pe_s1
       .value(s1_b.i),
       .r_diag(s1_diag),
       .mod(s1_mod),
+      .flip_bit(s1_path_axis_bit[1:0]),
       .label(s1_slice_re),
-      .step_up(s1_up_re)
+      .step_up(s1_up_re),
+      .flip(s1_flip_child_re)
   );
 
   asd_pe_slicer #(
@@ -88,8 +92,10 @@ module asd_pe_s1
       .value(s1_b.q),
       .r_diag(s1_diag),
       .mod(s1_mod),
+      .flip_bit(s1_path_axis_bit[1:0]),
       .label(s1_slice_im),
-      .step_up(s1_up_im)
+      .step_up(s1_up_im),
+      .flip(s1_flip_child_im)
   );
 
   // Symbol of the visit. A completion path starts with the flip child of its
@@ -102,10 +108,8 @@ module asd_pe_s1
 
   always_comb begin
     if (s1_flip) begin
-      s1_sym_re = s1_flip_im ? s1_slice_re :
-          flip_label(s1_slice_re, s1_up_re, s1_mod, s1_path_axis_bit[1:0]);
-      s1_sym_im = !s1_flip_im ? s1_slice_im :
-          flip_label(s1_slice_im, s1_up_im, s1_mod, s1_path_axis_bit[1:0]);
+      s1_sym_re = s1_flip_im ? s1_slice_re : s1_flip_child_re;
+      s1_sym_im = s1_flip_im ? s1_flip_child_im : s1_slice_im;
     end else if (s1_first) begin
       s1_sym_re = s1_slice_re;
       s1_sym_im = s1_slice_im;

@@ -7,8 +7,10 @@ module asd_pe_slicer
     input  logic signed [ B_W-1:0] value,
     input  logic signed [RS_W-1:0] r_diag,
     input  mod_e                   mod,
-    output logic        [     3:0] label,   // sliced point, Gray
-    output logic                   step_up  // first zig-zag step is upward
+    input  logic        [     1:0] flip_bit,  // label bit of the flip child
+    output logic        [     3:0] label,     // sliced point, Gray
+    output logic                   step_up,   // first zig-zag step is upward
+    output logic        [     3:0] flip       // flip child of the sliced point, Gray
 );
 
   localparam int MULT_W = RS_W + 4;
@@ -25,8 +27,6 @@ module asd_pe_slicer
   logic [NUM_T-1:0] above;
   logic [NUM_T+1:0] bounded;  // tests framed by a pass below and a fail above
   logic [NUM_T:0] edge_at;
-  logic [4:0] count;
-  logic [3:0] index;
   logic [3:0] half_span;
 
   // Tests passed inside the window when the first p tests pass
@@ -71,24 +71,30 @@ module asd_pe_slicer
     end
   end
 
-  // THERMOMETER COUNT
-  // Every test reads u >= t |R| with u = v, or -v for negative R, so the
-  // tests that pass are exactly those below one edge. The count is taken
-  // from that edge rather than from an adder tree, which is the longer path.
+  // THERMOMETER EDGE
+  // Every test reads u >= t |R| with u = v, or -v for negative R, so the tests
+  // that pass are exactly those below one edge. Every output is read from that
+  // edge through a table of its value per edge position. Label arithmetic
+  // after the tests would lie on the critical path of S1.
   assign half_span = 4'((1 << bits_per_axis(mod)) - 1);
 
   assign bounded   = {1'b0, above, 1'b1};
   assign edge_at   = bounded[NUM_T:0] & ~bounded[NUM_T+1:1];
 
+  // POINT AND FLIP CHILD PER EDGE
   always_comb begin
-    count = '0;
+    logic [4:0] window;
+    logic [3:0] point;
+    label   = '0;
+    step_up = 1'b0;
+    flip    = '0;
     for (int p = 0; p <= NUM_T; p++) begin
-      count = count | ({5{edge_at[p]}} & window_count(p, half_span));
+      window = window_count(p, half_span);
+      point = asd_pe_pkg::to_gray(window[4:1]);
+      label = label | ({4{edge_at[p]}} & point);
+      step_up = step_up | (edge_at[p] & window[0]);
+      flip = flip | ({4{edge_at[p]}} & asd_pe_pkg::flip_label(point, window[0], mod, flip_bit));
     end
   end
-
-  assign index   = count[4:1];
-  assign step_up = count[0];
-  assign label   = index ^ (index >> 1);
 
 endmodule
