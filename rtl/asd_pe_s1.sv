@@ -119,14 +119,24 @@ module asd_pe_s1
     end
   end
 
-  // Bias parts of the two bounds, B_p + W(i + 1) and B_p + W(i)
+  // Bias parts of the two bounds, B_p + W(i + 1) and B_p + W(i). The node's
+  // sum is formed with every W(i) and picked by level, so that the level
+  // drives no adder. The root's B_p is zero.
+  logic [MAX_LAYERS:0][BIAS_SUM_W+1:0] s1_node_base;
   logic [BIAS_SUM_W+1:0] s1_sibling_base;
   logic [BIAS_SUM_W+1:0] s1_own_base;
 
-  assign s1_sibling_base = (BIAS_SUM_W + 2)'(s1_parent.bias_sum) +
-      (BIAS_SUM_W + 2)'(s1_job.bias_below[3'(s1_level)+3'd1]);
-  assign s1_own_base = (BIAS_SUM_W + 2)'(s1_parent.bias_sum) +
-      (BIAS_SUM_W + 2)'(s1_job.bias_below[3'(s1_level)]);
+  always_comb begin
+    for (int i = 0; i <= MAX_LAYERS; i++) begin
+      s1_node_base[i] = (BIAS_SUM_W + 2)'(node_read_data.bias_sum) +
+          (BIAS_SUM_W + 2)'(s1_job.bias_below[i]);
+    end
+  end
+
+  assign s1_sibling_base = s1_top ? (BIAS_SUM_W + 2)'(s1_job.bias_below[3'(s1_level)+3'd1]) :
+      s1_node_base[3'(s1_level)+3'd1];
+  assign s1_own_base = s1_top ? (BIAS_SUM_W + 2)'(s1_job.bias_below[3'(s1_level)]) :
+      s1_node_base[3'(s1_level)];
 
   // S2 REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin
