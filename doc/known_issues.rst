@@ -27,7 +27,7 @@ Not built or not run
 - The top of ``asd_pe`` is laid out by its modules as well: the context state, K-best lists, job store, node store and result each have a line, and the PE's own logic with port shells for all its modules but S4 has ``asd_pe_top`` (13,006 cells). With shells for the loop stages and the leaf side alone it came to 45,301 cells (``make syn-unit UNIT=asd_pe``), past the 40,000 of a layout here, and that run was stopped after three minutes. The sample recoding and level select of ``asd_rotate_mac`` and the rest of the ``asd_rotate`` top have a line of their own (``asd_rotate_top``, with port shells for the product rows and the group values). The level-0 unit rotator of the QR array is laid out with its row at ports, because no parameter of ``asd_qr_rot`` ties it to the constant of the array.
 - ``make synth`` has not been run since the budget window, the new tilings of the ready queue and the channel store, and the module splits, so the full-design figures in the README are of release 1.0, with the capped-surplus pool.
 - ``top_one_pe_window_zero`` has not been run on the netlists of the current RTL (``make gate GATE_TEST=top_one_pe_window_zero``). It last passed with the netlist of ``asd_dispatch`` alone in place of its RTL, built from the dispatcher's change before it was merged.
-- ``asd_pe`` is not laid out whole (``make pnr``), because it is past 40,000 cells. The four stages of its loop (``asd_pe_s1`` to ``asd_pe_s4``, 4,362 to 11,019 cells) and the six modules of its leaf side are each under 40,000 cells in ``make syn-unit`` and have lines in ``syn/pnr.list``. The merge (``asd_pe_leaf_merge``) holds no register, so its own run times a path from input port to output port, which kept +0.053 ns of setup slack in synthesis. The split costs 8,988 cells in the hierarchical run of ``asd_pe_leaf`` (128,389 against 119,401), 7,707 of them in the leaf set, because logic no longer folds across the ports between its modules.
+- ``asd_pe`` is not laid out whole (``make pnr``), because it is past 40,000 cells. The four stages of its loop (``asd_pe_s1`` to ``asd_pe_s4``, 4,362 to 11,182 cells) and the six modules of its leaf side are each under 40,000 cells in ``make syn-unit`` and have lines in ``syn/pnr.list``. The merge (``asd_pe_leaf_merge``) holds no register, so its own run times a path from input port to output port, which kept +0.053 ns of setup slack in synthesis. The split costs 8,988 cells in the hierarchical run of ``asd_pe_leaf`` (128,389 against 119,401), 7,707 of them in the leaf set, because logic no longer folds across the ports between its modules.
 - ``asd_pe_array`` is not laid out at ``NUM_PE`` = 24, because with port shells for the PEs it is past the 40,000 cells of a layout here. ``syn/pnr.list`` runs it at ``NUM_PE`` = 4 instead (``asd_pe_array_pe4``).
 - The hierarchical synthesis of ``asd_qr`` (``make synth-unit UNIT=asd_qr``) has not been run since its top level and column sort were split into modules, so its setup slack is of the run before the split. Its gate-level netlist has been built on the split RTL with the same synthesis set-up (947,586 cells), and its reset check and ``top_one_pe`` with the netlists of all eleven units in place pass (``make gate``).
 - The full design has 5,431,951 cells and 283 RAM macros (``make synth``), 4.08 million of them in the 24 PEs and 0.95 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` lays out units and cells of up to about 40,000 cells instead.
@@ -59,7 +59,7 @@ Weaknesses
 - The QR column sort keys use the top 10 bits of each H component. For weak channels (entries near 2^-7 of full scale) several columns can share a key and then keep their index order instead of their norm order.
 - ``asd_pe`` meets 3.0 ns at the slow corner with 0.197 ns of setup slack at the floorplan stage (``make synth-unit UNIT=asd_pe``), on a path from the start port into the job store. The leaf set and the merge keep every lambda_bar as its offset from lambda_ML, so the differences of a result need only the saturation. ``make synth`` on the RTL of this release reports the same path and slack for the PE, and it is the worst path of the whole design.
 - The job store of a PE is a register file of four entries, written by a start and read in S1 by the issue phase, so its flops toggle only on a write. Each of its bits needs a hold multiplexer and each of its outputs a 4:1 read multiplexer, which the ring it replaced did without. A RAM behind ``asd_ram_1r1w`` would not help, because the wrapper builds memories of fewer than 4,096 bits from flops.
-- The figures of ``asd_pe`` above (``make synth-unit UNIT=asd_pe``) were taken before the slicer of S1 was changed, and have not been rerun since. The slicer now runs every boundary test in one direction against multiples of \|R\| and reads its count from the edge of the tests in place of an adder tree. That took ``asd_pe_s1`` alone from -0.017 ns to +0.229 ns of setup slack with 0.9 ns input delay, and from 11,708 to 11,019 cells.
+- The figures of ``asd_pe`` above (``make synth-unit UNIT=asd_pe``) were taken before the slicer of S1 was changed, and have not been rerun since. The slicer now runs every boundary test in one direction against multiples of \|R\| and reads its count from the edge of the tests in place of an adder tree. That took ``asd_pe_s1`` alone from -0.017 ns to +0.229 ns of setup slack with 0.9 ns input delay, and from 11,708 to 11,019 cells. The sliced point, its first step and the flip child of a completion path are now read from that edge through a table per edge position, and the bias bases of a node are summed with every level's W(i) before the level picks one. That took ``asd_pe_s1`` to +0.699 ns and 11,182 cells, with the worst path still from ``s1_level`` into ``s2_sym_im_q``. Both changes were proved equal to the RTL before them for every input with Yosys (a miter of the old and new slicer with the flip child, and ``equiv_simple`` on every register input of S1). That proof is not part of ``make formal``.
 - ``unit-pe-array`` drives the array through stand-in PEs in its testbench that follow the PE's collection rule, not through ``asd_pe``.
 - ``make elab`` keeps the hierarchy at NUM_PE=24 and leaves ``asd_pe`` as a black box there. A combinational loop through module ports is found by the flat NUM_PE=1 run only, and at full size by the Verilator lint alone.
 - Most properties of the dispatcher and egress proofs hold only to a bound, 16 and 20 cycles from reset (``make formal``), with one PE, a four-entry ready-queue RAM, eight reorder-buffer entries and a four-word FIFO. The five properties of the budget window (among them that S equals the sum of the balances held) are proved to 12 cycles only, in a task of their own with a four-slot window and N at most 3 (``make formal-dispatch-window``), because the solver did not finish step 11 within 10 minutes with the other properties beside them. A copy of the RTL without the same-cycle credit of a leaving entry fails at step 11, so 12 is the shortest bound that catches it. abc pdr proves three properties of the dispatcher harness and four of the egress harness without a bound (listed in the verification plan), and it did not close the others within the 300 seconds that ``make formal`` allows.

@@ -221,7 +221,7 @@ release but `asd_dispatch` (`make synth-unit`).
 | `asd_dispatch` | +0.66 ns | 37,249 and 14 RAM macros | |
 | `asd_pe` (one PE, with K-best and the leaf set, `FILES=rtl/asd_pe.f`) | +0.29 ns | 172,536 and 4 RAM macros (missed) | 160,000 |
 | `asd_pe_leaf` (leaf set, merge and soft-output state, `FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1`) | +0.90 ns | 128,389, of which 61,741 in `asd_pe_leafset`, in modules of at most 26,984 cells | |
-| `asd_pe_s1` (loop stage S1 of the PE with its output registers, `FILES=syn/sub/asd_pe_s1.f`) | +0.23 ns (0.9 ns input delay) | 11,019 | |
+| `asd_pe_s1` (loop stage S1 of the PE with its output registers, `FILES=syn/sub/asd_pe_s1.f`) | +0.70 ns (0.9 ns input delay) | 11,182 | |
 | `asd_pe_s2` (loop stage S2, `FILES=syn/sub/asd_pe_s2.f`) | +0.20 ns | 10,192 | |
 | `asd_pe_s3` (loop stage S3, `FILES=syn/sub/asd_pe_s3.f`) | +0.61 ns | 7,671 | |
 | `asd_pe_s4` (loop stage S4, `FILES=syn/sub/asd_pe_s4.f`) | +0.30 ns | 4,362 | |
@@ -601,7 +601,9 @@ suite:
   fourth iteration of detailed route, 85 minutes in, with 480 violations
   left after the third. After global route its setup slack was +0.1 ps,
   after the repair of 7 endpoints from `s1_level` into `s2_sym_re_q` and
-  `s2_sym_im_q` (`make pnr-unit UNIT=asd_pe_s1`).
+  `s2_sym_im_q` (`make pnr-unit UNIT=asd_pe_s1`). That run was made on the
+  RTL before S1 read its symbols from the edge of the slicer tests, which
+  took the stage from +0.229 ns to +0.699 ns in `make syn-unit`.
 - `asd_qr_feed` was stopped in the first iteration of detailed route.
 
 These lines of `syn/pnr.list` have not been laid out (cells and macros
@@ -618,7 +620,7 @@ after synthesis, `make syn-unit` with the file list of the line):
 | `asd_rotate_mac_row` | `asd_rotate` (one of two rows) | 26,243 | 0 |
 | `asd_llr_top` | `asd_llr` (with port shells for its lanes) | 23,217 | 0 |
 | `asd_pe_array_pe4` | `asd_pe_array` at `NUM_PE` = 4 | 30,551 | 0 |
-| `asd_pe_s1`, `asd_pe_s2`, `asd_pe_s4` | `asd_pe` (loop stages) | 11,019, 10,192, 4,362 | 0 |
+| `asd_pe_s1`, `asd_pe_s2`, `asd_pe_s4` | `asd_pe` (loop stages) | 11,182, 10,192, 4,362 | 0 |
 | `asd_pe_kbest`, `asd_pe_job_store`, `asd_pe_result` | `asd_pe` (search state) | 9,476, 20,573, 2,801 | 0 |
 | `asd_pe_nodes` | `asd_pe` (node store) | 1,316 | 4 |
 | `asd_pe_top` | `asd_pe` (with port shells for all its modules but S4) | 13,006 | 0 |
