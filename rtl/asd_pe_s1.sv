@@ -46,6 +46,8 @@ module asd_pe_s1
   b_cplx_t s1_b;
   label_t s1_slice_re;
   label_t s1_slice_im;
+  label_t s1_flip_child_re;
+  label_t s1_flip_child_im;
   logic s1_up_re;
   logic s1_up_im;
   mod_e s1_mod;
@@ -78,8 +80,10 @@ module asd_pe_s1
       .value(s1_b.i),
       .r_diag(s1_diag),
       .mod(s1_mod),
+      .flip_bit(s1_path_axis_bit[1:0]),
       .label(s1_slice_re),
-      .step_up(s1_up_re)
+      .step_up(s1_up_re),
+      .flip(s1_flip_child_re)
   );
 
   asd_pe_slicer #(
@@ -88,8 +92,10 @@ module asd_pe_s1
       .value(s1_b.q),
       .r_diag(s1_diag),
       .mod(s1_mod),
+      .flip_bit(s1_path_axis_bit[1:0]),
       .label(s1_slice_im),
-      .step_up(s1_up_im)
+      .step_up(s1_up_im),
+      .flip(s1_flip_child_im)
   );
 
   // Symbol of the visit. A completion path starts with the flip child of its
@@ -102,10 +108,8 @@ module asd_pe_s1
 
   always_comb begin
     if (s1_flip) begin
-      s1_sym_re = s1_flip_im ? s1_slice_re :
-          flip_label(s1_slice_re, s1_up_re, s1_mod, s1_path_axis_bit[1:0]);
-      s1_sym_im = !s1_flip_im ? s1_slice_im :
-          flip_label(s1_slice_im, s1_up_im, s1_mod, s1_path_axis_bit[1:0]);
+      s1_sym_re = s1_flip_im ? s1_slice_re : s1_flip_child_re;
+      s1_sym_im = s1_flip_im ? s1_flip_child_im : s1_slice_im;
     end else if (s1_first) begin
       s1_sym_re = s1_slice_re;
       s1_sym_im = s1_slice_im;
@@ -115,14 +119,24 @@ module asd_pe_s1
     end
   end
 
-  // Bias parts of the two bounds, B_p + W(i + 1) and B_p + W(i)
+  // Bias parts of the two bounds, B_p + W(i + 1) and B_p + W(i). The node's
+  // sum is formed with every W(i) and picked by level, so that the level
+  // drives no adder. The root's B_p is zero.
+  logic [MAX_LAYERS:0][BIAS_SUM_W+1:0] s1_node_base;
   logic [BIAS_SUM_W+1:0] s1_sibling_base;
   logic [BIAS_SUM_W+1:0] s1_own_base;
 
-  assign s1_sibling_base = (BIAS_SUM_W + 2)'(s1_parent.bias_sum) +
-      (BIAS_SUM_W + 2)'(s1_job.bias_below[3'(s1_level)+3'd1]);
-  assign s1_own_base = (BIAS_SUM_W + 2)'(s1_parent.bias_sum) +
-      (BIAS_SUM_W + 2)'(s1_job.bias_below[3'(s1_level)]);
+  always_comb begin
+    for (int i = 0; i <= MAX_LAYERS; i++) begin
+      s1_node_base[i] = (BIAS_SUM_W + 2)'(node_read_data.bias_sum) +
+          (BIAS_SUM_W + 2)'(s1_job.bias_below[i]);
+    end
+  end
+
+  assign s1_sibling_base = s1_top ? (BIAS_SUM_W + 2)'(s1_job.bias_below[3'(s1_level)+3'd1]) :
+      s1_node_base[3'(s1_level)+3'd1];
+  assign s1_own_base = s1_top ? (BIAS_SUM_W + 2)'(s1_job.bias_below[3'(s1_level)]) :
+      s1_node_base[3'(s1_level)];
 
   // S2 REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin
