@@ -152,26 +152,39 @@ class TopModel:
         self.reset_state = {}
         self.all_symbols = []
         for event in definition.get("events", []):
-            if event["action"] not in ("abort", "reset", "push_descriptor_after_reset", "access_after_reset"):
+            if event["action"] not in ("abort", "reset", "push_descriptor_after_reset", "access_after_reset",
+                                       "enable_after_reset"):
                 raise Unsupported(f"event {event['action']}")
         if len([event for event in definition.get("events", []) if event["action"] == "reset"]) > 1:
             raise Unsupported("more than one reset")
 
     # APB SCHEDULE
 
+    def access_end(self, setup):
+        """Cycle on which pready completes an access whose setup phase is on the given cycle.
+
+        pready comes from a flop that leaves reset with the rest of the logic, so an access that
+        starts before the first cycle out of reset (R + 2) is held until R + 3.
+        """
+        end = setup + 1
+        for cycle, level in self.resets:
+            if level == 1 and cycle - 2 <= setup <= cycle + 1:
+                end = cycle + 3
+        return end
+
     def place_writes(self, earliest, accesses, latest=None, reads=False):
         """Setup cycles two apart from earliest on, clear of the accesses already placed."""
         taken = set()
         for cycle, _, _ in self.writes + self.reads:
-            taken |= {cycle, cycle + 1}
+            taken |= set(range(cycle, self.access_end(cycle) + 1))
         cycle = earliest
         placed = []
         for address, data in accesses:
-            while cycle in taken or cycle + 1 in taken:
+            while any(busy in taken for busy in range(cycle, self.access_end(cycle) + 1)):
                 cycle += 1
             placed.append((cycle, address, data))
-            taken |= {cycle, cycle + 1}
-            cycle += 2
+            taken |= set(range(cycle, self.access_end(cycle) + 1))
+            cycle = self.access_end(cycle) + 1
         if latest is not None and placed and placed[-1][0] + 2 > latest:
             raise Unsupported(f"register writes from cycle {earliest} do not finish by cycle {latest}")
         if reads:
@@ -199,9 +212,8 @@ class TopModel:
         reset = next((event for event in events if event["action"] == "reset"), None)
         after_reset = [index for index, spec in enumerate(symbols)
                        if isinstance(spec.get("strobe"), dict) and "after_reset" in spec["strobe"]]
-        if after_reset and reset is None:
-            raise Unsupported("a strobe after a reset without a reset event")
-        split = after_reset[0] if after_reset else len(symbols)
+        # Without a directed reset, a strobe after the reset is timed from the power-on release
+        split = after_reset[0] if after_reset and reset is not None else len(symbols)
         if reset is not None and reset["symbol"] >= split:
             raise Unsupported("a reset in a symbol that follows the reset")
         self.epochs = [list(range(split))] + ([list(range(split, len(symbols)))] if split < len(symbols) else [])
@@ -211,6 +223,7 @@ class TopModel:
             if split == len(symbols):
                 raise Unsupported("access after a reset without a symbol after it")
             late_push.add(split)
+        enable = next((event for event in events if event["action"] == "enable_after_reset"), None)
 
         # Staged sets, commits and loads; a reset returns the staged set to its defaults
         self.planned_cfg = []
@@ -302,6 +315,9 @@ class TopModel:
             early = [load for load in epoch_loads if load.push_rule == "after_reset"]
             ahead = [load for load in epoch_loads if load.push_rule == "ahead"][:2 - len(
                 [load for load in epoch_loads if load.push_rule == "placed"])]
+            if enable is not None and number == len(self.epochs) - 1:
+                self.plan_enable_after_reset(enable, members, config_accesses, epoch_loads)
+                continue
             if number > 0 and reset.get("apb") == "abandon":
                 # The access meets the falling reset and is lost, then software starts it again
                 abandoned = (IRQ_ENABLE, IRQ_ENABLE_ALL)
@@ -357,6 +373,43 @@ class TopModel:
             last = max(beat["cycle"] for beat in self.beats) + 100
             for cycle in range(first, last, int(every)):
                 self.place_writes(cycle, [(plan.COUNTERS[name], None) for name in ingest.COUNTERS], reads=True)
+
+    def plan_enable_after_reset(self, enable, members, config_accesses, epoch_loads):
+        """CTRL.ENABLE written at the first moment out of reset, and the writes of the epoch after it.
+
+        The write has its setup phase on the first cycle out of reset, or on the first cycle with
+        rst_n high and held through the release. Either way pready comes on R + 3 and strobes are
+        sampled from R + 4. A strobe on R + 3 must still have no effect.
+        """
+        epoch_start = self.epoch_bounds[-1][0]
+        release = epoch_start - 2
+        if any(event.get("apb") == "abandon" for event in self.definition["events"]):
+            raise Unsupported("an abandoned register write and ENABLE written after the reset")
+        setup = release if enable["access"] == "held" else epoch_start
+        placed = self.place_writes(setup, [(plan.CTRL, 1)])
+        if placed[0][0] != setup:
+            raise Unsupported(f"the write of CTRL.ENABLE cannot start on cycle {setup}")
+        first = self.definition["symbols"][members[0]]
+        self.extra_strobes.append((epoch_start + 1, first["slot"], first["symbol"]))
+        for load in [load for load in epoch_loads if load.push_rule == "after_reset"]:
+            pushed = self.place_writes(release, load.descriptor_writes())
+            self.pushes.append((pushed[-1][0], load, len(self.epochs) - 1))
+        if self.load_of[members[0]] is not None and self.load_of[members[0]].push_rule == "ahead":
+            raise Unsupported("a descriptor pushed ahead of a strobe on the first cycle with ENABLE set")
+        self.place_writes(epoch_start + 2, config_accesses[members[0]], self.strobe_cycles[members[0]] - 2)
+        for position in range(1, len(members)):
+            index = members[position]
+            self.place_writes(self.strobe_cycles[index - 1] + 60, list(config_accesses[index]),
+                              self.strobe_cycles[index] - 2)
+        for load in epoch_loads:
+            if load.push_rule == "after_reset":
+                continue
+            if load.push_rule != "ahead":
+                raise Unsupported(f"descriptor rule {load.push_rule} with ENABLE written after the reset")
+            index = load.spec_index
+            earliest = self.strobe_cycles[index - 1] + 60 if index > members[1] else epoch_start + 2
+            placed = self.place_writes(earliest, load.descriptor_writes(), self.strobe_cycles[index] - 2)
+            self.pushes.append((placed[-1][0], load, len(self.epochs) - 1))
 
     def place_for_arrival(self, index, rule, epoch_start):
         """Strobe cycle that puts the first rotation read of a group at an offset from its store write.

@@ -38,12 +38,13 @@ class Control:
         self.epoch_start = epoch_start
         self.events = []
         self.sequence = 0
+        # A write acts from the cycle after its pready, which an access started in reset waits for
         for cycle, address, data in writes:
-            self.schedule(cycle + 2, "write", (address, data))
+            self.schedule(model.access_end(cycle) + 1, "write", (address, data))
         for cycle, spec_index in strobes:
             self.schedule(cycle, "strobe", spec_index)
         for cycle, load in pushes:
-            self.schedule(cycle + 2, "push", load)
+            self.schedule(model.access_end(cycle) + 1, "push", load)
         for cycle in aborts:
             self.schedule(cycle, "abort", None)
         self.quiet = quiet

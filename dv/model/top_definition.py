@@ -143,6 +143,7 @@ EVENTS = Events({
                     required=("symbol", "k", "cycles")),
     "push_descriptor_after_reset": Record({"action": None, "symbol": None}, required=("symbol",)),
     "access_after_reset": Record({"action": None}),
+    "enable_after_reset": Record({"action": None, "access": Words("setup", "held")}, required=("access",)),
 })
 
 # model_counts names the model's cases, which it counts under names made at run time. A name it

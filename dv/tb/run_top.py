@@ -33,6 +33,8 @@ F_DEFAULT = 128
 P_DEFAULT = 0x0003A000
 CTRL_OFFSET = 0x004
 CTRL_ABORT = 0x2
+CTRL_ENABLE = 0x1
+ENABLE_FIRST = 4  # first cycle after the release of rst_n with ENABLE set by a write from reset
 DESC_PUSH_OFFSET = 0x0D0
 FIFO_DEPTH = 64
 SEARCHES_IN_FLIGHT = 24
@@ -105,6 +107,7 @@ def check_intent(test, definition, case):
     if directed:
         release = min((int(fields[1]) for fields in resets if fields[2] == "1" and int(fields[1]) > directed[0]),
                       default=None)
+    last_release = max((int(fields[1]) for fields in resets if fields[2] == "1"), default=None)
     summary_path = case / "model_summary.json"
     needs_summary = any(key in definition for key in ("parity_burst", "model_counts", "model_counts_zero",
                                                       "arrival_offsets")) \
@@ -135,15 +138,22 @@ def check_intent(test, definition, case):
             check_reset_state(test, event.get("during", []), state)
         if event["action"] == "access_after_reset":
             check_access_after_reset(test, case, release)
+        if event["action"] == "enable_after_reset":
+            check_enable_after_reset(test, case, last_release, event["access"])
     if definition.get("sink_ready") and not list(records(case / "stimulus.txt", "ready")):
         missed(test, "the case holds no ready records")
 
     # Samples placed on their ingest deadline R_k - X_ING, or one cycle after it, are checked
     # against the timeline of the interface specification.
+    actions = {event["action"] for event in definition.get("events", [])}
+    no_effect = set()
+    if "access_after_reset" in actions:
+        no_effect.add(release)
+    if "enable_after_reset" in actions and last_release is not None:
+        no_effect.add(last_release + ENABLE_FIRST - 1)
     strobes = []
     for fields in records(case / "stimulus.txt", "strobe"):
-        if any(event["action"] == "access_after_reset" for event in definition.get("events", [])) \
-                and int(fields[1]) == release:
+        if int(fields[1]) in no_effect:
             continue
         strobes.append(int(fields[1]))
     for fields in records(case / "stimulus.txt", "nr"):
@@ -239,6 +249,25 @@ def check_access_after_reset(test, case, release):
                     if int(fields[1]) >= release and int(fields[2], 16) & 0xFFC == DESC_PUSH_OFFSET)
     if not pushes or pushes[0] > release + 20:
         missed(test, "the descriptor written from the first cycle after the reset is not pushed")
+
+
+# CTRL.ENABLE is written at the first moment out of reset, so strobes are sampled from R + 4. A
+# strobe on R + 3 must have no effect, and the epoch's first symbol is strobed on R + 4.
+def check_enable_after_reset(test, case, release, access):
+    if release is None:
+        missed(test, "the case holds no release of rst_n")
+    stimulus = case / "stimulus.txt"
+    setup = release if access == "held" else release + 2
+    accesses = sorted((int(fields[1]), int(fields[2], 16) & 0xFFC, int(fields[3], 16))
+                      for kind in ("wr", "rd") for fields in records(stimulus, kind) if int(fields[1]) >= release)
+    if not accesses or accesses[0] != (setup, CTRL_OFFSET, CTRL_ENABLE):
+        missed(test, f"the first register access after the release on cycle {release} is not the write "
+               f"of CTRL.ENABLE on cycle {setup}")
+    strobes = {int(fields[1]) for fields in records(stimulus, "strobe")}
+    for cycle, meaning in ((release + ENABLE_FIRST - 1, "the last cycle without ENABLE"),
+                           (release + ENABLE_FIRST, "the first cycle with ENABLE")):
+        if cycle not in strobes:
+            missed(test, f"the case has no strobe on cycle {cycle}, {meaning}")
 
 
 # The cycle on which the testbench makes tim_now cross 2^32, counted from the first strobe. A wrap
