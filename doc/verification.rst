@@ -620,6 +620,41 @@ tag.
        end
      - 10
      - passes
+   * - ``top_reset_early_power_on``
+     - from power-on, CTRL.ENABLE written from the first cycle out of
+       reset, a strobe on the last cycle without ENABLE and one on the
+       first with it, the REs of that symbol at one beat per cycle from
+       the first cycle they map to it (T + 49), then a symbol with its
+       channel
+     -
+     - passes
+   * - ``top_reset_early_traffic``
+     - a reset while the REs of a symbol come in and a transfer on every
+       port on the first cycle with ``rst_n`` high, then as
+       ``top_reset_early_power_on`` with the write of CTRL.ENABLE held
+       through the release
+     -
+     - passes
+   * - ``top_reset_early_search``
+     - a reset while every PE searches, then as
+       ``top_reset_early_power_on``
+     -
+     - passes
+   * - ``top_reset_bind_first``
+     - from power-on, a descriptor pushed and CTRL.ENABLE written from the
+       first cycle out of reset, and a strobe on R + 251, whose bind
+       request on R + 259 must find the load that the fetch unit claims on
+       R + 258, the first cycle after its quiet time. REs 0 to 419 are not
+       sent, so that every RE sent has its channel on chip under the
+       model's fetch bounds
+     -
+     - passes
+   * - ``top_reset_bind_too_early``
+     - as ``top_reset_bind_first`` with the strobe on R + 250, whose bind
+       request falls on R + 258 and must miss, and the load then
+       discarded
+     -
+     - passes
    * - ``top_channel_arrival``
      - fixed-latency memory, groups of four REs reach the store from 11
        cycles after their first rotation read to 13 cycles before it,
@@ -1516,7 +1551,9 @@ three case files, and the testbench reads only those.
        ``push_descriptor_after_reset`` (``symbol``) pushes that symbol's
        descriptor with its setup phase on the first cycle after reset,
        ``access_after_reset`` offers a transfer on every port on that cycle
-       (below). A ``reset`` may name what it must fall ``during``
+       (below), ``enable_after_reset`` (``access``) writes CTRL.ENABLE at
+       the first moment out of the last reset (below). A ``reset`` may name
+       what it must fall ``during``
        (``fetch``, ``search``, ``egress_full``), and ``"apb": "abandon"``
        starts a register write whose access phase meets the reset and
        writes it again after the reset
@@ -1565,7 +1602,8 @@ three case files, and the testbench reads only those.
      - ``"nr"`` for the NR position after the previous strobe (the first
        strobe is placed by the model after setup), ``{"after": n}`` for n
        cycles after the previous strobe, ``{"after_reset": n}`` for n cycles
-       after the last reset is released, ``{"group_arrival": {"group": g,
+       after the last reset is released (the power-on reset in a test
+       without a ``reset`` event), ``{"group_arrival": {"group": g,
        "offset": d}}`` for the first strobe with a fixed-latency memory, so
        that group g is written into the store d cycles after its first
        rotation read
@@ -1722,6 +1760,22 @@ on that cycle, so the model expects the beat to be taken three cycles later
 and dropped as past-limit, the strobe to have no effect, and the register
 write to complete once the block leaves reset. The runner checks that every
 one of these records is on that cycle.
+
+With ``enable_after_reset`` the first register access after the last
+release of ``rst_n`` (cycle R) is a write of CTRL with ENABLE set. With
+``"access": "setup"`` its setup phase is on R + 2, the first cycle out of
+reset, and the port checker requires it to complete without a wait state.
+With ``"held"`` it starts on R and is held through the release. In both
+cases ``pready`` comes on R + 3, and strobes are sampled from R + 4. The
+model completes every access that starts before R + 2 on R + 3 and places
+the next one after it. The case strobes the epoch's first symbol on R + 3,
+where the strobe must have no effect, and again where its own rule places
+it. A symbol strobed on R + 4 (``{"after_reset": 4}``) keeps the default
+configuration, because no staged write can be armed before then, and it
+is a descriptor miss, because the fetch unit claims no load before its
+quiet time has passed. The runner checks that the write and the strobe on
+R + 3 are on their cycles, and that every strobe with an ``after_reset``
+rule is on its cycle.
 
 The keys of a definition are checked at every level before anything else
 (``dv/model/top_definition.py``). A key that neither the model nor the

@@ -160,6 +160,12 @@ def check_intent(test, definition, case):
         strobes += [cycle for cycle, _, _ in
                     nr_train(int(fields[1]), int(fields[2]), int(fields[3]), int(fields[4]))]
     strobes.sort()
+    for index, symbol in enumerate(definition["symbols"]):
+        rule = symbol.get("strobe")
+        if isinstance(rule, dict) and "after_reset" in rule and last_release is not None:
+            if last_release + int(rule["after_reset"]) not in strobes:
+                missed(test, f"symbol {index} is not strobed {rule['after_reset']} cycles after the release "
+                       f"on cycle {last_release}")
     offered = {}
     for fields in records(case / "stimulus.txt", "re"):
         offered.setdefault(int(fields[2], 16), []).append(int(fields[1]))
@@ -251,8 +257,8 @@ def check_access_after_reset(test, case, release):
         missed(test, "the descriptor written from the first cycle after the reset is not pushed")
 
 
-# CTRL.ENABLE is written at the first moment out of reset, so strobes are sampled from R + 4. A
-# strobe on R + 3 must have no effect, and the epoch's first symbol is strobed on R + 4.
+# CTRL.ENABLE is written at the first moment out of reset, so strobes are sampled from R + 4 and
+# a strobe on R + 3 must have no effect.
 def check_enable_after_reset(test, case, release, access):
     if release is None:
         missed(test, "the case holds no release of rst_n")
@@ -264,10 +270,8 @@ def check_enable_after_reset(test, case, release, access):
         missed(test, f"the first register access after the release on cycle {release} is not the write "
                f"of CTRL.ENABLE on cycle {setup}")
     strobes = {int(fields[1]) for fields in records(stimulus, "strobe")}
-    for cycle, meaning in ((release + ENABLE_FIRST - 1, "the last cycle without ENABLE"),
-                           (release + ENABLE_FIRST, "the first cycle with ENABLE")):
-        if cycle not in strobes:
-            missed(test, f"the case has no strobe on cycle {cycle}, {meaning}")
+    if release + ENABLE_FIRST - 1 not in strobes:
+        missed(test, f"the case has no strobe on cycle {release + ENABLE_FIRST - 1}, the last cycle without ENABLE")
 
 
 # The cycle on which the testbench makes tim_now cross 2^32, counted from the first strobe. A wrap
