@@ -637,7 +637,8 @@ tag.
      - passes
    * - ``top_reset_early_search``
      - a reset while every PE searches, then as
-       ``top_reset_early_power_on``
+       ``top_reset_early_power_on``, with RE 0 sent on T + 48, one cycle
+       before it can map to its symbol, and dropped as past-limit
      -
      - passes
    * - ``top_reset_bind_first``
