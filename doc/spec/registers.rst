@@ -29,8 +29,10 @@ accesses run at one access per two cycles. Address bits 1:0 are ignored and
 - While the synchronized reset is asserted ``pready`` is low. An access
   under way when reset is asserted is lost, and the master must start it
   again. If a master holds ``psel`` and ``penable`` through the release of
-  reset, ``pready`` rises on the second cycle after release and completes
-  that access with one wait state.
+  reset, ``pready`` rises on the first cycle after the synchronized reset is
+  released (cycle r + 3 with ``rst_n`` high from cycle r) and completes that
+  access. An access whose setup cycle is r + 2 completes on r + 3 without a
+  wait state.
 
 Register map
 ~~~~~~~~~~~~
