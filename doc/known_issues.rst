@@ -22,11 +22,11 @@ Missed targets
 Not built or not run
 --------------------
 
-- Of the 46 lines of ``syn/pnr.list``, 16 have been laid out and pass (``make pnr-unit UNIT=<run>``): ``asd_regs``, ``asd_qr_diag``, ``asd_qr_rot``, ``asd_qr_rot_q``, ``asd_qr_noise``, ``asd_rotate_group``, ``asd_qr_bank``, ``asd_qr_rank``, ``asd_pe_s3``, ``asd_llr_lane``, ``asd_qr_fifo_l2``, ``asd_rotate_top``, ``asd_qr_out``, ``asd_qr_fifo_meta``, ``asd_pe_context`` and ``asd_pe_nodes``. The other 30 have not been finished for machine time, among them the four units with many RAM macros and the channel fetch unit on their new floorplans, the LLR unit with port shells for its lanes, one row of the rotation products, three of the four loop stages, the leaf-side modules and three search-state modules of the PE and its top with port shells, and the feed, norm and two deskew FIFOs and the level-0 cells of the QR engine. ``asd_chan_fetch`` and ``asd_pe_array_pe4`` were stopped in detailed route on release 1.0 with no failed check, and ``asd_pe_s1`` and ``asd_qr_feed`` in detailed route on this release (the README gives their stage). A layout of about 30,000 cells takes two hours or more and 10 to 13 GB of the machine's 24 GB, so we lay out one large unit at a time beside small ones, and a session finishes about a third of the lines. The README lists every line with its cells and macros.
-- ``asd_pe_s4`` failed its first layout after clock tree synthesis, because it holds no register and its port delays had no clock pin to be referred to. The cause is fixed in the scripts (port delays kept on the ideal edge for a module without registers), and it has not had a second attempt. ``asd_qr_out`` passed on its second attempt once the hold repair after clock tree synthesis could add more buffers than 20% of the instances (``syn/pnr_cts.tcl``). ``asd_pe_nodes`` reached even that limit of one buffer per instance after 2,513 hold buffers on its first attempt. The flow's macro placement had left the clock pins of its four RAM tiles in gaps that the halos filled, and detailed placement moved their clock buffers far enough that the tiles were clocked up to 84 ps after the flops. It passed on a ring floorplan of its own on the second attempt. ``asd_pe_result`` stopped in pin placement (1,762 ports) and has a die sized by its ports since, not yet laid out.
+- Of the 46 lines of ``syn/pnr.list``, 19 pass ``make pnr-report`` on this release (``make pnr-unit UNIT=<run>``, listed in the README). Five more passed in earlier layouts that the report no longer counts, because their folders are gone or their sources have changed (``asd_qr_diag``, ``asd_qr_rot``, ``asd_qr_rot_q``, ``asd_rotate_group`` and ``asd_rotate_top``). The other 22 have not been finished for machine time: the four units with many RAM macros and the channel fetch unit on their floorplans, ``asd_timing``, ``asd_pe_array_pe4``, the LLR unit with port shells for its lanes, one row of the rotation products, ``asd_pe_s1``, the five leaf-side modules other than ``asd_pe_leafset_shared``, the job store and the top of the PE, and the feed, the level-0 deskew FIFO and the level-0 cells of the QR engine other than the Q cell. ``asd_chan_fetch`` and ``asd_pe_array_pe4`` were stopped in detailed route on release 1.0 with no failed check, and ``asd_pe_s1``, ``asd_qr_feed`` and ``asd_pe_top`` in detailed route on this release (the README gives their stage). A layout of about 30,000 cells takes two hours or more and 10 to 13 GB of the machine's 24 GB, so we lay out one large unit at a time beside small ones, and a session finishes about a third of the lines. The README lists every line with its cells and macros.
+- ``asd_pe_s4`` failed its first layout after clock tree synthesis, because it holds no register and its port delays had no clock pin to be referred to, and passed on its second attempt with the port delays on the ideal edge. ``asd_qr_out`` passed on its second attempt once the hold repair after clock tree synthesis could add more buffers than 20% of the instances (``syn/pnr_cts.tcl``). ``asd_pe_nodes`` reached even that limit of one buffer per instance after 2,513 hold buffers on its first attempt. The flow's macro placement had left the clock pins of its four RAM tiles in gaps that the halos filled, and detailed placement moved their clock buffers far enough that the tiles were clocked up to 84 ps after the flops. It passed on a ring floorplan of its own on the second attempt. ``asd_pe_result`` stopped in pin placement (1,762 ports) on its first attempt and passed on a die sized by its ports.
 - The top of ``asd_pe`` is laid out by its modules as well: the context state, K-best lists, job store, node store and result each have a line, and the PE's own logic with port shells for all its modules but S4 has ``asd_pe_top`` (13,006 cells). With shells for the loop stages and the leaf side alone it came to 45,301 cells (``make syn-unit UNIT=asd_pe``), past the 40,000 of a layout here, and that run was stopped after three minutes. The sample recoding and level select of ``asd_rotate_mac`` and the rest of the ``asd_rotate`` top have a line of their own (``asd_rotate_top``, with port shells for the product rows and the group values). The level-0 unit rotator of the QR array is laid out with its row at ports, because no parameter of ``asd_qr_rot`` ties it to the constant of the array.
 - ``make synth`` has not been run since the budget window, the new tilings of the ready queue and the channel store, and the module splits, so the full-design figures in the README are of release 1.0, with the capped-surplus pool.
-- The gate-level check of ``asd_re_ingest`` (``make gate GATE_ONLY=asd_re_ingest``) has not been run since its entry valid bits, sequence state, occupant flag and read answer were given the delayed reset. Its last pass, in the gate-level table of the README, was on the RTL before that change.
+- ``top_one_pe`` has not been run with all eleven netlists at once on the final RTL (``make gate``). After the delayed reset of the RE ingest and the new slicer outputs of S1, the reset checks and model libraries of the ten units other than ``asd_qr`` passed, and ``top_one_pe`` passed with the ``asd_re_ingest`` netlist alone (``make gate GATE_ONLY=asd_re_ingest``), but the synthesis of ``asd_qr`` in the same run was killed by the out-of-memory handler beside four layouts and the test suite. The RTL of ``asd_qr`` has not changed since the last run with all eleven netlists, which passed.
 - ``top_one_pe_window_zero`` has not been run on the netlists of the current RTL (``make gate GATE_TEST=top_one_pe_window_zero``). It last passed with the netlist of ``asd_dispatch`` alone in place of its RTL, built from the dispatcher's change before it was merged.
 - ``asd_pe`` is not laid out whole (``make pnr``), because it is past 40,000 cells. The four stages of its loop (``asd_pe_s1`` to ``asd_pe_s4``, 4,362 to 11,182 cells) and the six modules of its leaf side are each under 40,000 cells in ``make syn-unit`` and have lines in ``syn/pnr.list``. The merge (``asd_pe_leaf_merge``) holds no register, so its own run times a path from input port to output port, which kept +0.053 ns of setup slack in synthesis. The split costs 8,988 cells in the hierarchical run of ``asd_pe_leaf`` (128,389 against 119,401), 7,707 of them in the leaf set, because logic no longer folds across the ports between its modules.
 - ``asd_pe_array`` is not laid out at ``NUM_PE`` = 24, because with port shells for the PEs it is past the 40,000 cells of a layout here. ``syn/pnr.list`` runs it at ``NUM_PE`` = 4 instead (``asd_pe_array_pe4``).
@@ -88,5 +88,5 @@ Weaknesses
 - The reference model claims the next channel descriptor on the same cycle on which it discards a stale head, although the fetch section seems to allow one pop of the descriptor queue per cycle, so a claim could differ by one cycle. No test reaches that case, and the reset tests that bind a load right after reset avoid it.
 - An APB access whose setup cycle is r + 1, one cycle before the synchronized reset is released, is not described by the register section, and no test makes one.
 - ``syn/pnr_checks.tcl`` counts a signal net as unrouted only when it has no wire at all. A net that is routed in part relies on the detailed router's own check, which the DRC count reads.
-- The 15 passing layouts of the README were made before a layout wrote ``run.txt`` and before ``6_checks.rpt`` gave the clock period and the warnings of ``check_setup``, so ``make pnr-report`` now fails each of them. ``make pnr-retime UNIT=<run>`` writes the new checks from a finished layout, but the sources of a layout without ``run.txt`` cannot be shown, so these runs pass again only when they are laid out anew. We timed copies of six of them again with the present scripts (``asd_llr_lane``, ``asd_pe_context``, ``asd_qr_fifo_meta``, ``asd_qr_fifo_l2``, ``asd_qr_out`` and ``asd_rotate_top``), and each gave no constraint warning, ``clk`` at 3.0 ns and the same slack at both corners as its own checks. The other nine layouts are no longer on the build machine and have not been checked again.
+- Eight of the passing layouts (``asd_qr_fifo_l2``, ``asd_qr_out``, ``asd_qr_fifo_meta``, ``asd_pe_context``, ``asd_pe_nodes``, ``asd_pe_result``, ``asd_pe_s2`` and ``asd_pe_kbest``) were started before ``make pnr-unit`` wrote ``run.txt``. Their ``run.txt`` was written afterwards from the repository at the commit on which each started in a clean clone, as the layout queue logged it, and each was timed again with ``make pnr-retime`` for the clock and constraint checks. Their provenance thus rests on that log and not on the layout itself. The five earlier passes that the report no longer counts are listed in the README with their figures.
 - The port delays of a layout are referred to the unit's own clock pins after clock tree synthesis (``syn/pnr_port_delays.tcl``). The clock pins of the RAM macros count among them, so a macro with a late clock sets the output reference, and a feedthrough from an input to an output must hold for the whole skew of the unit (about 90 ps of BC hold repair on the ``m_axis_llr_tready`` to ``egr_regs_word`` path of ``asd_egress`` after global route).

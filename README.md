@@ -100,15 +100,18 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | Channel fetch rate with 256 cycles of memory latency to the first beat | 0.5 beat per cycle | 0.469 | `make unit-chan_fetch` |
 | One PE with K-best and the leaf set | at most 160,000 cells | 172,536 cells | `make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f` |
 | `.ci/run` on a clean clone | about half an hour | 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check | `.ci/run` |
-| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 15 of 46 lines laid out, all of them passing the checks of their time but made before `run.txt`, so `make pnr-report` now fails them; the other 31 not finished | `make pnr-unit UNIT=<run>` |
+| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 19 of 46 lines pass `make pnr-report` on this release, 5 more passed in earlier layouts that it no longer counts, and the other 22 are not finished | `make pnr-unit UNIT=<run>` |
 | Place and route of `asd_egress` | as above | on its floorplan, +0.571 ns of setup slack and no overflow after global route, then stopped in the first iteration of detailed route (no violation at 10%) | `make pnr-unit UNIT=asd_egress` |
 | Place and route of `asd_re_ingest` | as above | on its floorplan and the RTL before the delayed reset of its entry valid bits, -0.6 ps of setup slack (reset recovery) and no overflow after global route, then stopped in the first iteration of detailed route | `make pnr-unit UNIT=asd_re_ingest` |
 
 These runs were not made on the present RTL, or not at all:
 
-- Place and route of 30 of the 46 lines of `syn/pnr.list`, among them
-  the four units with many RAM macros on their new floorplans (see place
-  and route).
+- Place and route of 27 of the 46 lines of `syn/pnr.list` on this
+  release, among them every unit with RAM macros on its floorplan (see
+  place and route).
+- `top_one_pe` with all eleven netlists at once on the final RTL
+  (`make gate`). The reset checks of ten netlists passed on it, and the
+  synthesis of `asd_qr`, whose RTL has not changed, was killed for memory.
 - `top_one_pe_window_zero` on the netlists (`make gate
   GATE_TEST=top_one_pe_window_zero`). It passed with the netlist of
   `asd_dispatch` alone, built before the dispatcher's change was merged.
@@ -467,67 +470,86 @@ detailed route (see the times below).
 
 ### Results
 
-The table holds every run of `syn/pnr.list` that ended, with the figures
-that `make pnr-report` printed for it. These runs were made before a layout
-wrote `run.txt` and before the clock and constraint checks, so the present
-report fails each of them until it is laid out again (see known issues). Slack is the worst at each corner,
-and the total negative slack of every passing run is zero at both. Cells
-are counted after layout, with buffers and tie cells and without fill, tap
-cells and RAM macros. The first five runs were made on the RTL before the
-budget window and the module splits, which leave their cells unchanged
-(the reset value of one register field of `asd_regs` aside). `asd_qr_rot`,
-`asd_qr_bank`, `asd_qr_rank` and `asd_pe_s3` ran on the module splits
-before the QR and PE widths moved into their packages, which leaves their
-cells unchanged as well. The other runs are of the present RTL. All ran on
-one to five cores (`PNR_CORES`) of a machine shared with other builds and
-tests, so their times are only a guide.
+The table holds every run of `syn/pnr.list` that `make pnr-report` passes on
+this release, with the figures it printed. The folder of each run holds the
+`run.txt` of its layout, and the line, file list, sources and floorplan
+named there are those of the repository. Slack is the worst at each corner,
+and the total negative slack of every run is zero at both. Cells are counted
+after layout, with buffers and tie cells and without fill, tap cells and RAM
+macros.
 
 | Run | Cells | RAM macros | Cell area (um2) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted nets | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `asd_regs` | 8,791 | 0 | 1,127 | 44.1% | +1.131 ns | +0.049 ns | +1.631 ns | +0.016 ns | 0 | 0 | PASS |
-| `asd_qr_diag` | 20,276 | 0 | 2,520 | 40.1% | +0.339 ns | +0.020 ns | +1.294 ns | +0.006 ns | 0 | 0 | PASS |
-| `asd_qr_rot_q` | 17,151 | 0 | 2,187 | 40.5% | +0.560 ns | +0.052 ns | +1.370 ns | +0.021 ns | 0 | 0 | PASS |
+| `asd_regs` | 8,792 | 0 | 1,127 | 44.1% | +1.028 ns | +0.049 ns | +1.560 ns | +0.018 ns | 0 | 0 | PASS |
 | `asd_qr_noise` | 2,714 | 0 | 305 | 40.3% | +0.933 ns | +0.096 ns | +1.573 ns | +0.043 ns | 0 | 0 | PASS |
-| `asd_rotate_group` | 16,033 | 0 | 2,043 | 41.5% | +0.311 ns | +0.012 ns | +1.263 ns | +0.002 ns | 0 | 0 | PASS |
-| `asd_qr_rot` | 29,701 | 0 | 3,703 | 40.1% | +0.364 ns | +0.064 ns | +1.270 ns | +0.030 ns | 0 | 0 | PASS |
-| `asd_qr_bank` | 6,452 | 0 | 958 | 41.4% | +0.525 ns | +0.057 ns | +0.837 ns | +0.024 ns | 0 | 0 | PASS |
 | `asd_qr_rank` | 1,289 | 0 | 169 | 46.3% | +1.403 ns | +0.038 ns | +1.776 ns | +0.022 ns | 0 | 0 | PASS |
-| `asd_pe_s3` | 9,597 | 0 | 1,160 | 47.3% | +0.301 ns | +0.045 ns | +1.268 ns | +0.019 ns | 0 | 0 | PASS |
-| `asd_llr_lane` | 1,837 | 0 | 233 | 41.0% | +0.756 ns | +0.046 ns | +1.491 ns | +0.022 ns | 0 | 0 | PASS |
+| `asd_qr_norm` | 11,978 | 0 | 1,353 | 39.9% | +0.410 ns | +0.051 ns | +1.331 ns | +0.022 ns | 0 | 0 | PASS |
+| `asd_qr_bank` | 6,452 | 0 | 958 | 41.4% | +0.525 ns | +0.057 ns | +0.837 ns | +0.024 ns | 0 | 0 | PASS |
+| `asd_qr_fifo_l1` | 10,526 | 0 | 1,598 | 43.0% | +1.174 ns | +0.050 ns | +1.624 ns | +0.019 ns | 0 | 0 | PASS |
 | `asd_qr_fifo_l2` | 7,010 | 0 | 981 | 43.7% | +1.215 ns | +0.046 ns | +1.672 ns | +0.018 ns | 0 | 0 | PASS |
-| `asd_rotate_top` | 20,507 | 0 | 3,015 | 47.8% | +1.143 ns | +0.031 ns | +1.633 ns | +0.015 ns | 0 | 0 | PASS |
-| `asd_qr_out` | 8,891 | 0 | 1,151 | 16.1% | +1.250 ns | +0.044 ns | +1.660 ns | +0.020 ns | 0 | 0 | PASS |
 | `asd_qr_fifo_meta` | 5,679 | 0 | 927 | 40.6% | +1.258 ns | +0.066 ns | +1.692 ns | +0.028 ns | 0 | 0 | PASS |
+| `asd_qr_out` | 8,891 | 0 | 1,151 | 16.1% | +1.250 ns | +0.044 ns | +1.660 ns | +0.020 ns | 0 | 0 | PASS |
+| `asd_qr_rot_q_l0` | 12,121 | 0 | 1,537 | 40.5% | +0.653 ns | +0.063 ns | +1.415 ns | +0.030 ns | 0 | 0 | PASS |
+| `asd_llr_lane` | 1,837 | 0 | 233 | 41.0% | +0.756 ns | +0.046 ns | +1.491 ns | +0.022 ns | 0 | 0 | PASS |
+| `asd_pe_s2` | 12,115 | 0 | 1,485 | 45.7% | +0.060 ns | +0.050 ns | +1.131 ns | +0.022 ns | 0 | 0 | PASS |
+| `asd_pe_s3` | 9,597 | 0 | 1,160 | 47.3% | +0.301 ns | +0.045 ns | +1.268 ns | +0.019 ns | 0 | 0 | PASS |
+| `asd_pe_s4` | 5,032 | 0 | 476 | 45.9% | +0.054 ns | +0.040 ns | +0.671 ns | +0.021 ns | 0 | 0 | PASS |
 | `asd_pe_context` | 4,702 | 0 | 614 | 42.9% | +0.542 ns | +0.050 ns | +0.836 ns | +0.021 ns | 0 | 0 | PASS |
+| `asd_pe_kbest` | 9,117 | 0 | 1,217 | 41.0% | +0.248 ns | +0.053 ns | +0.723 ns | +0.021 ns | 0 | 0 | PASS |
 | `asd_pe_nodes` | 3,249 | 4 | 322 | 55.1% | +1.462 ns | +0.030 ns | +1.750 ns | +0.008 ns | 0 | 0 | PASS |
+| `asd_pe_result` | 5,679 | 0 | 734 | 35.6% | +0.712 ns | +0.046 ns | +0.973 ns | +0.016 ns | 0 | 0 | PASS |
+| `asd_pe_leafset_shared` | 8,406 | 0 | 1,148 | 47.4% | +1.644 ns | +0.056 ns | +1.865 ns | +0.024 ns | 0 | 0 | PASS |
 
-`asd_qr_noise`, `asd_qr_rot_q` and `asd_qr_diag` were laid out before the
-port delays were referred to the clock tree, and their figures are those
-of `make pnr-retime` on the finished layouts, with the constraints of this
-release. The flow's own checks of the same layouts, under the older port
-delays, had no negative slack either. The logs of the `asd_rotate_group`
-run were not kept, so its time and peak memory are not known.
+Eight of these layouts were started before `make pnr-unit` wrote `run.txt`:
+`asd_qr_fifo_l2`, `asd_qr_out`, `asd_qr_fifo_meta`, `asd_pe_context`,
+`asd_pe_nodes`, `asd_pe_result`, `asd_pe_s2` and `asd_pe_kbest`. Each ran in
+a clean clone of the repository at a commit that the layout queue logged
+when it started, so we wrote its `run.txt` afterwards from the repository at
+that commit, and timed the layout again with `make pnr-retime`, which writes
+the present checks. The report then compares those sources with the present
+ones as for any other run. Their slack did not change.
 
-These runs took the following times and peak memory (wall clock, from the
-flow's logs):
+The runs took the following times and peak memory (wall clock, summed over
+the steps in the flow's logs). They shared a machine of eight cores with
+other layouts, tests and gate-level checks, on one to three cores each
+(`PNR_CORES`), so the times are only a guide.
 
 | Run | Whole run | Detailed route | Peak memory |
 |---|---|---|---|
-| `asd_regs` | 63.7 min | 42.1 min | 4.2 GB |
-| `asd_qr_diag` | 76.5 min | 54.4 min | 6.4 GB |
-| `asd_qr_rot_q` | 67.5 min | 47.1 min | 5.6 GB |
-| `asd_qr_noise` | 12.9 min | 7.8 min | 2.5 GB |
-| `asd_qr_rot` | 154.3 min | 98.0 min | 9.5 GB |
-| `asd_qr_bank` | 48.3 min | 38.6 min | 3.2 GB |
-| `asd_qr_rank` | 7.9 min | 4.2 min | 1.3 GB |
-| `asd_pe_s3` | 47.1 min | 31.9 min | 3.9 GB |
-| `asd_llr_lane` | 16.2 min | 11.0 min | 1.7 GB |
-| `asd_qr_fifo_l2` | 42.1 min | 32.2 min | 2.9 GB |
-| `asd_rotate_top` | 133.0 min | 84.9 min | 6.7 GB |
-| `asd_qr_out` | 96.5 min | 79.4 min | 5.0 GB |
-| `asd_qr_fifo_meta` | 59.3 min | 48.2 min | 4.6 GB |
-| `asd_pe_context` | 19.0 min | 12.7 min | 2.7 GB |
-| `asd_pe_nodes` | 33.4 min | 27.6 min | 2.8 GB |
+| `asd_regs` | 52.6 min | 39.6 min | 6.7 GB |
+| `asd_qr_noise` | 16.5 min | 11.6 min | 1.9 GB |
+| `asd_qr_rank` | 9.5 min | 5.2 min | 1.3 GB |
+| `asd_qr_norm` | 40.8 min | 29.6 min | 3.9 GB |
+| `asd_qr_bank` | 52.2 min | 42.9 min | 3.2 GB |
+| `asd_qr_fifo_l1` | 70.1 min | 57.2 min | 4.2 GB |
+| `asd_qr_fifo_l2` | 41.3 min | 32.2 min | 2.9 GB |
+| `asd_qr_fifo_meta` | 58.7 min | 48.2 min | 4.6 GB |
+| `asd_qr_out` | 95.7 min | 79.4 min | 5.0 GB |
+| `asd_qr_rot_q_l0` | 39.2 min | 28.1 min | 4.2 GB |
+| `asd_llr_lane` | 8.8 min | 4.9 min | 1.7 GB |
+| `asd_pe_s2` | 74.0 min | 56.2 min | 4.0 GB |
+| `asd_pe_s3` | 33.1 min | 23.1 min | 3.6 GB |
+| `asd_pe_s4` | 11.6 min | 7.1 min | 1.5 GB |
+| `asd_pe_context` | 18.4 min | 12.7 min | 2.7 GB |
+| `asd_pe_kbest` | 75.0 min | 59.4 min | 3.6 GB |
+| `asd_pe_nodes` | 32.5 min | 27.6 min | 2.8 GB |
+| `asd_pe_result` | 57.5 min | 47.9 min | 6.8 GB |
+| `asd_pe_leafset_shared` | 44.0 min | 35.1 min | 3.2 GB |
+
+These lines passed in earlier layouts that the report no longer counts,
+because their folders are gone from the build machine or their sources have
+changed since. They were timed with the port delays of this release
+(`asd_qr_diag` and `asd_qr_rot_q` again with `make pnr-retime` after the
+delays were referred to the clock tree), but before `run.txt` and the clock
+and constraint checks of `syn/pnr_checks.tcl`:
+
+| Run | Cells | WC setup | WC hold | BC setup | BC hold | Not counted because |
+|---|---|---|---|---|---|---|
+| `asd_qr_diag` | 20,276 | +0.339 ns | +0.020 ns | +1.294 ns | +0.006 ns | folder gone, laid out before the QR widths moved into `asd_qr_pkg` |
+| `asd_qr_rot_q` | 17,151 | +0.560 ns | +0.052 ns | +1.370 ns | +0.021 ns | as above |
+| `asd_rotate_group` | 16,033 | +0.311 ns | +0.012 ns | +1.263 ns | +0.002 ns | folder gone |
+| `asd_qr_rot` | 29,701 | +0.364 ns | +0.064 ns | +1.270 ns | +0.030 ns | folder gone, laid out before the QR widths moved into `asd_qr_pkg` |
+| `asd_rotate_top` | 20,507 | +1.143 ns | +0.031 ns | +1.633 ns | +0.015 ns | `asd_pkg` has changed since |
 
 Two lines of `syn/pnr.list` missed after two attempts each before they had
 floorplans, and we list their best figures here:
@@ -615,8 +637,8 @@ flops, and stopped with -9 ps left at the reset pin of `qr_store_valid`.
 With a limit of one buffer per instance (`syn/pnr_cts.tcl`), the most the
 resizer takes, the run then passed with 8,891 cells, most of the new ones
 hold buffers. `asd_pe_result` stopped in pin placement on its first attempt
-(1,762 ports on a die of 158 um of edge) and has a die sized by its ports
-since (`syn/floorplan/asd_pe_result.mk`), not yet laid out.
+(1,762 ports on a die of 158 um of edge), and passed on a die sized by its
+ports (`syn/floorplan/asd_pe_result.mk`).
 
 The node store of the PE (`asd_pe_nodes`) reached that limit too on its
 first attempt, after 2,513 hold buffers on 535 endpoints. The flow's macro
@@ -652,12 +674,12 @@ laid out on it.
 `asd_pe_s4` stopped after clock tree synthesis on its first attempt,
 because it holds no register and the port delays had no clock pin to be
 referred to. A module without registers now keeps its port delays on the
-ideal edge (`syn/pnr_port_delays.tcl`). `asd_pe_leaf_merge` has no
-register either. Neither has been laid out since.
+ideal edge (`syn/pnr_port_delays.tcl`), and `asd_pe_s4` passed on its
+second attempt. `asd_pe_leaf_merge` has no register either and has not been
+laid out.
 
-Two runs were stopped on this release without a failed check, to leave
-memory to the layouts of `asd_egress` and `asd_re_ingest` and to the test
-suite:
+Three runs were stopped on this release without a failed check, to leave
+memory to other layouts and to the test suite:
 
 - `asd_pe_s1` was stopped by the machine's out-of-memory handler in the
   fourth iteration of detailed route, 85 minutes in, with 480 violations
@@ -667,31 +689,38 @@ suite:
   RTL before S1 read its symbols from the edge of the slicer tests, which
   took the stage from +0.229 ns to +0.699 ns in `make syn-unit`.
 - `asd_qr_feed` was stopped in the first iteration of detailed route.
+- `asd_pe_top` (13,006 cells after synthesis) passed clock tree synthesis,
+  whose hold repair added 2,327 buffers on 1,092 endpoints, and global route
+  with +1.186 ns of setup slack in the flow's report. It was stopped 59
+  minutes in, 80% through the first iteration of detailed route with 1,807
+  violations and 5.6 GB in use (`make pnr-unit UNIT=asd_pe_top`).
 
-These lines of `syn/pnr.list` have not been laid out (cells and macros
-after synthesis, `make syn-unit` with the file list of the line):
+These lines of `syn/pnr.list` have not been laid out on this release, or
+not at all (cells and macros after synthesis, `make syn-unit` with the file
+list of the line):
 
 | Run | Part of | Cells | RAM macros |
 |---|---|---|---|
 | `asd_egress` | | 32,057 | 33 |
 | `asd_re_ingest` | | 20,271 | 48 |
 | `asd_chan_store` | | 35,681 | 48 |
-| `asd_chan_fetch` | | 33,164 | 4 |
+| `asd_chan_fetch` | | 33,349 | 4 |
 | `asd_dispatch` | | 36,576 | 14 |
 | `asd_timing` | | 39,584 | 0 |
 | `asd_rotate_mac_row` | `asd_rotate` (one of two rows) | 26,243 | 0 |
 | `asd_llr_top` | `asd_llr` (with port shells for its lanes) | 23,217 | 0 |
 | `asd_pe_array_pe4` | `asd_pe_array` at `NUM_PE` = 4 | 30,551 | 0 |
-| `asd_pe_s1`, `asd_pe_s2`, `asd_pe_s4` | `asd_pe` (loop stages) | 11,182, 10,192, 4,362 | 0 |
-| `asd_pe_kbest`, `asd_pe_job_store`, `asd_pe_result` | `asd_pe` (search state) | 9,476, 20,573, 2,801 | 0 |
+| `asd_pe_s1` | `asd_pe` (loop stage) | 11,182 | 0 |
+| `asd_pe_job_store` | `asd_pe` (search state) | 20,573 | 0 |
 | `asd_pe_top` | `asd_pe` (with port shells for all its modules but S4) | 13,006 | 0 |
-| `asd_pe_leafset_shared`, `_axis`, `_sum` | `asd_pe` (leaf set) | 6,616, 17,141, 20,143 | 0 |
+| `asd_pe_leafset_axis`, `_sum` | `asd_pe` (leaf set) | 17,141, 20,143 | 0 |
 | `asd_pe_leaf_merge`, `_metric`, `_radius` | `asd_pe` (merge and soft state) | 24,403, 26,984, 14,458 | 0 |
-| `asd_qr_norm`, `asd_qr_feed` | `asd_qr` (sort and top level) | 12,362, 10,606 | 0 |
-| `asd_qr_fifo_l0`, `_l1` | `asd_qr` (deskew FIFOs) | 17,969, 9,853 | 0 |
-| `asd_qr_diag_l0`, `asd_qr_rot_l0`, `asd_qr_rot_q_l0`, `asd_qr_phase_l0` | `asd_qr` (level-0 cells) | 19,944, 29,609, 12,573, 8,889 | 0 |
+| `asd_qr_feed` | `asd_qr` (top level) | 10,606 | 0 |
+| `asd_qr_fifo_l0` | `asd_qr` (deskew FIFO) | 17,969 | 0 |
+| `asd_qr_diag_l0`, `asd_qr_rot_l0`, `asd_qr_phase_l0` | `asd_qr` (level-0 cells) | 19,944, 29,609, 8,889 | 0 |
 
-The line of the level-0 unit rotator leaves its row at ports, where the
+The five lines of the table of earlier layouts above have not been laid
+out on this release either. The line of the level-0 unit rotator leaves its row at ports, where the
 array ties it to a constant, so its figure is an upper bound.
 
 Units past 40,000 cells are laid out by parts. What is in no run:
@@ -769,15 +798,15 @@ layout and 23.5 minutes beside three).
 |---|---|---|---|---|---|---|---|
 | `asd_regs` | current | defaults | 7,645 | 0.7 min | 0.18 GB | pass | 6 |
 | `asd_timing` | current | `NUM_PE` = 1 | 39,508 | 4.6 min | 0.30 GB | pass | 14 |
-| `asd_re_ingest` | before the delayed reset of its entry valid bits | defaults | 20,398 | 4.7 min | 0.30 GB | pass | 5 |
+| `asd_re_ingest` | current | defaults | 20,271 | 3.9 min | 0.30 GB | pass | 5 |
 | `asd_chan_fetch` | current | defaults | 33,349 | 2.0 min | 0.23 GB | pass | 8 |
 | `asd_chan_store` | current | defaults | 35,691 | 1.7 min | 0.26 GB | pass | 3 |
 | `asd_rotate` | current | defaults | 79,551 | 12.1 min | 0.39 GB | pass | 6 |
 | `asd_dispatch` | current | `NUM_PE` = 1 | 35,488 | 2.4 min | 0.24 GB | pass | 3 |
 | `asd_llr` | current | defaults | 79,410 | 23.5 min | 0.35 GB | pass | 3 |
 | `asd_egress` | current | defaults | 31,403 | 4.1 min | 0.23 GB | pass | 6 |
-| `asd_pe_array` | current | `NUM_PE` = 1, with its PE | 187,630 | 23.9 min | 1.16 GB | pass | 2 |
-| `asd_qr` | current | hierarchical | 947,586 | 23.2 min | 1.18 GB | pass | 2 |
+| `asd_pe_array` | current | `NUM_PE` = 1, with its PE | 186,106 | 15.8 min | 1.18 GB | pass | 2 |
+| `asd_qr` | current (unchanged since the run below) | hierarchical | 947,586 | 23.2 min | 1.18 GB | pass | 2 |
 
 The netlist of `asd_qr` was built on this RTL with `make gate-netlist
 UNIT=asd_qr BUILD_JOBS=2` alone on the machine beside several layouts, and
@@ -804,6 +833,18 @@ library of `asd_dispatch` took 1.3 minutes and 0.41 GB, and that of
 RTL at once, every LLR word, cycle and `tuser` as the model gives (1,063
 checks). The model's case, the top-level build and the run took 6.6
 minutes together, of which the simulation took 367 s.
+
+Two units changed after that run: the RE ingest took the delayed reset of
+its entry valid bits, and S1 of the PE its new slicer outputs. `make gate
+GATE_ONLY=asd_re_ingest` then passed the reset check of the new
+`asd_re_ingest` netlist and `top_one_pe` with that netlist alone in place of
+its RTL (1,063 checks). A second `make gate BUILD_JOBS=2` synthesized the
+ten units other than `asd_qr` again and passed every reset check and model
+library, with the figures of `asd_re_ingest` and `asd_pe_array` in the table
+above. Its synthesis of `asd_qr` was killed by the machine's out-of-memory
+handler beside four layouts and the test suite, so `top_one_pe` with all
+eleven netlists has not been run on the final RTL. The RTL of `asd_qr` is
+unchanged since the run of all eleven above.
 
 `top_one_pe_window_zero` has not been run on the netlists of this RTL. It
 last ran with `make gate GATE_ONLY=asd_dispatch
