@@ -100,13 +100,13 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | Channel fetch rate with 256 cycles of memory latency to the first beat | 0.5 beat per cycle | 0.469 | `make unit-chan_fetch` |
 | One PE with K-best and the leaf set | at most 160,000 cells | 172,536 cells | `make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f` |
 | `.ci/run` on a clean clone | about half an hour | 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check | `.ci/run` |
-| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 19 of 46 lines pass `make pnr-report` on this release, 5 more passed in earlier layouts that it no longer counts, and the other 22 are not finished | `make pnr-unit UNIT=<run>` |
+| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 21 of 46 lines pass `make pnr-report` on this release, 5 more passed in earlier layouts that it no longer counts, and the other 20 are not finished | `make pnr-unit UNIT=<run>` |
 | Place and route of `asd_egress` | as above | on its floorplan, +0.571 ns of setup slack and no overflow after global route, then stopped in the first iteration of detailed route (no violation at 10%) | `make pnr-unit UNIT=asd_egress` |
 | Place and route of `asd_re_ingest` | as above | on its floorplan and the RTL before the delayed reset of its entry valid bits, -0.6 ps of setup slack (reset recovery) and no overflow after global route, then stopped in the first iteration of detailed route | `make pnr-unit UNIT=asd_re_ingest` |
 
 These runs were not made on the present RTL, or not at all:
 
-- Place and route of 27 of the 46 lines of `syn/pnr.list` on this
+- Place and route of 25 of the 46 lines of `syn/pnr.list` on this
   release, among them every unit with RAM macros on its floorplan (see
   place and route).
 - `top_one_pe` with all eleven netlists at once on the final RTL
@@ -490,7 +490,9 @@ macros.
 | `asd_qr_fifo_meta` | 5,679 | 0 | 927 | 40.6% | +1.258 ns | +0.066 ns | +1.692 ns | +0.028 ns | 0 | 0 | PASS |
 | `asd_qr_out` | 8,891 | 0 | 1,151 | 16.1% | +1.250 ns | +0.044 ns | +1.660 ns | +0.020 ns | 0 | 0 | PASS |
 | `asd_qr_rot_q_l0` | 12,121 | 0 | 1,537 | 40.5% | +0.653 ns | +0.063 ns | +1.415 ns | +0.030 ns | 0 | 0 | PASS |
+| `asd_qr_phase_l0` | 8,591 | 0 | 1,069 | 40.6% | +0.711 ns | +0.064 ns | +1.462 ns | +0.028 ns | 0 | 0 | PASS |
 | `asd_llr_lane` | 1,837 | 0 | 233 | 41.0% | +0.756 ns | +0.046 ns | +1.491 ns | +0.022 ns | 0 | 0 | PASS |
+| `asd_pe_s1` | 13,263 | 0 | 1,535 | 45.9% | +0.175 ns | +0.042 ns | +1.187 ns | +0.019 ns | 0 | 0 | PASS |
 | `asd_pe_s2` | 12,115 | 0 | 1,485 | 45.7% | +0.060 ns | +0.050 ns | +1.131 ns | +0.022 ns | 0 | 0 | PASS |
 | `asd_pe_s3` | 9,597 | 0 | 1,160 | 47.3% | +0.301 ns | +0.045 ns | +1.268 ns | +0.019 ns | 0 | 0 | PASS |
 | `asd_pe_s4` | 5,032 | 0 | 476 | 45.9% | +0.054 ns | +0.040 ns | +0.671 ns | +0.021 ns | 0 | 0 | PASS |
@@ -526,7 +528,9 @@ other layouts, tests and gate-level checks, on one to three cores each
 | `asd_qr_fifo_meta` | 58.7 min | 48.2 min | 4.6 GB |
 | `asd_qr_out` | 95.7 min | 79.4 min | 5.0 GB |
 | `asd_qr_rot_q_l0` | 39.2 min | 28.1 min | 4.2 GB |
+| `asd_qr_phase_l0` | 46.3 min | 34.6 min | 3.2 GB |
 | `asd_llr_lane` | 8.8 min | 4.9 min | 1.7 GB |
+| `asd_pe_s1` | 92.1 min | 78.5 min | 4.3 GB |
 | `asd_pe_s2` | 74.0 min | 56.2 min | 4.0 GB |
 | `asd_pe_s3` | 33.1 min | 23.1 min | 3.6 GB |
 | `asd_pe_s4` | 11.6 min | 7.1 min | 1.5 GB |
@@ -678,16 +682,17 @@ ideal edge (`syn/pnr_port_delays.tcl`), and `asd_pe_s4` passed on its
 second attempt. `asd_pe_leaf_merge` has no register either and has not been
 laid out.
 
-Three runs were stopped on this release without a failed check, to leave
+`asd_pe_s1` was stopped by the machine's out-of-memory handler on its
+first attempt, in the fourth iteration of detailed route, with +0.1 ps of
+setup slack after global route on 7 endpoints from `s1_level` into
+`s2_sym_re_q` and `s2_sym_im_q`. S1 now reads its symbol and flip child from
+the edge of the slicer tests and picks its bias bases by level, which took
+the stage from +0.229 ns to +0.699 ns in `make syn-unit`, and the second
+attempt passed with +0.175 ns.
+
+Two runs were stopped on this release without a failed check, to leave
 memory to other layouts and to the test suite:
 
-- `asd_pe_s1` was stopped by the machine's out-of-memory handler in the
-  fourth iteration of detailed route, 85 minutes in, with 480 violations
-  left after the third. After global route its setup slack was +0.1 ps,
-  after the repair of 7 endpoints from `s1_level` into `s2_sym_re_q` and
-  `s2_sym_im_q` (`make pnr-unit UNIT=asd_pe_s1`). That run was made on the
-  RTL before S1 read its symbols from the edge of the slicer tests, which
-  took the stage from +0.229 ns to +0.699 ns in `make syn-unit`.
 - `asd_qr_feed` was stopped in the first iteration of detailed route.
 - `asd_pe_top` (13,006 cells after synthesis) passed clock tree synthesis,
   whose hold repair added 2,327 buffers on 1,092 endpoints, and global route
@@ -710,18 +715,18 @@ list of the line):
 | `asd_rotate_mac_row` | `asd_rotate` (one of two rows) | 26,243 | 0 |
 | `asd_llr_top` | `asd_llr` (with port shells for its lanes) | 23,217 | 0 |
 | `asd_pe_array_pe4` | `asd_pe_array` at `NUM_PE` = 4 | 30,551 | 0 |
-| `asd_pe_s1` | `asd_pe` (loop stage) | 11,182 | 0 |
 | `asd_pe_job_store` | `asd_pe` (search state) | 20,573 | 0 |
 | `asd_pe_top` | `asd_pe` (with port shells for all its modules but S4) | 13,006 | 0 |
 | `asd_pe_leafset_axis`, `_sum` | `asd_pe` (leaf set) | 17,141, 20,143 | 0 |
 | `asd_pe_leaf_merge`, `_metric`, `_radius` | `asd_pe` (merge and soft state) | 24,403, 26,984, 14,458 | 0 |
 | `asd_qr_feed` | `asd_qr` (top level) | 10,606 | 0 |
 | `asd_qr_fifo_l0` | `asd_qr` (deskew FIFO) | 17,969 | 0 |
-| `asd_qr_diag_l0`, `asd_qr_rot_l0`, `asd_qr_phase_l0` | `asd_qr` (level-0 cells) | 19,944, 29,609, 8,889 | 0 |
+| `asd_qr_diag_l0`, `asd_qr_rot_l0` | `asd_qr` (level-0 cells) | 19,944, 29,609 | 0 |
 
 The five lines of the table of earlier layouts above have not been laid
-out on this release either. The line of the level-0 unit rotator leaves its row at ports, where the
-array ties it to a constant, so its figure is an upper bound.
+out on this release either. The line of the level-0 unit rotator
+(`asd_qr_phase_l0`) leaves its row at ports, where the array ties it to a
+constant, so its figures are an upper bound.
 
 Units past 40,000 cells are laid out by parts. What is in no run:
 
