@@ -509,7 +509,8 @@ a clean clone of the repository at a commit that the layout queue logged
 when it started, so we wrote its `run.txt` afterwards from the repository at
 that commit, and timed the layout again with `make pnr-retime`, which writes
 the present checks. The report then compares those sources with the present
-ones as for any other run. Their slack did not change.
+ones as for any other run. `asd_qr_fifo_l2`, `asd_qr_out`, `asd_qr_fifo_meta`
+and `asd_pe_context` kept the slack of their earlier checks.
 
 The runs took the following times and peak memory (wall clock, summed over
 the steps in the flow's logs). They shared a machine of eight cores with
