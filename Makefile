@@ -15,6 +15,8 @@ TOP_FILES := rtl/asd_top.f
 LINT_UNITS := rtl/lint_units.list
 SHIPPED_NUM_PE := 24 1
 SV_SOURCES = $(shell find rtl dv -name '*.sv' | sort)
+# Absolute paths of the files that synthesis reads from a file list
+SYNTHESIZED = $(PYTHON) syn/synth_files.py
 
 # COMPILER CACHE
 # Every Verilator build compiles the same run-time library, and several tests build the same
@@ -215,7 +217,7 @@ syn-unit:
 	@test -n "$(UNIT)" -a -f "$(FILES)" || { echo "usage: make syn-unit UNIT=<module> FILES=<file list>"; exit 1; }
 	@test -n "$$FLOW_HOME" -a -d "$$FLOW_HOME" || { echo "syn-unit: FLOW_HOME is not set FAIL"; exit 1; }
 	@mkdir -p $(SYN_WORK)
-	@files=$$(grep -v -E '^\s*(#|$$|\+define|rtl/chk/|dv/bind/|rtl/sim_models/)' $(FILES) | sed 's#^#$(CURDIR)/#' | tr '\n' ' '); \
+	@files=$$($(SYNTHESIZED) $(FILES)); \
 	$(MAKE) --no-print-directory -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(SYN_WORK) SYN_UNIT=$(UNIT) SYN_DIR=$(CURDIR)/syn SYN_VERILOG_FILES="$$files" \
 	  SYN_HIERARCHICAL=$(HIERARCHICAL) SYN_TOP_PARAMS="$(subst =, ,$(PARAMS))" NUM_CORES=$(JOBS) $(SYN_WORK)/results/asap7/$(UNIT)/base/2_1_floorplan.odb > $(SYN_WORK)/flow.log 2>&1 || { tail -30 $(SYN_WORK)/flow.log; echo "syn-unit $(UNIT): flow FAIL"; exit 1; }
@@ -257,7 +259,7 @@ synth-unit:
 	done; \
 	boxed=$$(awk -v unit="$$unit" '$$1 !~ /^#/ { for (i = 3; i <= NF; i++) if ($$i == unit) print unit }' $(SYNTH_UNITS)); \
 	work=$(SYNTH_HOME)/$$unit; mkdir -p $$work; \
-	verilog=$$(grep -v -E '^\s*(#|$$|\+define|rtl/chk/|dv/bind/|rtl/sim_models/)' $$files | sed 's#^#$(CURDIR)/#' | tr '\n' ' '); \
+	verilog=$$($(SYNTHESIZED) $$files); \
 	flow=($(MAKE) --no-print-directory -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$$work SYN_UNIT=$$unit SYN_DIR=$(CURDIR)/syn SYN_VERILOG_FILES="$$verilog" \
 	  SYN_BLACKBOXES="$$blackboxes" SYN_HIERARCHICAL=$$hierarchical SYN_MODEL_HOME=$(SYNTH_HOME) \
@@ -305,7 +307,7 @@ gate-netlist:
 	done; \
 	test -f "$$files" || { echo "gate-netlist $$unit: file list $$files missing FAIL"; exit 1; }; \
 	work=$(GATE_HOME)/$$unit; mkdir -p $$work; \
-	verilog=$$(grep -v -E '^\s*(#|$$|\+define|rtl/chk/|dv/bind/|rtl/sim_models/)' $$files | sed 's#^#$(CURDIR)/#' | tr '\n' ' '); \
+	verilog=$$($(SYNTHESIZED) $$files); \
 	$(MAKE) --no-print-directory -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$$work SYN_UNIT=$$unit SYN_DIR=$(CURDIR)/syn SYN_VERILOG_FILES="$$verilog" \
 	  SYN_HIERARCHICAL=$$hierarchical VERILOG_TOP_PARAMS="$$params" NUM_CORES=$(BUILD_JOBS) \
@@ -334,8 +336,8 @@ pnr-unit:
 	read -r run module files params <<< "$$line"; \
 	test -f "$$files" || { echo "pnr-unit $$run: file list $$files missing FAIL"; exit 1; }; \
 	work=$(PNR_HOME)/$$run; rm -rf $$work; mkdir -p $$work; \
-	$(PYTHON) syn/pnr_report.py --stamp $(PNR_HOME) $(PNR_RUNS) $$run || exit 1; \
-	verilog=$$(grep -v -E '^\s*(#|$$|\+define|rtl/chk/|dv/bind/|rtl/sim_models/)' $$files | sed 's#^#$(CURDIR)/#' | tr '\n' ' '); \
+	verilog=$$($(PYTHON) syn/pnr_report.py --stamp $(PNR_HOME) $(PNR_RUNS) $$run) \
+	  || { echo "$$verilog"; exit 1; }; \
 	echo "pnr-unit $$run: layout, log in $$work/flow.log"; \
 	$(MAKE) --no-print-directory -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$$work SYN_UNIT=$$module SYN_DIR=$(CURDIR)/syn SYN_VERILOG_FILES="$$verilog" \
@@ -355,7 +357,7 @@ pnr-retime:
 	test -f $$work/results/asap7/$$module/base/6_final.spef || { echo "pnr-retime $$run: no finished layout FAIL"; exit 1; }; \
 	test -f $$reports/6_checks_flow.rpt || cp $$reports/6_checks.rpt $$reports/6_checks_flow.rpt; \
 	rm -f $$reports/6_checks.rpt; \
-	verilog=$$(grep -v -E '^\s*(#|$$|\+define|rtl/chk/|dv/bind/|rtl/sim_models/)' $$files | sed 's#^#$(CURDIR)/#' | tr '\n' ' '); \
+	verilog=$$($(SYNTHESIZED) $$files); \
 	$(MAKE) --no-print-directory -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$$work SYN_UNIT=$$module SYN_DIR=$(CURDIR)/syn SYN_VERILOG_FILES="$$verilog" \
 	  SYN_TOP_PARAMS="$$(tr '=' ' ' <<< "$$params")" SYN_STAGE=pnr PNR_RUN=$$run NUM_CORES=1 \
@@ -374,7 +376,7 @@ pnr-floorplan:
 	read -r run module files params <<< "$$line"; \
 	test -f "$$files" || { echo "pnr-floorplan $$run: file list $$files missing FAIL"; exit 1; }; \
 	work=$(FLOORPLAN_HOME)/$$run; rm -rf $$work; mkdir -p $$work; \
-	verilog=$$(grep -v -E '^\s*(#|$$|\+define|rtl/chk/|dv/bind/|rtl/sim_models/)' $$files | sed 's#^#$(CURDIR)/#' | tr '\n' ' '); \
+	verilog=$$($(SYNTHESIZED) $$files); \
 	$(MAKE) --no-print-directory -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$$work SYN_UNIT=$$module SYN_DIR=$(CURDIR)/syn SYN_VERILOG_FILES="$$verilog" \
 	  SYN_TOP_PARAMS="$$(tr '=' ' ' <<< "$$params")" SYN_STAGE=pnr PNR_RUN=$$run NUM_CORES=$(JOBS) \

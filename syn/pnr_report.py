@@ -6,6 +6,8 @@ import re
 import sys
 from pathlib import Path
 
+import synth_files
+
 NUMBER = r"-?[0-9]+(?:\.[0-9]+)?(?:[eE][+-]?[0-9]+)?"
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
@@ -35,26 +37,51 @@ def read_runs(list_path):
 
 
 # RUN STAMP
-# A layout writes the line of the run list it is made from and a digest of each file that its
-# synthesis reads into its folder before it starts, so that the folder of an older layout (of
-# other RTL, parameters or floorplan) is not read as the present one. File lists name their files
-# from the root of the repository, the folder above the run list's own.
+# A layout writes the line of the run list it is made from and a digest of its file list, of each
+# file that its synthesis reads and of its floorplan and the files that includes into its folder
+# before it starts, so that the folder of an older layout (of other RTL, parameters or floorplan)
+# is not read as the present one. File lists name their files from the root of the repository,
+# the folder above the run list's own.
 STAMP = "run.txt"
-UNSYNTHESIZED = re.compile(r"\s*(#|$|\+define|rtl/chk/|dv/bind/|rtl/sim_models/)")
+INCLUDE = re.compile(r"\s*(?:-include|sinclude|include)\s+([^#]*)")
+SYN_DIR = re.compile(r"\$[({]SYN_DIR[)}]/")
 
 
-def stamp_lines(repo, run, fields):
-    names = [fields[2]]
+# The flow reads a floorplan from its own folder, so an include must name its file from
+# $(SYN_DIR) to be found in the repository.
+def floorplan_files(repo, name, seen=None):
+    seen = [] if seen is None else seen
+    if name in seen:
+        return seen
+    seen.append(name)
+    path = repo / name
+    if not path.is_file():
+        raise ReportError(f"floorplan {name} missing")
+    for line in path.read_text().splitlines():
+        match = INCLUDE.match(line)
+        if not match:
+            continue
+        for word in match.group(1).split():
+            included = SYN_DIR.sub("syn/", word, count=1)
+            if not SYN_DIR.match(word) or "$" in included or ".." in Path(included).parts:
+                raise ReportError(f"include {word} of {name} is not a file under $(SYN_DIR)")
+            floorplan_files(repo, included, seen)
+    return seen
+
+
+def stamp_sources(repo, run, fields):
     file_list = repo / fields[2]
     if not file_list.is_file():
         raise ReportError(f"file list {fields[2]} missing")
-    names += [line.strip() for line in file_list.read_text().splitlines()
-              if not UNSYNTHESIZED.match(line)]
+    sources = synth_files.synthesized(file_list)
     floorplan = f"syn/floorplan/{run}.mk"
-    if (repo / floorplan).is_file():
-        names.append(floorplan)
+    floorplans = floorplan_files(repo, floorplan) if (repo / floorplan).is_file() else []
+    return sources, [fields[2]] + sources + floorplans
+
+
+def stamp_lines(repo, run, fields, names=None):
     lines = ["line " + " ".join(fields)]
-    for name in names:
+    for name in names or stamp_sources(repo, run, fields)[1]:
         path = repo / name
         if not path.is_file():
             raise ReportError(f"source {name} missing")
@@ -300,7 +327,8 @@ def ns(picoseconds):
 def write_stamp(home, repo, list_path, runs, run):
     try:
         fields = next(fields for name, _, fields in runs if name == run)
-        text = "\n".join(stamp_lines(repo, run, fields)) + "\n"
+        sources, names = stamp_sources(repo, run, fields)
+        text = "\n".join(stamp_lines(repo, run, fields, names)) + "\n"
     except StopIteration:
         print(f"pnr-report: no run {run} in {list_path} FAIL")
         return 1
@@ -309,6 +337,8 @@ def write_stamp(home, repo, list_path, runs, run):
         return 1
     (home / run).mkdir(parents=True, exist_ok=True)
     (home / run / STAMP).write_text(text)
+    # The layout is given exactly the sources of its stamp.
+    print(" ".join(str(repo / name) for name in sources))
     return 0
 
 

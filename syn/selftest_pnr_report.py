@@ -2,7 +2,10 @@
 import contextlib
 import hashlib
 import io
+import os
 import re
+import shutil
+import subprocess
 import sys
 import tempfile
 import traceback
@@ -87,12 +90,21 @@ def sources(run):
             "rtl/chk/asd_unit_chk.sv": "module asd_unit_chk;\nendmodule\n"}
 
 
-def stamp(run, params=""):
+def stamp(run, params="", floorplans=None):
     files = sources(run)
+    files.update(floorplans or {})
     lines = [f"line {run} {MODULE} rtl/{run}.f{params}"]
-    for name in (f"rtl/{run}.f", "rtl/asd_pkg.sv", "rtl/asd_unit.sv"):
+    for name in [f"rtl/{run}.f", "rtl/asd_pkg.sv", "rtl/asd_unit.sv"] + list(floorplans or {}):
         lines.append(f"file {name} {hashlib.sha256(files[name].encode()).hexdigest()}")
     return "\n".join(lines) + "\n"
+
+
+# A floorplan that takes the ring settings from a shared file, which takes its pins from another
+RING = {"syn/floorplan/unit_a.mk": "export DIE_AREA = 0 0 60 60\n"
+                                   "include $(SYN_DIR)/floorplan/ring.mk\n",
+        "syn/floorplan/ring.mk": "export FLOORPLAN_CHANNEL = 10\n"
+                                 "include $(SYN_DIR)/floorplan/ring_pins.mk  # pins\n",
+        "syn/floorplan/ring_pins.mk": "export PLACE_PINS_ARGS = -exclude left:*\n"}
 
 
 LAYOUT = {
@@ -163,7 +175,8 @@ def report(runs, select=None, changes=None, params="", stamp_run=None):
             sys.argv = saved
         if stamp_run and (home / stamp_run / "run.txt").exists():
             output.write((home / stamp_run / "run.txt").read_text())
-    return status, output.getvalue()
+        text = output.getvalue().replace(str(repo.resolve()), "<repo>")
+    return status, text
 
 
 def table_row(output, run):
@@ -232,6 +245,86 @@ def expect_fail(checks, name, change, reason, row=None, **arguments):
                          output)
 
 
+# RECIPES
+# The recipes of the Makefile that start the flow are run in a synthetic repository against a
+# flow that records the sources it is given and does nothing else. The layout must be given the
+# sources of its stamp, and every other recipe the same files. A recipe that fails after the flow
+# (a report of the missing results) is expected here, and one that fails before it leaves no
+# record.
+ROOT = Path(__file__).resolve().parent.parent
+RECORDING_FLOW = ".DEFAULT:\n\t@mkdir -p $(WORK_HOME)\n" \
+                 "\t@printf '%s\\n' $(SYN_VERILOG_FILES) > $(WORK_HOME)/sources.txt\n"
+RECIPE_FILE_LIST = ("+define+ASD_SIM\n# package first\nrtl/asd_pkg.sv\n\n"
+                    "rtl/chk/asd_unit_chk.sv\n  dv/bind/asd_unit_bind.sv\n"
+                    "rtl/sim_models/asd_ram_model.sv\nrtl/asd_unit.sv\n")
+RECIPES = {
+    "pnr-unit": (["pnr-unit", f"UNIT={RUN}"], f"build/pnr/{RUN}"),
+    "pnr-retime": (["pnr-retime", f"UNIT={RUN}"], f"build/pnr/{RUN}"),
+    "pnr-floorplan": (["pnr-floorplan", f"UNIT={RUN}"], f"build/floorplan/{RUN}"),
+    "syn-unit": (["syn-unit", f"UNIT={MODULE}", f"FILES=rtl/{RUN}.f"], f"build/syn/{MODULE}"),
+    "synth-unit": (["synth-unit", f"UNIT={MODULE}"], f"build/synth/{MODULE}"),
+    "gate-netlist": (["gate-netlist", f"UNIT={MODULE}"], f"build/gate/{MODULE}"),
+}
+
+
+def recipe_sources(checks):
+    with tempfile.TemporaryDirectory() as folder:
+        base = Path(folder).resolve()
+        repo, flow, tools = base / "repo", base / "flow", base / "bin"
+        texts = sources(RUN)
+        texts.update(RING)
+        texts[f"rtl/{RUN}.f"] = RECIPE_FILE_LIST
+        texts.update({"syn/pnr.list": f"{RUN} {MODULE} rtl/{RUN}.f\n",
+                      "syn/units.list": f"{MODULE} rtl/{RUN}.f\n",
+                      "dv/gate/units.list": f"{MODULE} rtl/{RUN}.f\n"})
+        for name, text in texts.items():
+            (repo / name).parent.mkdir(parents=True, exist_ok=True)
+            (repo / name).write_text(text)
+        for name in ("pnr_report.py", "synth_files.py"):
+            shutil.copy(ROOT / "syn" / name, repo / "syn" / name)
+        flow.mkdir()
+        (flow / "Makefile").write_text(RECORDING_FLOW)
+        # pnr-floorplan reads the floorplan back with OpenROAD, which is not under test here.
+        tools.mkdir()
+        (tools / "openroad").write_text("#!/bin/sh\nexit 0\n")
+        (tools / "openroad").chmod(0o755)
+        environment = {key: value for key, value in os.environ.items()
+                       if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+        environment.update(FLOW_HOME=str(flow), PATH=f"{tools}:{environment.get('PATH', '')}")
+
+        expected = [str(repo / name) for name in ("rtl/asd_pkg.sv", "rtl/asd_unit.sv")]
+        stamped = None
+        for recipe, (arguments, work) in RECIPES.items():
+            if recipe == "pnr-retime":
+                layout = repo / work
+                for name in (f"results/asap7/{MODULE}/base/6_final.spef",
+                             f"reports/asap7/{MODULE}/base/6_checks.rpt"):
+                    (layout / name).parent.mkdir(parents=True, exist_ok=True)
+                    (layout / name).write_text("")
+            record = repo / work / "sources.txt"
+            try:
+                result = subprocess.run(["make", "-f", str(ROOT / "Makefile"), "-C", str(repo),
+                                         "JOBS=1", "BUILD_JOBS=1"] + arguments,
+                                        env=environment, capture_output=True, text=True,
+                                        timeout=120)
+                output = result.stdout + result.stderr
+            except (OSError, subprocess.TimeoutExpired) as error:
+                output = f"{recipe}: {error}"
+            given = record.read_text().split() if record.is_file() else None
+            checks.check(given == expected,
+                         f"{recipe} gave the flow {given}, expected {expected}", output)
+            if recipe == "pnr-unit":
+                stamp_path = repo / work / "run.txt"
+                text = stamp_path.read_text() if stamp_path.is_file() else ""
+                stamped = [str(repo / line.split()[1]) for line in text.splitlines()
+                           if line.startswith("file ") and line.split()[1] != f"rtl/{RUN}.f"
+                           and not line.split()[1].startswith("syn/floorplan/")]
+                checks.check(given is not None and given == stamped,
+                             f"pnr-unit gave the flow {given}, its stamp lists {stamped}", text)
+                checks.check(len(text.splitlines()) == 7,
+                             "stamp of pnr-unit without its floorplan files", text)
+
+
 def main():
     checks = Checks()
 
@@ -269,8 +362,9 @@ def main():
     status, output = report([], stamp_run=RUN)
     checks.check(status == 1 and "no run unit_a" in output, "stamp of a run not in the list", output)
     status, output = report([(RUN, None)], stamp_run=RUN, params=" W=18")
-    checks.check(status == 0 and output == stamp(RUN, " W=18"),
-                 f"stamp written by the script: exit status {status}", output)
+    checks.check(status == 0 and output == "<repo>/rtl/asd_pkg.sv <repo>/rtl/asd_unit.sv\n"
+                 + stamp(RUN, " W=18"), f"stamp written by the script: exit status {status}",
+                 output)
     status, output = report([(RUN, None)], stamp_run=RUN, changes={"rtl/asd_unit.sv": None})
     checks.check(status == 1 and "source rtl/asd_unit.sv missing" in output,
                  f"stamp of a run without its source: exit status {status}", output)
@@ -286,6 +380,31 @@ def main():
     expect_fail(checks, "floorplan given after the layout", lambda files: None,
                 r"laid out from other sources \(syn/floorplan/unit_a.mk\)",
                 changes={"syn/floorplan/unit_a.mk": "export DIE_AREA = 0 0 60 60\n"})
+
+    # INCLUDED FLOORPLAN FILES
+    status, output = report([(RUN, None)], stamp_run=RUN, changes=RING)
+    checks.check(status == 0 and output.endswith(stamp(RUN, floorplans=RING)),
+                 f"stamp of a floorplan with includes: exit status {status}", output)
+    files = complete_run()
+    files["stamp"] = stamp(RUN, floorplans=RING)
+    status, output = report([(RUN, files)], changes=RING)
+    checks.check(status == 0 and table_row(output, RUN) == EXPECTED_ROW,
+                 f"floorplan with includes unchanged: exit status {status}", output)
+    for name in ("syn/floorplan/ring.mk", "syn/floorplan/ring_pins.mk"):
+        changed = dict(RING)
+        changed[name] = RING[name].replace("export", "export FLOORPLAN_SPACING = 2\nexport", 1)
+        expect_fail(checks, f"{name} changed after the layout",
+                    replace("stamp", stamp(RUN, floorplans=RING)),
+                    rf"laid out from other sources \({name}\)", changes=changed)
+    expect_fail(checks, "included floorplan file removed",
+                replace("stamp", stamp(RUN, floorplans=RING)),
+                "floorplan syn/floorplan/ring_pins.mk missing",
+                changes=dict(RING, **{"syn/floorplan/ring_pins.mk": None}))
+    expect_fail(checks, "include from the flow's folder",
+                replace("stamp", stamp(RUN, floorplans=RING)),
+                r"include ring.mk of syn/floorplan/unit_a.mk is not a file under \$\(SYN_DIR\)",
+                changes=dict(RING, **{"syn/floorplan/unit_a.mk": "include ring.mk\n"}))
+
     expect_fail(checks, "file list removed after the layout", lambda files: None,
                 "file list rtl/unit_a.f missing", changes={"rtl/unit_a.f": None})
     expect_fail(checks, "stray line in the stamp",
@@ -430,6 +549,8 @@ def main():
                 edit("checks", "corner BC hold worst 52.7 total 0.0",
                      "corner BC hold worst -0.0 total -0.0"),
                 "negative hold slack at BC", row={8: "-0.000/-0.000"})
+
+    recipe_sources(checks)
 
     return checks.finish()
 
