@@ -5,10 +5,6 @@
 export CORE_UTILIZATION =
 export DIE_AREA = 0 0 165 260
 export CORE_AREA = 2 2 163 258
-export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
-export FLOORPLAN_CHANNEL = 10
-export FLOORPLAN_SPACING = 1.08
+include $(SYN_DIR)/floorplan/macro_ring.mk
 export FLOORPLAN_ROW_DEPTH = 1
 export FLOORPLAN_TALL_FIRST = 1
-# The macro columns cover the left and right edges.
-export PLACE_PINS_ARGS = -exclude left:* -exclude right:*

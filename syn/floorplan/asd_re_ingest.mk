@@ -5,9 +5,5 @@
 export CORE_UTILIZATION =
 export DIE_AREA = 0 0 225 195
 export CORE_AREA = 2 2 223 193
-export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
-export FLOORPLAN_CHANNEL = 10
-export FLOORPLAN_SPACING = 1.08
+include $(SYN_DIR)/floorplan/macro_ring.mk
 export FLOORPLAN_ROW_DEPTH = 2
-# The macro columns cover the left and right edges.
-export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
