@@ -100,7 +100,7 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | Channel fetch rate with 256 cycles of memory latency to the first beat | 0.5 beat per cycle | 0.469 | `make unit-chan_fetch` |
 | One PE with K-best and the leaf set | at most 160,000 cells | 172,536 cells | `make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f` |
 | `.ci/run` on a clean clone | about half an hour | 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check, 46 minutes (2,756 s) at commit 0f5bca0 beside two to four layouts | `.ci/run` |
-| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 21 of 46 lines pass `make pnr-report` on this release, 5 more passed in earlier layouts that it no longer counts, and the other 20 are not finished | `make pnr-unit UNIT=<run>` |
+| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 21 of 46 lines passed `make pnr-report` on this release (`asd_pe_nodes` now fails on its `run.txt` alone, see the known issues), 5 more passed in earlier layouts that it no longer counts, and the other 20 are not finished | `make pnr-unit UNIT=<run>` |
 | Place and route of `asd_egress` | as above | on its floorplan, +0.571 ns of setup slack and no overflow after global route, then stopped in the first iteration of detailed route (no violation at 10%) | `make pnr-unit UNIT=asd_egress` |
 | Place and route of `asd_re_ingest` | as above | on its floorplan and the RTL before the delayed reset of its entry valid bits, -0.6 ps of setup slack (reset recovery) and no overflow after global route, then stopped in the first iteration of detailed route | `make pnr-unit UNIT=asd_re_ingest` |
 
@@ -373,8 +373,12 @@ and the flow's final report:
   floorplan can take the tallest macros first and fill both columns before
   the rows (`FLOORPLAN_TALL_FIRST`), as the dispatcher's does for the six
   macros of its ready queue. The pins of the unit
-  are kept off the left and right edges, which the columns cover. The flow
-  places the macros of the other runs with a 2 um halo.
+  are kept off the left and right edges, which the columns cover. These
+  ring settings (the macro placement script, 10 um channels, a spacing of
+  1.08 and the pins) are kept in `syn/floorplan/macro_ring.mk`, which the
+  floorplan file of every ring includes, and each file sets its own die,
+  row depth and order. The flow places the macros of the other runs with a
+  2 um halo.
 - The reset is timed from placement on. The false paths of the reset are
   kept for the floorplan-stage runs of `make syn-unit` and `make synth`
   only, and a layout checks recovery and removal on every async reset pin.
@@ -426,11 +430,19 @@ log. A slack that rounds to -0.0 ps counts as negative.
 
 Before a layout starts, `make pnr-unit` writes `run.txt` to the run's
 folder, with the run's line of `syn/pnr.list` and a SHA-256 digest of its
-file list, of every file that synthesis reads from that list and of its
-floorplan file. The report fails a run without `run.txt`, or whose line or
-files have changed since, so the folder of an older layout is never read as
-one of the present sources. `make pnr-retime` keeps the file, because it
-times the same layout again.
+file list, of every file that synthesis reads from that list, of its
+floorplan file and of every file that the floorplan includes, at any depth.
+An include must name its file from `$(SYN_DIR)`, because the flow reads the
+floorplan from its own folder. The report fails a run without `run.txt`, or
+whose line or files have changed since, so the folder of an older layout is
+never read as one of the present sources. `make pnr-retime` keeps the file,
+because it times the same layout again.
+
+The files that synthesis reads from a file list (every line but comments,
+defines, checkers, binds and simulation models) are chosen in one place,
+`syn/synth_files.py`, for every recipe that starts the flow. A layout is
+given exactly the sources that its `run.txt` lists, as `pnr_report.py
+--stamp` prints them when it writes the file.
 
 `make pnr-floorplan UNIT=<run>` runs a line through synthesis, floorplan,
 macro placement and tap cells only, in `build/floorplan/<run>`, and prints
@@ -450,8 +462,11 @@ folder and then breaks them one at a time: a missing report, a removed
 section, an unparsed line, DRC violations, an unrouted net, a negative
 setup or hold slack at each corner, a check with no timed path, a
 constraint warning, a clock other than `clk` at 3.0 ns, and a source, file
-list, floorplan or line of the run list changed after the layout. It needs
-no flow tools.
+list, floorplan, file included by the floorplan or line of the run list
+changed after the layout. It then runs every recipe of the Makefile that
+starts the flow in a synthetic repository, against a flow that only records
+the sources it is given, and checks that each recipe gives the same files
+as the layout's `run.txt` lists. It needs make but no flow tools.
 
 A unit laid out without its large modules takes port shells in their place
 (`syn/shell`). A shell has the module's ports, and every input bit reaches
