@@ -22,7 +22,7 @@ Missed targets
 Not built or not run
 --------------------
 
-- Of the 46 lines of ``syn/pnr.list``, 21 passed ``make pnr-report`` on this release (``make pnr-unit UNIT=<run>``, listed in the README), and ``asd_pe_nodes`` among them now fails on its ``run.txt`` alone, as described below. Five more passed in earlier layouts that the report no longer counts, because their folders are gone or their sources have changed (``asd_qr_diag``, ``asd_qr_rot``, ``asd_qr_rot_q``, ``asd_rotate_group`` and ``asd_rotate_top``). The other 20 have not been finished for machine time: the four units with many RAM macros and the channel fetch unit on their floorplans, ``asd_timing``, ``asd_pe_array_pe4``, the LLR unit with port shells for its lanes, one row of the rotation products, the five leaf-side modules other than ``asd_pe_leafset_shared``, the job store and the top of the PE, and the feed, the level-0 deskew FIFO and the level-0 diagonal and rotation cells of the QR engine. ``asd_chan_fetch`` and ``asd_pe_array_pe4`` were stopped in detailed route on release 1.0 with no failed check, and ``asd_qr_feed`` and ``asd_pe_top`` in detailed route on this release (the README gives their stage). A layout of about 30,000 cells takes two hours or more and 10 to 13 GB of the machine's 24 GB, so we lay out one large unit at a time beside small ones, and a session finishes about a third of the lines. The README lists every line with its cells and macros.
+- Of the 46 lines of ``syn/pnr.list``, 21 passed ``make pnr-report`` on this release (``make pnr-unit UNIT=<run>``, listed in the README), and each of them now needs ``make pnr-retime`` for the open net check, as described below. ``asd_pe_nodes`` also fails on its ``run.txt``. Five more passed in earlier layouts that the report no longer counts, because their folders are gone or their sources have changed (``asd_qr_diag``, ``asd_qr_rot``, ``asd_qr_rot_q``, ``asd_rotate_group`` and ``asd_rotate_top``). The other 20 have not been finished for machine time: the four units with many RAM macros and the channel fetch unit on their floorplans, ``asd_timing``, ``asd_pe_array_pe4``, the LLR unit with port shells for its lanes, one row of the rotation products, the five leaf-side modules other than ``asd_pe_leafset_shared``, the job store and the top of the PE, and the feed, the level-0 deskew FIFO and the level-0 diagonal and rotation cells of the QR engine. ``asd_chan_fetch`` and ``asd_pe_array_pe4`` were stopped in detailed route on release 1.0 with no failed check, and ``asd_qr_feed`` and ``asd_pe_top`` in detailed route on this release (the README gives their stage). A layout of about 30,000 cells takes two hours or more and 10 to 13 GB of the machine's 24 GB, so we lay out one large unit at a time beside small ones, and a session finishes about a third of the lines. The README lists every line with its cells and macros.
 - ``asd_pe_s4`` failed its first layout after clock tree synthesis, because it holds no register and its port delays had no clock pin to be referred to, and passed on its second attempt with the port delays on the ideal edge. ``asd_qr_out`` passed on its second attempt once the hold repair after clock tree synthesis could add more buffers than 20% of the instances (``syn/pnr_cts.tcl``). ``asd_pe_nodes`` reached even that limit of one buffer per instance after 2,513 hold buffers on its first attempt. The flow's macro placement had left the clock pins of its four RAM tiles in gaps that the halos filled, and detailed placement moved their clock buffers far enough that the tiles were clocked up to 84 ps after the flops. It passed on a ring floorplan of its own on the second attempt. ``asd_pe_result`` stopped in pin placement (1,762 ports) on its first attempt and passed on a die sized by its ports.
 - The top of ``asd_pe`` is laid out by its modules as well: the context state, K-best lists, job store, node store and result each have a line, and the PE's own logic with port shells for all its modules but S4 has ``asd_pe_top`` (13,006 cells). With shells for the loop stages and the leaf side alone it came to 45,301 cells (``make syn-unit UNIT=asd_pe``), past the 40,000 of a layout here, and that run was stopped after three minutes. The sample recoding and level select of ``asd_rotate_mac`` and the rest of the ``asd_rotate`` top have a line of their own (``asd_rotate_top``, with port shells for the product rows and the group values). The level-0 unit rotator of the QR array is laid out with its row at ports, because no parameter of ``asd_qr_rot`` ties it to the constant of the array.
 - ``make synth`` has not been run since the budget window, the new tilings of the ready queue and the channel store, and the module splits, so the full-design figures in the README are of release 1.0, with the capped-surplus pool.
@@ -87,7 +87,8 @@ Weaknesses
 - ``top_rob_parity_burst`` takes the length of its parity burst (45 words against the 30 it requires) from the reference model's order of results. The testbench compares every word, its cycle and the node counters with the model, so a different order in the RTL would show there, but it does not record the cycles on which words enter the reorder buffer, so the burst itself is not observed in the RTL.
 - The reference model claims the next channel descriptor on the same cycle on which it discards a stale head, although the fetch section seems to allow one pop of the descriptor queue per cycle, so a claim could differ by one cycle. No test reaches that case, and the reset tests that bind a load right after reset avoid it.
 - An APB access whose setup cycle is r + 1, one cycle before the synchronized reset is released, is not described by the register section, and no test makes one.
-- ``syn/pnr_checks.tcl`` counts a signal net as unrouted only when it has no wire at all. A net that is routed in part relies on the detailed router's own check, which the DRC count reads.
+- The open net check of ``syn/pnr_checks.tcl`` reads the network that the extraction builds from the wires, so it finds a pin that no wire of its net reaches. A short between two nets is left to the detailed router's DRC count.
+- The 21 finished layouts were checked before ``6_checks.rpt`` held the open net count, so ``make pnr-report`` fails each of them on the missing count until ``make pnr-retime UNIT=<run>`` writes its checks again from the routed database. A retime of a copy of the ``asd_llr_lane`` layout gives no open net and leaves its other checks unchanged. The other 20 have not been retimed for it.
 - Eight of the passing layouts (``asd_qr_fifo_l2``, ``asd_qr_out``, ``asd_qr_fifo_meta``, ``asd_pe_context``, ``asd_pe_nodes``, ``asd_pe_result``, ``asd_pe_s2`` and ``asd_pe_kbest``) were started before ``make pnr-unit`` wrote ``run.txt``. Their ``run.txt`` was written afterwards from the repository at the commit on which each started in a clean clone, as the layout queue logged it, and each was timed again with ``make pnr-retime`` for the clock and constraint checks. Their provenance thus rests on that log and not on the layout itself. The five earlier passes that the report no longer counts are listed in the README with their figures.
 - ``asd_pe_nodes`` fails ``make pnr-report`` on its ``run.txt``, because its floorplan file now takes the ring settings from ``syn/floorplan/macro_ring.mk`` and the stamp of its layout holds the digest of the file before that change. The settings themselves are unchanged. The variables that the flow reads are the same for every line of ``syn/pnr.list``, and ``make pnr-floorplan UNIT=asd_pe_nodes`` prints the same die, macro places, rows and row share as before. The run counts again once it is laid out anew or its ``run.txt`` is written again from the present repository.
 - The port delays of a layout are referred to the unit's own clock pins after clock tree synthesis (``syn/pnr_port_delays.tcl``). The clock pins of the RAM macros count among them, so a macro with a late clock sets the output reference, and a feedthrough from an input to an output must hold for the whole skew of the unit (about 90 ps of BC hold repair on the ``m_axis_llr_tready`` to ``egr_regs_word`` path of ``asd_egress`` after global route).

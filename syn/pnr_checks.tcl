@@ -120,4 +120,21 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts $checks_file "nets $signal_nets unrouted $unrouted_nets"
+
+# OPEN NETS
+# The parasitics are extracted from the routed wires, so a load pin that no wire reaches is
+# missing from its driver's network. The check needs the extracted SPEF of the layout, because
+# estimated parasitics reach every pin.
+if { ![file exists $::env(RESULTS_DIR)/6_final.spef] } {
+  error "no extracted parasitics in $::env(RESULTS_DIR)/6_final.spef for the open net check"
+}
+source $::env(SYN_DIR)/pnr_open_nets.tcl
+sta::redirect_string_begin
+report_parasitic_annotation -report_unannotated
+set annotation_text [sta::redirect_string_end]
+set open_drivers [asd_open_drivers $annotation_text asd_driver_has_loads]
+if { [llength $open_drivers] > 0 } {
+  puts $annotation_text
+}
+puts $checks_file "open_nets [llength $open_drivers]"
 close $checks_file

@@ -116,9 +116,9 @@ def stale_sources(path, repo, run, fields):
     return None
 
 
-# CORNER TIMING AND UNROUTED NETS
+# CORNER TIMING, UNROUTED AND OPEN NETS
 def read_checks(path):
-    checks = {"slack": {}, "paths": [], "nets": None, "unrouted": None, "clocks": {},
+    checks = {"slack": {}, "paths": [], "nets": None, "unrouted": None, "open": None, "clocks": {},
               "constraints": [], "constraint_warnings": None}
     recovery_removal = None
     corner = "|".join(CORNERS)
@@ -168,6 +168,12 @@ def read_checks(path):
             checks["nets"] = int(match.group(1))
             checks["unrouted"] = int(match.group(2))
             continue
+        match = re.fullmatch(r"open_nets ([0-9]+)", text)
+        if match:
+            if checks["open"] is not None:
+                raise ReportError(f"two open net counts in {path.name}")
+            checks["open"] = int(match.group(1))
+            continue
         raise ReportError(f"unparsed line in {path.name}: '{text}'")
 
     if recovery_removal is not True:
@@ -190,6 +196,8 @@ def read_checks(path):
         raise ReportError(f"no net count in {path.name}")
     if checks["nets"] == 0:
         raise ReportError(f"no signal nets in {path.name}")
+    if checks["open"] is None:
+        raise ReportError(f"no open net count in {path.name}")
     return checks
 
 
@@ -300,6 +308,8 @@ def run_figures(home, repo, run, fields):
         failures.append(f"{drc} DRC violations")
     if checks["unrouted"]:
         failures.append(f"{checks['unrouted']} unrouted nets")
+    if checks["open"]:
+        failures.append(f"{checks['open']} open nets")
     for name, period in checks["clocks"].items():
         if name == CLOCK and period != CLOCK_PERIOD:
             failures.append(f"clock {name} at {period:.1f} ps, not {CLOCK_PERIOD:.1f} ps")

@@ -59,6 +59,7 @@ corner WC hold worst 107.3 total 0.0
 corner BC setup worst 1617.9 total 0.0
 corner BC hold worst 52.7 total 0.0
 nets 2724 unrouted 0
+open_nets 0
 """
 
 ROUTE_LOG = """[INFO DRT-0195] Start 0th optimization iteration.
@@ -243,6 +244,74 @@ def expect_fail(checks, name, change, reason, row=None, **arguments):
             checks.check(found is not None and found[index] == value,
                          f"{name}: column {index} is {found and found[index]}, expected {value}",
                          output)
+
+
+# OPEN NETS
+# report_parasitic_annotation on a finished layout of asd_llr_lane, as it is and with one
+# instance moved 20 um off its wires. Unused inputs and dummy clock loads have no network.
+ANNOTATION = """Found 11 unannotated drivers.
+ gain_above[0]
+ gain_above[1]
+ gain_above[2]
+ gain_above[3]
+ gain_above[4]
+ gain_above[5]
+ gain_above[6]
+ gain_above[7]
+ clkload0/Y
+ clkload1/Y
+ clkload2/Y
+Found 0 partially unannotated drivers.
+"""
+ANNOTATION_MOVED = ANNOTATION.replace("Found 0 partially unannotated drivers.\n", """\
+Found 3 partially unannotated drivers.
+ _2680_/Y
+  _2751_/A
+ _2750_/Y
+  _2751_/B
+ _2751_/Y
+  _2752_/C
+  _2942_/A
+""")
+OPEN_DRIVERS = """source [lindex $argv 0]
+proc has_loads { name } { return [expr { $name in [lrange $::argv 1 end] }] }
+if { [catch { asd_open_drivers [read stdin] has_loads } result] } {
+  puts "error: $result"
+  exit 2
+}
+puts "open [join $result { }]"
+"""
+
+
+def open_drivers(checks, name, text, expected, loaded=()):
+    with tempfile.TemporaryDirectory() as folder:
+        script = Path(folder) / "open_drivers.tcl"
+        script.write_text(OPEN_DRIVERS)
+        try:
+            result = subprocess.run(["tclsh", str(script), str(ROOT / "syn" / "pnr_open_nets.tcl"),
+                                     *loaded], input=text, capture_output=True, text=True,
+                                    timeout=60)
+            output = result.stdout + result.stderr
+        except (OSError, subprocess.TimeoutExpired) as error:
+            output = f"tclsh: {error}"
+    lines = output.splitlines()
+    checks.check(lines[-1:] == [expected], f"open net check, {name}: expected '{expected}'",
+                 output)
+
+
+def open_net_cases(checks):
+    open_drivers(checks, "clean layout", ANNOTATION, "open ")
+    open_drivers(checks, "moved instance", ANNOTATION_MOVED, "open _2680_/Y _2750_/Y _2751_/Y")
+    open_drivers(checks, "driver with loads and no network", ANNOTATION, "open clkload1/Y",
+                 loaded=["clkload1/Y"])
+    open_drivers(checks, "count unlike the list", ANNOTATION.replace("Found 11", "Found 10"),
+                 "error: report_parasitic_annotation counts 10 unannotated drivers and lists 11")
+    open_drivers(checks, "no partial count",
+                 ANNOTATION.replace("Found 0 partially unannotated drivers.\n", ""),
+                 "error: report_parasitic_annotation gave no count of partial drivers")
+    open_drivers(checks, "stray line", ANNOTATION + "Warning: 2 nets not extracted\n",
+                 "error: unparsed line of report_parasitic_annotation: "
+                 "'Warning: 2 nets not extracted'")
 
 
 # RECIPES
@@ -438,6 +507,8 @@ def main():
                         f"no {match.group(2)} slack at {match.group(1)}")
     expect_fail(checks, "no net count", edit("checks", "nets 2724 unrouted 0\n", ""),
                 "no net count")
+    expect_fail(checks, "no open net count", edit("checks", "open_nets 0\n", ""),
+                "no open net count")
     expect_fail(checks, "no clock line", edit("checks", "clock clk period 3000.0\n", ""),
                 "no clock clk")
     expect_fail(checks, "no constraint check", edit("checks", "constraint_warnings 0\n", ""),
@@ -482,6 +553,8 @@ def main():
     nets = "nets 2724 unrouted 0"
     expect_fail(checks, "two net counts", edit("checks", nets, f"{nets}\n{nets}"),
                 "two net counts")
+    expect_fail(checks, "two open net counts",
+                edit("checks", "open_nets 0", "open_nets 0\nopen_nets 0"), "two open net counts")
     expect_fail(checks, "two lines for the clock",
                 edit("checks", "clock clk period 3000.0", "clock clk period 3000.0\n"
                      "clock clk period 3000.0"), "two lines for clock clk")
@@ -503,6 +576,8 @@ def main():
         "3 DRC violations", row={9: "3", 10: "0"})
     expect_fail(checks, "unrouted net", edit("checks", "unrouted 0", "unrouted 1"),
                 "1 unrouted nets", row={9: "0", 10: "1"})
+    expect_fail(checks, "open nets", edit("checks", "open_nets 0", "open_nets 3"),
+                "3 open nets", row={9: "0", 10: "0"})
     columns = {("WC", "setup"): 5, ("WC", "hold"): 6, ("BC", "setup"): 7, ("BC", "hold"): 8}
     for (corner, check), column in columns.items():
         line = next(line for line in CHECKS.splitlines()
@@ -550,6 +625,7 @@ def main():
                      "corner BC hold worst -0.0 total -0.0"),
                 "negative hold slack at BC", row={8: "-0.000/-0.000"})
 
+    open_net_cases(checks)
     recipe_sources(checks)
 
     return checks.finish()

@@ -100,7 +100,7 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | Channel fetch rate with 256 cycles of memory latency to the first beat | 0.5 beat per cycle | 0.469 | `make unit-chan_fetch` |
 | One PE with K-best and the leaf set | at most 160,000 cells | 172,536 cells | `make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f` |
 | `.ci/run` on a clean clone | about half an hour | 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check, 46 minutes (2,756 s) at commit 0f5bca0 beside two to four layouts | `.ci/run` |
-| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 21 of 46 lines passed `make pnr-report` on this release (`asd_pe_nodes` now fails on its `run.txt` alone, see the known issues), 5 more passed in earlier layouts that it no longer counts, and the other 20 are not finished | `make pnr-unit UNIT=<run>` |
+| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 21 of 46 lines passed `make pnr-report` on this release (they need `make pnr-retime` for the open net check, and `asd_pe_nodes` also fails on its `run.txt`, see the known issues), 5 more passed in earlier layouts that it no longer counts, and the other 20 are not finished | `make pnr-unit UNIT=<run>` |
 | Place and route of `asd_egress` | as above | on its floorplan, +0.571 ns of setup slack and no overflow after global route, then stopped in the first iteration of detailed route (no violation at 10%) | `make pnr-unit UNIT=asd_egress` |
 | Place and route of `asd_re_ingest` | as above | on its floorplan and the RTL before the delayed reset of its entry valid bits, -0.6 ps of setup slack (reset recovery) and no overflow after global route, then stopped in the first iteration of detailed route | `make pnr-unit UNIT=asd_re_ingest` |
 
@@ -136,7 +136,7 @@ make lint coverage elab formal mutants
 
 This is the command that CI runs through `.ci/run`. It needs Verilator 5,
 slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, Verible and
-Python 3 with NumPy, and uses ccache when it is installed. On a clean clone
+Python 3 with NumPy and Tcl (`tclsh`), and uses ccache when it is installed. On a clean clone
 limited to two cores (`taskset -c 0,1`), `.ci/run` took 41 minutes with 39
 top-level tests. The last clean run on an idle machine, at commit 4e8524a
 with 66 top-level tests and 107 tests in all, took 33 minutes (1,951 s) on
@@ -398,15 +398,21 @@ and the flow's final report:
   pins, so global route and the final report use them too.
 - `syn/pnr_checks.tcl` runs at the end of the flow's final report. It writes
   the clock period, the warnings of `check_setup`, the setup and hold slack
-  of each corner, the failing paths and the count of unrouted signal nets to
-  `6_checks.rpt`, because the flow's own report gives the worst slack over
-  both corners together.
+  of each corner, the failing paths, the count of unrouted signal nets and
+  the count of open nets to `6_checks.rpt`, because the flow's own report
+  gives the worst slack over both corners together. A net is open when the
+  parasitics extracted from its wires miss one of its pins, which
+  `report_parasitic_annotation` shows as a driver without a network or with
+  a network that misses some of its loads (`syn/pnr_open_nets.tcl`). A
+  driver without loads, such as an unused input or a dummy clock load of the
+  tree, has no network either and is not counted.
 - A cell of a larger unit has its own file list under `syn/sub`, and a line
   can set parameters of its top module (the Q cell is `asd_qr_rot` at
   `W` = 18 and `NUM_ITER` = 14).
 
-A run passes when every net is routed, the detailed router reports no DRC
-violation, and no setup or hold slack is negative at either corner. The
+A run passes when every net is routed and reaches all of its pins, the
+detailed router reports no DRC violation, and no setup or hold slack is
+negative at either corner. The
 worst slack leaves out an endpoint that has no required time, so the run
 must also be clocked by `clk` alone at 3.0 ns, and `check_setup` must give no
 warning (a port without a delay, an unconstrained endpoint, a register
@@ -459,14 +465,17 @@ port constraints.
 The script has a self-test of its own (`syn-pnr-report` in `dv/tests.list`,
 run by `make test`). It writes the reports of a passing run to a temporary
 folder and then breaks them one at a time: a missing report, a removed
-section, an unparsed line, DRC violations, an unrouted net, a negative
+section, an unparsed line, DRC violations, an unrouted or open net, a negative
 setup or hold slack at each corner, a check with no timed path, a
 constraint warning, a clock other than `clk` at 3.0 ns, and a source, file
 list, floorplan, file included by the floorplan or line of the run list
 changed after the layout. It then runs every recipe of the Makefile that
 starts the flow in a synthetic repository, against a flow that only records
 the sources it is given, and checks that each recipe gives the same files
-as the layout's `run.txt` lists. It needs make but no flow tools.
+as the layout's `run.txt` lists. The open net count is read from the
+annotation report of a finished layout of `asd_llr_lane`, as it is and with
+one instance moved off its wires. The self-test needs make and tclsh but no
+flow tools.
 
 A unit laid out without its large modules takes port shells in their place
 (`syn/shell`). A shell has the module's ports, and every input bit reaches
