@@ -135,9 +135,9 @@ make lint coverage elab formal mutants
 ```
 
 This is the command that CI runs through `.ci/run`. It needs Verilator 5,
-slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, Verible and
-Python 3 with NumPy and Tcl (`tclsh`), and uses ccache when it is installed. On a clean clone
-limited to two cores (`taskset -c 0,1`), `.ci/run` took 41 minutes with 39
+slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, Verible, Tcl
+(`tclsh`) and Python 3 with NumPy, and uses ccache when it is installed. On
+a clean clone limited to two cores (`taskset -c 0,1`), `.ci/run` took 41 minutes with 39
 top-level tests. The last clean run on an idle machine, at commit 4e8524a
 with 66 top-level tests and 107 tests in all, took 33 minutes (1,951 s) on
 eight cores, and one at commit 32e33ac, with two layouts on the machine for
