@@ -37,10 +37,10 @@ def read_runs(list_path):
 
 
 # RUN STAMP
-# A layout writes the line of the run list it is made from and a digest of its file list, of each
-# file that its synthesis reads and of its floorplan and the files that includes into its folder
-# before it starts, so that the folder of an older layout (of other RTL, parameters or floorplan)
-# is not read as the present one. File lists name their files from the root of the repository,
+# A layout writes the line of the run list it is made from into its folder before it starts, with
+# a digest of its file list, of each file that its synthesis reads, of its floorplan and of every
+# file the floorplan includes, so that the folder of an older layout (of other RTL, parameters or
+# floorplan) is not read as the present one. File lists name their files from the root of the repository,
 # the folder above the run list's own.
 STAMP = "run.txt"
 INCLUDE = re.compile(r"\s*(?:-include|sinclude|include)\s+([^#]*)")
