@@ -1,16 +1,17 @@
-// Port shell of an LLR lane for synthesizing the LLR unit's top without the lanes.
+// Port shell of asd_llr_lane, written by syn/shell/gen_shell.py from syn/sub/asd_llr_lane.f.
+/* verilator lint_off UNUSEDPARAM */
 module asd_llr_lane
   import asd_pkg::*;
 #(
-    localparam int GAIN_W = INV_NOISE_W + 8,
+    localparam int GAIN_W = INV_NOISE_W + 8,  // 1/sigma^2 times scale, LSB 2^-8
     localparam int MAG_W  = 7
 ) (
     input logic clk,
 
     input logic              s1_valid,
     input logic [GAIN_W-1:0] s1_gain,
-    input logic [GAIN_W-1:0] gain_above,
-    input logic              gain_long,
+    input logic [GAIN_W-1:0] gain_above,  // bit k: the gain has a set bit at k or higher
+    input logic              gain_long,   // the gain is 2^16 or more
     input logic [DIFF_W-1:0] s1_diff,
 
     input logic             s2_valid,
@@ -19,34 +20,23 @@ module asd_llr_lane
 
     output logic [LLR_W-1:0] s3_llr
 );
+  /* verilator lint_on UNUSEDPARAM */
 
-  localparam int IN_W = 2 * GAIN_W + 1 + DIFF_W;
-  localparam int CHUNKS = (IN_W + LLR_W - 1) / LLR_W;
+  logic [82:0] in_bits;
+  logic [ 7:0] out_bits;
 
-  // Every input bit reaches the LLR through the lane's two register stages, so that the top
-  // keeps every register and gate that feeds a lane, and no two lanes are merged.
-  logic [CHUNKS*LLR_W-1:0] in_bits;
-  logic [LLR_W-1:0] fold;
-  logic [LLR_W-1:0] s2_fold;
+  assign in_bits = {>>{s1_valid, s1_gain, gain_above, gain_long, s1_diff, s2_valid, s2_clip, s2_hard_bit}};
+  assign{>>{s3_llr}} = out_bits;
 
-  always_comb begin
-    in_bits = (CHUNKS * LLR_W)'({s1_gain, gain_above, gain_long, s1_diff});
-    fold = '0;
-    for (int chunk = 0; chunk < CHUNKS; chunk++) begin
-      fold ^= in_bits[chunk*LLR_W+:LLR_W];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s1_valid) begin
-      s2_fold <= fold;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s2_valid) begin
-      s3_llr <= s2_fold ^ {s2_hard_bit, s2_clip};
-    end
-  end
+  asd_shell_fold #(
+      .IN_W (83),
+      .OUT_W(8),
+      .RESET(1'b0)
+  ) u_fold (
+      .clk     (clk),
+      .rst_n   ('1),
+      .in_bits (in_bits),
+      .out_bits(out_bits)
+  );
 
 endmodule

@@ -1,10 +1,12 @@
-// Port shell of the group values for synthesizing the rotation unit's top without them.
+// Port shell of asd_rotate_group, written by syn/shell/gen_shell.py from syn/sub/asd_rotate_group.f.
+/* verilator lint_off UNUSEDPARAM */
 module asd_rotate_group
   import asd_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
+    // Group register set and the loading RE's symbol, stable for two cycles from form_start
     input logic                       form_start,
     input r_tri_t                     set_r,
     input logic     [    NOISE_W-1:0] set_noise,
@@ -15,6 +17,7 @@ module asd_rotate_group
     input mod_vec_t                   form_mods,
     input logic     [            7:0] form_search_clip,
 
+    // Held values, valid from the third cycle after form_start until the next group's
     output rs_tri_t                                   group_r,
     output logic        [ MAX_LAYERS-1:0][BIAS_W-1:0] group_bias,
     output logic signed [       C0_W-1:0]             group_c0,
@@ -23,37 +26,23 @@ module asd_rotate_group
     output logic        [INV_NOISE_W-1:0]             group_inv_noise,
     output perm_t                                     group_perm
 );
+  /* verilator lint_on UNUSEDPARAM */
 
-  localparam int OUT_W = $bits(group_r) + $bits(group_bias) + $bits(group_c0) + $bits(group_clip)
-      + $bits(group_level_mods) + $bits(group_inv_noise) + $bits(group_perm);
-  localparam int IN_W = $bits(set_r) + $bits(set_noise) + $bits(set_inv_noise) + $bits(set_perm)
-      + 1 + $bits(form_layers) + $bits(form_mods) + $bits(form_search_clip);
-  localparam int CHUNKS = (IN_W + OUT_W - 1) / OUT_W;
+  logic [316:0] in_bits;
+  logic [461:0] out_bits;
 
-  // Every input bit reaches an output through one register stage, loaded on form_start, so
-  // that the top keeps every register and gate that feeds the group values.
-  logic [CHUNKS*OUT_W-1:0] in_bits;
-  logic [OUT_W-1:0] fold;
-  logic [OUT_W-1:0] out_q;
+  assign in_bits = {>>{form_start, set_r, set_noise, set_inv_noise, set_perm, set_regularize, form_layers, form_mods, form_search_clip}};
+  assign {>>{group_r, group_bias, group_c0, group_clip, group_level_mods, group_inv_noise, group_perm}} = out_bits;
 
-  always_comb begin
-    in_bits = (CHUNKS * OUT_W)'({set_r, set_noise, set_inv_noise, set_perm, set_regularize,
-                                 form_layers, form_mods, form_search_clip});
-    fold = '0;
-    for (int chunk = 0; chunk < CHUNKS; chunk++) begin
-      fold ^= in_bits[chunk*OUT_W+:OUT_W];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_q <= '0;
-    end else if (form_start) begin
-      out_q <= fold;
-    end
-  end
-
-  assign {group_r, group_bias, group_c0, group_clip, group_level_mods, group_inv_noise,
-          group_perm} = out_q;
+  asd_shell_fold #(
+      .IN_W (317),
+      .OUT_W(462),
+      .RESET(1'b1)
+  ) u_fold (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_bits (in_bits),
+      .out_bits(out_bits)
+  );
 
 endmodule
