@@ -15,11 +15,14 @@ module asd_shell_fold #(
   logic [OUT_W-1:0] fold;
 
   // FOLD
+  // Every further group of OUT_W input bits is rotated by one more place. Without it, two ports
+  // that the parent drives from one net and that lie a whole number of groups apart cancel in
+  // the XOR, and the logic behind them is removed.
   // Output bits past the input width take pairs of input bits, so that none is constant.
   always_comb begin
     fold = '0;
     for (int i = 0; i < IN_W; i++) begin
-      fold[i%OUT_W] ^= in_bits[i];
+      fold[(i+i/OUT_W)%OUT_W] ^= in_bits[i];
     end
     for (int i = IN_W; i < OUT_W; i++) begin
       fold[i] = in_bits[i%IN_W] ^ in_bits[(i+1)%IN_W];
