@@ -455,14 +455,15 @@ no flow tools.
 
 A unit laid out without its large modules takes port shells in their place
 (`syn/shell`). A shell has the module's ports, and every input bit reaches
-an output through an XOR fold and one register (`asd_shell_fold` in the
-generated shells), so the parent keeps every
-gate that feeds the module. The shells of the PE's clocked loop stages,
-leaf side, context state, job store, node store, K-best lists and result
-are written from the modules' own headers by `syn/shell/gen_shell.py`, and
-the `syn-shells` test fails when one of them no longer matches its module.
+an output through an XOR fold and one register (`asd_shell_fold`), so the
+parent keeps every gate that feeds the module. Every shell is written from
+its module's own header by `syn/shell/gen_shell.py`, one for each line of
+`syn/shell/shells.list`. These are the PE's clocked loop stages, leaf side,
+context state, job store, node store, K-best lists and result, the group
+values and product rows of the rotation unit, and the LLR lanes. The
+`syn-shells` test fails when a shell no longer matches its module.
 S4 holds no register, and a shell of it would close a combinational loop
-through the K-best lists, so the PE top (`asd_pe_top`, 13,006 cells with the
+through the K-best lists, so the PE top (`asd_pe_top`, 13,215 cells with the
 shells) keeps the real S4.
 
 A run writes to `build/pnr/<run>`, and a layout takes its time mostly in
@@ -554,7 +555,7 @@ and constraint checks of `syn/pnr_checks.tcl`:
 | `asd_qr_rot_q` | 17,151 | +0.560 ns | +0.052 ns | +1.370 ns | +0.021 ns | as above |
 | `asd_rotate_group` | 16,033 | +0.311 ns | +0.012 ns | +1.263 ns | +0.002 ns | folder gone |
 | `asd_qr_rot` | 29,701 | +0.364 ns | +0.064 ns | +1.270 ns | +0.030 ns | folder gone, laid out before the QR widths moved into `asd_qr_pkg` |
-| `asd_rotate_top` | 20,507 | +1.143 ns | +0.031 ns | +1.633 ns | +0.015 ns | `asd_pkg` has changed since |
+| `asd_rotate_top` | 20,507 | +1.143 ns | +0.031 ns | +1.633 ns | +0.015 ns | `asd_pkg` and the port shells have changed since |
 
 Two lines of `syn/pnr.list` missed after two attempts each before they had
 floorplans, and we list their best figures here:
@@ -714,10 +715,10 @@ list of the line):
 | `asd_dispatch` | | 36,576 | 14 |
 | `asd_timing` | | 39,584 | 0 |
 | `asd_rotate_mac_row` | `asd_rotate` (one of two rows) | 26,243 | 0 |
-| `asd_llr_top` | `asd_llr` (with port shells for its lanes) | 23,217 | 0 |
+| `asd_llr_top` | `asd_llr` (with port shells for its lanes) | 21,665 | 0 |
 | `asd_pe_array_pe4` | `asd_pe_array` at `NUM_PE` = 4 | 30,551 | 0 |
 | `asd_pe_job_store` | `asd_pe` (search state) | 20,573 | 0 |
-| `asd_pe_top` | `asd_pe` (with port shells for all its modules but S4) | 13,006 | 0 |
+| `asd_pe_top` | `asd_pe` (with port shells for all its modules but S4) | 13,215 | 0 |
 | `asd_pe_leafset_axis`, `_sum` | `asd_pe` (leaf set) | 17,141, 20,143 | 0 |
 | `asd_pe_leaf_merge`, `_metric`, `_radius` | `asd_pe` (merge and soft state) | 24,403, 26,984, 14,458 | 0 |
 | `asd_qr_feed` | `asd_qr` (top level) | 10,606 | 0 |
