@@ -462,6 +462,11 @@ its module's own header by `syn/shell/gen_shell.py`, one for each line of
 context state, job store, node store, K-best lists and result, the group
 values and product rows of the rotation unit, and the LLR lanes. The
 `syn-shells` test fails when a shell no longer matches its module.
+The fold rotates each further group of input bits by one place, because two
+ports that the parent drives from one net would otherwise cancel in the XOR
+and take the logic behind them out of the layout. The `syn-shell-parents`
+test synthesizes every line of `syn/pnr.list` that places shells, with the
+shells as black boxes, and fails when such a net would still cancel.
 S4 holds no register, and a shell of it would close a combinational loop
 through the K-best lists, so the PE top (`asd_pe_top`, 13,215 cells with the
 shells) keeps the real S4.
