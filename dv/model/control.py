@@ -73,6 +73,7 @@ class Control:
         self.loads_bound = []
         self.loads_held = []
         self.discarded = []
+        self.pops = []
         self.aborts = []
         self.flushes = []
         self.binds = []
@@ -322,15 +323,23 @@ class Control:
         if request or cycle in self.request_cycles:
             self.schedule(cycle + 1, "poll", None)
             return
-        if cycle < self.epoch_start + self.quiet:
+        # The unit sees the head alone and pops it once per cycle, so the entry behind a
+        # discarded head is looked at on the next cycle. The quiet time holds claims only.
+        if self.pops and self.pops[-1] == cycle:
+            self.schedule(cycle + 1, "poll", None)
             return
-        while self.queue:
-            push_cycle, load = self.queue[0]
+        if self.queue:
+            _, load = self.queue[0]
             if self.last_request is not None and not newer(load.key, self.last_request):
                 self.queue.pop(0)
+                self.pops.append(cycle)
                 self.counters["DESC_DISCARDS"] += 1
                 self.discarded.append((cycle, load.index))
-                continue
+                if self.queue:
+                    self.schedule(cycle + 1, "poll", None)
+                return
+            if cycle < self.epoch_start + self.quiet:
+                return
             if self.fetching is not None and self.fetching.done > cycle:
                 self.schedule(self.fetching.done, "poll", None)
                 return
@@ -352,6 +361,7 @@ class Control:
                     self.schedule(wait, "poll", None)
                 return
             self.queue.pop(0)
+            self.pops.append(cycle)
             held = HeldLoad(load, chosen, cycle)
             held.done = cycle + self.fetch_time(load.groups)
             held.released = None
@@ -359,6 +369,8 @@ class Control:
             self.loads_held.append(held)
             self.fetching = held
             load.pops = getattr(load, "pops", []) + [(cycle, chosen)]
+            if self.queue:
+                self.schedule(cycle + 1, "poll", None)
 
     def run(self, end):
         while self.events and self.events[0][0] <= end:
