@@ -254,8 +254,9 @@ counterparts written for the test:
   were reordered, and that an address outside the image does not read as
   zero.
 - The APB master runs the file's writes and read-checks against a register
-  file with zero to two wait states, then the tasks. Two planted faults (a
-  wrong read value and a wrong ``pslverr``) must be reported.
+  file with zero to two wait states, then the tasks. Three planted faults
+  (a wrong read value, a wrong ``pslverr`` and a completion required on an
+  idle cycle) must be reported.
 - The strobe train across a slot boundary must land on cycles computed by
   hand, and the spacing function must give one 12,054-cycle symbol, six of
   11,881 and seven of 11,880 per slot.
@@ -654,6 +655,12 @@ tag.
      - as ``top_reset_bind_first`` with the strobe on R + 250, whose bind
        request falls on R + 258 and must miss, and the load then
        discarded
+     -
+     - passes
+   * - ``top_reset_apb_last_cycle``
+     - a read of CFG_LAYOUT with its setup phase on R + 1 after power-on,
+       and after a reset the write of CTRL.ENABLE on R + 1, both completing
+       on R + 3, with strobes on R + 3 (no effect) and R + 4
      -
      - passes
    * - ``top_channel_arrival``
@@ -1553,7 +1560,9 @@ three case files, and the testbench reads only those.
        descriptor with its setup phase on the first cycle after reset,
        ``access_after_reset`` offers a transfer on every port on that cycle
        (below), ``enable_after_reset`` (``access``) writes CTRL.ENABLE at
-       the first moment out of the last reset (below). A ``reset`` may name
+       the first moment out of the last reset (below),
+       ``read_after_power_on`` (``access``) reads CFG_LAYOUT as the first
+       access after the power-on reset (below). A ``reset`` may name
        what it must fall ``during``
        (``fetch``, ``search``, ``egress_full``), and ``"apb": "abandon"``
        starts a register write whose access phase meets the reset and
@@ -1766,8 +1775,9 @@ With ``enable_after_reset`` the first register access after the last
 release of ``rst_n`` (cycle R) is a write of CTRL with ENABLE set. With
 ``"access": "setup"`` its setup phase is on R + 2, the first cycle out of
 reset, and the port checker requires it to complete without a wait state.
-With ``"held"`` it starts on R and is held through the release. In both
-cases ``pready`` comes on R + 3, and strobes are sampled from R + 4. The
+With ``"held"`` it starts on R and is held through the release, and with
+``"last_reset_cycle"`` it starts on R + 1 and has one wait state. In every
+case ``pready`` comes on R + 3, and strobes are sampled from R + 4. The
 model completes every access that starts before R + 2 on R + 3 and places
 the next one after it. The case strobes the epoch's first symbol on R + 3,
 where the strobe must have no effect, and again where its own rule places
@@ -1775,8 +1785,16 @@ it. A symbol strobed on R + 4 (``{"after_reset": 4}``) keeps the default
 configuration, because no staged write can be armed before then, and it
 is a descriptor miss, because the fetch unit claims no load before its
 quiet time has passed. The runner checks that the write and the strobe on
-R + 3 are on their cycles, and that every strobe with an ``after_reset``
+R + 3 are on their cycles, that the case requires the write to complete on
+R + 3 (a ``pready`` record), and that every strobe with an ``after_reset``
 rule is on its cycle.
+
+With ``read_after_power_on`` the first register access of the run is a
+read of CFG_LAYOUT, with its setup phase placed by ``access`` as above from
+the release of the power-on reset. No register can change before the edge
+that ends R + 2, so the model expects the reset value 0x0020_FF84 and
+completion on R + 3. The runner checks that the read and its ``pready``
+record are in the case.
 
 The keys of a definition are checked at every level before anything else
 (``dv/model/top_definition.py``). A key that neither the model nor the
@@ -1846,6 +1864,10 @@ cycles.
      - from the cycle on, an access whose access phase meets a low
        ``rst_n`` is dropped without a check, and the run must drop exactly
        count accesses
+   * - ``pready``
+     - cycle, address
+     - an APB access to the address must complete (``psel``, ``penable``
+       and ``pready`` high) on exactly this cycle
    * - ``strobe``
      - cycle, slot, symbol
      - ``sym_strobe`` high for one cycle with ``sym_slot`` and

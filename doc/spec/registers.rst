@@ -32,7 +32,10 @@ accesses run at one access per two cycles. Address bits 1:0 are ignored and
   reset, ``pready`` rises on the first cycle after the synchronized reset is
   released (cycle r + 3 with ``rst_n`` high from cycle r) and completes that
   access. An access whose setup cycle is r + 2 completes on r + 3 without a
-  wait state.
+  wait state. An access whose setup cycle is r + 1, the last cycle of the
+  synchronized reset, has its access cycle on r + 2 with ``pready`` low and
+  also completes on r + 3. Such a read returns the reset value, and such a
+  write takes effect on the edge that ends r + 3.
 
 Register map
 ~~~~~~~~~~~~

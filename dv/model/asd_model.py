@@ -17,7 +17,7 @@ import schedule
 import search
 import timing
 import top_plan as plan
-from top_definition import DefinitionError, check_definition
+from top_definition import SETUP_AFTER_RELEASE, DefinitionError, check_definition
 from top_plan import Unsupported
 
 X_ING = 8
@@ -131,6 +131,8 @@ class TopModel:
         self.epoch_start = plan.logic_start(plan.RESET_RELEASE)
         self.writes = []
         self.reads = []
+        self.register_reads = []
+        self.completions = []
         self.pushes = []
         self.aborts = []
         self.beats = []
@@ -153,7 +155,7 @@ class TopModel:
         self.all_symbols = []
         for event in definition.get("events", []):
             if event["action"] not in ("abort", "reset", "push_descriptor_after_reset", "access_after_reset",
-                                       "enable_after_reset"):
+                                       "enable_after_reset", "read_after_power_on"):
                 raise Unsupported(f"event {event['action']}")
         if len([event for event in definition.get("events", []) if event["action"] == "reset"]) > 1:
             raise Unsupported("more than one reset")
@@ -175,7 +177,7 @@ class TopModel:
     def place_writes(self, earliest, accesses, latest=None, reads=False):
         """Setup cycles two apart from earliest on, clear of the accesses already placed."""
         taken = set()
-        for cycle, _, _ in self.writes + self.reads:
+        for cycle, _, _ in self.writes + self.reads + self.register_reads:
             taken |= set(range(cycle, self.access_end(cycle) + 1))
         cycle = earliest
         placed = []
@@ -298,6 +300,10 @@ class TopModel:
             self.epoch_bounds.append([epoch_start, None])
         self.strobe_cycles = cycles
 
+        power_on_read = next((event for event in events if event["action"] == "read_after_power_on"), None)
+        if power_on_read is not None:
+            self.plan_read_after_power_on(power_on_read)
+
         # Aborts first, on their exact cycles
         for event in events:
             if event["action"] == "abort":
@@ -385,10 +391,11 @@ class TopModel:
         release = epoch_start - 2
         if any(event.get("apb") == "abandon" for event in self.definition["events"]):
             raise Unsupported("an abandoned register write and ENABLE written after the reset")
-        setup = release if enable["access"] == "held" else epoch_start
+        setup = release + SETUP_AFTER_RELEASE[enable["access"]]
         placed = self.place_writes(setup, [(plan.CTRL, 1)])
         if placed[0][0] != setup:
             raise Unsupported(f"the write of CTRL.ENABLE cannot start on cycle {setup}")
+        self.completions.append((self.access_end(setup), plan.CTRL))
         first = self.definition["symbols"][members[0]]
         self.extra_strobes.append((epoch_start + 1, first["slot"], first["symbol"]))
         for load in [load for load in epoch_loads if load.push_rule == "after_reset"]:
@@ -410,6 +417,22 @@ class TopModel:
             earliest = self.strobe_cycles[index - 1] + 60 if index > members[1] else epoch_start + 2
             placed = self.place_writes(earliest, load.descriptor_writes(), self.strobe_cycles[index] - 2)
             self.pushes.append((placed[-1][0], load, len(self.epochs) - 1))
+
+    def plan_read_after_power_on(self, event):
+        """A read of CFG_LAYOUT from the release of the power-on reset, which returns its reset value.
+
+        No register can change before the edge that ends R + 2, so the value on the setup cycle
+        and on every cycle up to pready is the reset value.
+        """
+        setup = plan.RESET_RELEASE + SETUP_AFTER_RELEASE[event["access"]]
+        busy = set()
+        for cycle, _, _ in self.writes + self.reads + self.register_reads:
+            busy |= set(range(cycle, self.access_end(cycle) + 1))
+        if busy & set(range(setup, self.access_end(setup) + 1)):
+            raise Unsupported(f"the read of CFG_LAYOUT cannot start on cycle {setup}")
+        value = plan.register_values(plan.DEFAULT_CFG)[plan.CFG_LAYOUT]
+        self.register_reads.append((setup, plan.CFG_LAYOUT, value))
+        self.completions.append((self.access_end(setup), plan.CFG_LAYOUT))
 
     def place_for_arrival(self, index, rule, epoch_start):
         """Strobe cycle that puts the first rotation read of a group at an offset from its store write.
@@ -1129,6 +1152,10 @@ class TopModel:
         for cycle, address, _ in self.reads:
             value = self.ingest_unit.counter_value(names[address], cycle)
             records.append((cycle, 1, f"rd {cycle} {address:x} {value:x} ffffffff 0"))
+        for cycle, address, value in self.register_reads:
+            records.append((cycle, 1, f"rd {cycle} {address:x} {value:x} ffffffff 0"))
+        for cycle, address in sorted(self.completions):
+            records.append((cycle, 1, f"pready {cycle} {address:x}"))
         cycle = reads_start
         for name, address in plan.COUNTERS.items():
             records.append((cycle, 5, f"rd {cycle} {address:x} {self.counters[name]:x} ffffffff 0"))

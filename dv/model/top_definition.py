@@ -136,6 +136,10 @@ SYMBOL = Record({
     "channel": CHANNEL, "samples": SAMPLES,
 }, required=("slot", "symbol"))
 
+# Setup cycle of an access made at a release of rst_n, counted from the release
+SETUP_AFTER_RELEASE = {"held": 0, "last_reset_cycle": 1, "setup": 2}
+RELEASE_ACCESS = Words(*SETUP_AFTER_RELEASE)
+
 EVENTS = Events({
     "abort": Record({"action": None, "symbol": None, "k": None}, required=("symbol", "k")),
     "reset": Record({"action": None, "symbol": None, "k": None, "cycles": None,
@@ -143,7 +147,8 @@ EVENTS = Events({
                     required=("symbol", "k", "cycles")),
     "push_descriptor_after_reset": Record({"action": None, "symbol": None}, required=("symbol",)),
     "access_after_reset": Record({"action": None}),
-    "enable_after_reset": Record({"action": None, "access": Words("setup", "held")}, required=("access",)),
+    "enable_after_reset": Record({"action": None, "access": RELEASE_ACCESS}, required=("access",)),
+    "read_after_power_on": Record({"action": None, "access": RELEASE_ACCESS}, required=("access",)),
 })
 
 # model_counts names the model's cases, which it counts under names made at run time. A name it

@@ -112,6 +112,7 @@ RECORDS = {
         "wr": (DEC, HEX, HEX, "[01]"),
         "rd": (DEC, HEX, HEX, HEX, "[01]"),
         "abandon": (DEC, DEC),
+        "pready": (DEC, HEX),
         "strobe": (DEC, DEC, DEC),
         "nr": (DEC, DEC, DEC, DEC),
         "re": (DEC, HEX, HEX),

@@ -31,7 +31,14 @@ module asd_tb_apb_master
     bit          check;
   } transfer_t;
 
+  typedef struct {
+    tb_cycle_t   cycle;
+    logic [31:0] addr;
+  } completion_t;
+
   transfer_t queue[$];
+  completion_t completions[$];  // cycles on which an access must complete
+  int unsigned completions_judged;
   int unsigned issued;
   int unsigned completed;
   int unsigned abandoned;
@@ -51,6 +58,7 @@ module asd_tb_apb_master
     string line;
     string kind;
     transfer_t transfer;
+    completion_t completion;
     while (next_record(
         fd, line, kind
     )) begin
@@ -72,6 +80,11 @@ module asd_tb_apb_master
       end else if (kind == "abandon") begin
         if ($sscanf(line, "%s %d %d", kind, abandon_from, abandon_expected) != 3)
           bad_record(path, line);
+        continue;
+      end else if (kind == "pready") begin
+        if ($sscanf(line, "%s %d %h", kind, completion.cycle, completion.addr) != 3)
+          bad_record(path, line);
+        completions.push_back(completion);
         continue;
       end else if (kind == "rd") begin
         transfer.write = 1'b0;
@@ -104,6 +117,20 @@ module asd_tb_apb_master
 
   function automatic int unsigned abandoned_intended();
     return abandon_expected;
+  endfunction
+
+  // Expectations are judged in the order they are given, so they must come in cycle order.
+  function automatic void expect_completion(tb_cycle_t at, logic [31:0] addr);
+    completions.push_back('{at, addr});
+  endfunction
+
+  function automatic void finish();
+    for (int unsigned index = completions_judged; index < completions.size(); index++)
+    report($sformatf(
+           "access to %h due on cycle %0d never judged, the run ended first",
+           completions[index].addr,
+           completions[index].cycle
+           ));
   endfunction
 
   // TASKS
@@ -146,13 +173,34 @@ module asd_tb_apb_master
   // record on, an access in its access phase with rst_n low is dropped instead, as software
   // would do, and counts as completed without a check. The stimulus starts it again.
   initial begin
-    completed   = 0;
-    abandoned   = 0;
+    completed = 0;
+    abandoned = 0;
     error_count = 0;
     check_count = 0;
-    last_rdata  = '0;
+    completions_judged = 0;
+    last_rdata = '0;
     forever begin
       @(posedge clk);
+
+      // Completion cycles
+      while (completions_judged < completions.size() &&
+             completions[completions_judged].cycle <= cycle) begin
+        completion_t due;
+        due = completions[completions_judged];
+        check_count++;
+        if (due.cycle != cycle || !(psel && penable && pready) || paddr !== ADDR_W'(due.addr))
+          report($sformatf(
+                 "access to %h must complete on cycle %0d: psel %b penable %b pready %b paddr %h",
+                 due.addr,
+                 due.cycle,
+                 psel,
+                 penable,
+                 pready,
+                 paddr
+                 ));
+        completions_judged++;
+      end
+
       if (psel && penable && !rst_n && cycle >= abandon_from) begin
         abandoned++;
         completed <= completed + 1;

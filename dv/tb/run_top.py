@@ -14,7 +14,7 @@ from asd_case import CASE_FILES, check_case, nr_train
 
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
-from top_definition import definition_errors  # noqa: E402
+from top_definition import SETUP_AFTER_RELEASE, definition_errors  # noqa: E402
 
 DEFINITIONS = ROOT / "dv" / "tests" / "cases" / "top"
 CASE_WRITER = ROOT / "dv" / "model" / "top_case.py"
@@ -35,6 +35,8 @@ CTRL_OFFSET = 0x004
 CTRL_ABORT = 0x2
 CTRL_ENABLE = 0x1
 ENABLE_FIRST = 4  # first cycle after the release of rst_n with ENABLE set by a write from reset
+READY_FIRST = 3  # first cycle after the release of rst_n with pready high
+CFG_LAYOUT_OFFSET = 0x040
 DESC_PUSH_OFFSET = 0x0D0
 FIFO_DEPTH = 64
 SEARCHES_IN_FLIGHT = 24
@@ -108,6 +110,7 @@ def check_intent(test, definition, case):
         release = min((int(fields[1]) for fields in resets if fields[2] == "1" and int(fields[1]) > directed[0]),
                       default=None)
     last_release = max((int(fields[1]) for fields in resets if fields[2] == "1"), default=None)
+    first_release = min((int(fields[1]) for fields in resets if fields[2] == "1"), default=None)
     summary_path = case / "model_summary.json"
     needs_summary = any(key in definition for key in ("parity_burst", "model_counts", "model_counts_zero",
                                                       "arrival_offsets")) \
@@ -140,6 +143,8 @@ def check_intent(test, definition, case):
             check_access_after_reset(test, case, release)
         if event["action"] == "enable_after_reset":
             check_enable_after_reset(test, case, last_release, event["access"])
+        if event["action"] == "read_after_power_on":
+            check_read_after_power_on(test, case, first_release, event["access"])
     if definition.get("sink_ready") and not list(records(case / "stimulus.txt", "ready")):
         missed(test, "the case holds no ready records")
 
@@ -263,15 +268,36 @@ def check_enable_after_reset(test, case, release, access):
     if release is None:
         missed(test, "the case holds no release of rst_n")
     stimulus = case / "stimulus.txt"
-    setup = release if access == "held" else release + 2
+    setup = release + SETUP_AFTER_RELEASE[access]
     accesses = sorted((int(fields[1]), int(fields[2], 16) & 0xFFC, int(fields[3], 16))
                       for kind in ("wr", "rd") for fields in records(stimulus, kind) if int(fields[1]) >= release)
     if not accesses or accesses[0] != (setup, CTRL_OFFSET, CTRL_ENABLE):
         missed(test, f"the first register access after the release on cycle {release} is not the write "
                f"of CTRL.ENABLE on cycle {setup}")
+    check_completion(test, stimulus, release + READY_FIRST, CTRL_OFFSET)
     strobes = {int(fields[1]) for fields in records(stimulus, "strobe")}
     if release + ENABLE_FIRST - 1 not in strobes:
         missed(test, f"the case has no strobe on cycle {release + ENABLE_FIRST - 1}, the last cycle without ENABLE")
+
+
+# The first register access after power-on reads CFG_LAYOUT from the given setup cycle, and the
+# case expects its reset value on R + 3
+def check_read_after_power_on(test, case, release, access):
+    if release is None:
+        missed(test, "the case holds no release of rst_n")
+    stimulus = case / "stimulus.txt"
+    setup = release + SETUP_AFTER_RELEASE[access]
+    accesses = sorted((int(fields[1]), kind, int(fields[2], 16) & 0xFFC)
+                      for kind in ("wr", "rd") for fields in records(stimulus, kind))
+    if not accesses or accesses[0] != (setup, "rd", CFG_LAYOUT_OFFSET):
+        missed(test, f"the first register access is not the read of CFG_LAYOUT on cycle {setup}")
+    check_completion(test, stimulus, release + READY_FIRST, CFG_LAYOUT_OFFSET)
+
+
+def check_completion(test, stimulus, cycle, offset):
+    if not any(int(fields[1]) == cycle and int(fields[2], 16) & 0xFFC == offset
+               for fields in records(stimulus, "pready")):
+        missed(test, f"the case does not require the access to {offset:03x} to complete on cycle {cycle}")
 
 
 # The cycle on which the testbench makes tim_now cross 2^32, counted from the first strobe. A wrap

@@ -233,7 +233,7 @@ module tb_asd_top
           if ($sscanf(line, "%s %d", kind, end_cycle) != 2) bad_record(path, line);
           have_end = 1'b1;
         end
-        "wr", "rd", "abandon", "strobe", "nr", "re", "take", "ready": ;
+        "wr", "rd", "abandon", "pready", "strobe", "nr", "re", "take", "ready": ;
         default: bad_record(path, line);
       endcase
     end
@@ -348,6 +348,7 @@ module tb_asd_top
     if (missing != 0) $fatal(1, "top checker: %0d expected words never left the block", missing);
     if (u_apb.pending_count() != 0)
       $fatal(1, "%0d register accesses not completed", u_apb.pending_count());
+    u_apb.finish();
     if (u_apb.abandoned_count() != u_apb.abandoned_intended())
       $fatal(
           1,

@@ -15,7 +15,8 @@ module tb_bfm;
       "expected_missing.txt",
       "expected_extra.txt"
   };
-  localparam int APB_PLANTED_FAULTS = 2;
+  localparam int APB_PLANTED_FAULTS = 3;
+  localparam tb_cycle_t APB_IDLE_CYCLE = 10;  // no access completes on this cycle
   localparam string DEFAULT_CASE = "dv/tests/cases/bfm";
 
   // Independent strobe cycles of the train "nr 100 3 12 4" and the single strobe at 40,000
@@ -364,6 +365,7 @@ module tb_bfm;
 
     u_source.load(stimulus);
     u_apb.load(stimulus);
+    u_apb.expect_completion(APB_IDLE_CYCLE, 32'h004);
     u_strobe.load(stimulus);
     u_sink.load_expected({case_dir, "/expected.txt"});
     u_mem.load({case_dir, "/memory.txt"});
@@ -426,6 +428,7 @@ module tb_bfm;
       );
     if (beats_taken != u_source.beat_count())
       $fatal(1, "source: %0d of %0d beats taken", beats_taken, u_source.beat_count());
+    u_apb.finish();
     if (apb_errors != APB_PLANTED_FAULTS)
       $fatal(1, "apb master reported %0d errors, expected %0d", apb_errors, APB_PLANTED_FAULTS);
     if (u_apb.pending_count() != 0 || apb_accesses == 0)
