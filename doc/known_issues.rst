@@ -85,7 +85,7 @@ Weaknesses
 - With a search clip of 0 every bit is open at every completion test, so completion spends up to 48 visits per RE (four layers of 256-QAM) on differences that are all 0. Those nodes do not return to the pool.
 - In K-best mode completion flips each bit against the sliced point below the first survivor of the level above, which need not lie on x_ML. Such a completion path can start on x_ML's own bit value and spend its visits without a counter-hypothesis. Depth-first mode is not affected, because its completion runs on the first descent, which is x_ML's path.
 - ``top_rob_parity_burst`` takes the length of its parity burst (45 words against the 30 it requires) from the reference model's order of results. The testbench compares every word, its cycle and the node counters with the model, so a different order in the RTL would show there, but it does not record the cycles on which words enter the reorder buffer, so the burst itself is not observed in the RTL.
-- The reference model claims the next channel descriptor on the same cycle on which it discards a stale head, although the fetch section seems to allow one pop of the descriptor queue per cycle, so a claim could differ by one cycle. No test reaches that case, and the reset tests that bind a load right after reset avoid it.
+- The reference model treats a bank as claimable from the cycle after the last group read of its last symbol, one cycle before the channel store section releases it (two cycles after that read). No test places a claim on that cycle. ``top_stale_head_claim`` puts a bind request there, so its claim comes later under either reading.
 - ``syn/pnr_checks.tcl`` counts a signal net as unrouted only when it has no wire at all. A net that is routed in part relies on the detailed router's own check, which the DRC count reads.
 - Eight of the passing layouts (``asd_qr_fifo_l2``, ``asd_qr_out``, ``asd_qr_fifo_meta``, ``asd_pe_context``, ``asd_pe_nodes``, ``asd_pe_result``, ``asd_pe_s2`` and ``asd_pe_kbest``) were started before ``make pnr-unit`` wrote ``run.txt``. Their ``run.txt`` was written afterwards from the repository at the commit on which each started in a clean clone, as the layout queue logged it, and each was timed again with ``make pnr-retime`` for the clock and constraint checks. Their provenance thus rests on that log and not on the layout itself. The five earlier passes that the report no longer counts are listed in the README with their figures.
 - The port delays of a layout are referred to the unit's own clock pins after clock tree synthesis (``syn/pnr_port_delays.tcl``). The clock pins of the RAM macros count among them, so a macro with a late clock sets the output reference, and a feedthrough from an input to an output must hold for the whole skew of the unit (about 90 ps of BC hold repair on the ``m_axis_llr_tready`` to ``egr_regs_word`` path of ``asd_egress`` after global route).

@@ -52,6 +52,10 @@ own self-test.
      - all ports
      - handshake rules, reset behaviour and the output invariant as
        concurrent assertions
+   * - ``asd_tb_desc_pop_chk``
+     - ``fetch_regs_desc_pop``
+     - bound to the channel fetch unit, compares the pop of the descriptor
+       queue with the ``pop`` records of the stimulus
 
 Every random choice comes from a seeded generator in the bus-functional
 model that makes it, so a run is repeated exactly by its seeds. The memory
@@ -655,6 +659,14 @@ tag.
      - as ``top_reset_bind_first`` with the strobe on R + 250, whose bind
        request falls on R + 258 and must miss, and the load then
        discarded
+     -
+     - passes
+   * - ``top_stale_head_claim``
+     - both banks taken while a symbol's descriptor and the next one's are
+       pushed, and the symbol's bind request on the first cycle its bank is
+       free again, so it misses. The pop records require the stale head to
+       be popped on the next cycle and the descriptor behind it to be
+       claimed on the cycle after, with no pop around them
      -
      - passes
    * - ``top_reset_apb_last_cycle``
@@ -1600,6 +1612,11 @@ three case files, and the testbench reads only those.
    * - ``tim_now_wrap``
      - cycles from the first strobe to the cycle on which ``tim_now``
        crosses 2^32 (see the cycle counter wrap above)
+   * - ``queue_pops``
+     - ``true`` adds ``pop`` records for every pop of the descriptor queue
+       that the model places on the same cycle under both fetch bounds, at
+       level 1 on that cycle and level 0 on the cycles around it that no
+       bound pops on
 
 .. list-table:: Symbol keys
    :header-rows: 1
@@ -1868,6 +1885,10 @@ cycles.
      - cycle, address
      - an APB access to the address must complete (``psel``, ``penable``
        and ``pready`` high) on exactly this cycle
+   * - ``pop``
+     - cycle, level
+     - ``fetch_regs_desc_pop`` of the channel fetch unit must have this
+       level on the cycle
    * - ``strobe``
      - cycle, slot, symbol
      - ``sym_strobe`` high for one cycle with ``sym_slot`` and

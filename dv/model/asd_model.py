@@ -133,6 +133,7 @@ class TopModel:
         self.reads = []
         self.register_reads = []
         self.completions = []
+        self.pop_levels = []
         self.pushes = []
         self.aborts = []
         self.beats = []
@@ -598,6 +599,8 @@ class TopModel:
         if slow.binds != fast.binds or slow.counters != fast.counters:
             raise Unsupported("channel binding depends on memory latency "
                               f"(slow {slow.binds} {slow.counters}, fast {fast.binds} {fast.counters})")
+        if self.definition.get("queue_pops"):
+            self.pop_levels += queue_pop_levels(slow.pops, fast.pops)
         self.epoch_start, self.epoch_end = self.epoch_bounds[number]
         self.epoch_beats = [beat for beat in self.beats if beat["spec_index"] in self.epochs[number]]
         self.control = slow
@@ -1156,6 +1159,8 @@ class TopModel:
             records.append((cycle, 1, f"rd {cycle} {address:x} {value:x} ffffffff 0"))
         for cycle, address in sorted(self.completions):
             records.append((cycle, 1, f"pready {cycle} {address:x}"))
+        for cycle, level in sorted(self.pop_levels):
+            records.append((cycle, 1, f"pop {cycle} {level}"))
         cycle = reads_start
         for name, address in plan.COUNTERS.items():
             records.append((cycle, 5, f"rd {cycle} {address:x} {self.counters[name]:x} ffffffff 0"))
@@ -1242,6 +1247,19 @@ def error_mix(stream, errors, re_count):
     mixed += [(copy_k, "copy") for _, copy_k in copies]
     mixed += [(re_count + extra, "paced") for extra in range(int(errors.get("past_limit", 0)))]
     return mixed
+
+
+def queue_pop_levels(slow, fast):
+    """Levels of the descriptor queue's pop on the cycles both fetch bounds agree on.
+
+    A pop that only one bound places is left unchecked, and so are its neighbours.
+    """
+    either = set(slow) | set(fast)
+    levels = []
+    for cycle in sorted(set(slow) & set(fast)):
+        levels.append((cycle, 1))
+        levels += [(near, 0) for near in (cycle - 1, cycle + 1) if near not in either]
+    return sorted(set(levels))
 
 
 def next_ready(levels, cycle):

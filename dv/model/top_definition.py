@@ -157,7 +157,7 @@ EVENTS = Events({
 DEFINITION = Record({
     "description": None, "num_pe": None, "seed": None, "mem_seed": None, "input_lead": None,
     "llr_stall": None, "counter_reads": None, "parity_burst": None, "arrival_offsets": None,
-    "tim_now_wrap": None, "compare_window": None,
+    "tim_now_wrap": None, "compare_window": None, "queue_pops": None,
     "memory": Record({"latency": None}, required=("latency",)),
     "symbols": ListOf(SYMBOL), "events": EVENTS,
     "sink_ready": ListOf(Record({"symbol": None, "k": None, "level": None}, required=("symbol", "k", "level"))),

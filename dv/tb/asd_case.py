@@ -113,6 +113,7 @@ RECORDS = {
         "rd": (DEC, HEX, HEX, HEX, "[01]"),
         "abandon": (DEC, DEC),
         "pready": (DEC, HEX),
+        "pop": (DEC, "[01]"),
         "strobe": (DEC, DEC, DEC),
         "nr": (DEC, DEC, DEC, DEC),
         "re": (DEC, HEX, HEX),

@@ -39,3 +39,8 @@ bind asd_top asd_tb_top_chk #(
     .m_axis_llr_tuser(m_axis_llr_tuser),
     .m_axis_llr_tlast(m_axis_llr_tlast)
 );
+
+bind asd_chan_fetch asd_tb_desc_pop_chk u_tb_desc_pop_chk (
+    .clk(clk),
+    .fetch_regs_desc_pop(fetch_regs_desc_pop)
+);

@@ -147,6 +147,8 @@ def check_intent(test, definition, case):
             check_read_after_power_on(test, case, first_release, event["access"])
     if definition.get("sink_ready") and not list(records(case / "stimulus.txt", "ready")):
         missed(test, "the case holds no ready records")
+    if definition.get("queue_pops") and not any(fields[2] == "1" for fields in records(case / "stimulus.txt", "pop")):
+        missed(test, "the case places no pop of the descriptor queue")
 
     # Samples placed on their ingest deadline R_k - X_ING, or one cycle after it, are checked
     # against the timeline of the interface specification.

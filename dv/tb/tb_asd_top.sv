@@ -233,7 +233,7 @@ module tb_asd_top
           if ($sscanf(line, "%s %d", kind, end_cycle) != 2) bad_record(path, line);
           have_end = 1'b1;
         end
-        "wr", "rd", "abandon", "pready", "strobe", "nr", "re", "take", "ready": ;
+        "wr", "rd", "abandon", "pready", "pop", "strobe", "nr", "re", "take", "ready": ;
         default: bad_record(path, line);
       endcase
     end
