@@ -1809,7 +1809,7 @@ rule is on its cycle.
 With ``read_after_power_on`` the first register access of the run is a
 read of CFG_LAYOUT, with its setup phase placed by ``access`` as above from
 the release of the power-on reset. No register can change before the edge
-that ends R + 2, so the model expects the reset value 0x0020_FF84 and
+that ends R + 2, so the model expects the reset value of CFG_LAYOUT and
 completion on R + 3. The runner checks that the read and its ``pready``
 record are in the case.
 
