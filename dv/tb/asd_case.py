@@ -112,6 +112,8 @@ RECORDS = {
         "wr": (DEC, HEX, HEX, "[01]"),
         "rd": (DEC, HEX, HEX, HEX, "[01]"),
         "abandon": (DEC, DEC),
+        "pready": (DEC, HEX),
+        "pop": (DEC, "[01]"),
         "strobe": (DEC, DEC, DEC),
         "nr": (DEC, DEC, DEC, DEC),
         "re": (DEC, HEX, HEX),
