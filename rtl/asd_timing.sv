@@ -63,6 +63,21 @@ module asd_timing
   localparam int COUNT_W = K_W + 1;
   localparam int CUT_W = K_W + 2;
 
+  // RESET RELEASE
+  // Everything but the cycle counter, the strobe acceptance and the event pulses takes its reset
+  // from delayed_rst_n_q, one cycle after rst_n, to keep the reset port off their recovery
+  // checks. None of that state can change on the first cycle out of reset, because no check is
+  // running, and the bind flags that a strobe on that cycle clears are clear already.
+  logic delayed_rst_n_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delayed_rst_n_q <= 1'b0;
+    end else begin
+      delayed_rst_n_q <= 1'b1;
+    end
+  end
+
   // CYCLE COUNTER
   cycle_t now_q;
   cycle_t now_next_q;
@@ -115,6 +130,7 @@ module asd_timing
   ) u_strobe (
       .clk(clk),
       .rst_n(rst_n),
+      .delayed_rst_n(delayed_rst_n_q),
       .sym_strobe(sym_strobe),
       .sym_slot(sym_slot),
       .sym_index(sym_index),
@@ -160,7 +176,7 @@ module asd_timing
   for (genvar tag = 0; tag < NUM_SYM_TAGS; tag++) begin : g_cut
     asd_timing_cut u_cut (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(delayed_rst_n_q),
         .start(cut_start),
         .distance($signed(dist_q[tag])),
         .pacing(table_q[tag].cfg.pacing),
@@ -177,7 +193,7 @@ module asd_timing
 
   asd_timing_channel u_channel (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(delayed_rst_n_q),
       .strobe_accept(strobe_accept),
       .busy_q(busy_q),
       .step_q(step_q),
@@ -220,7 +236,7 @@ module asd_timing
 
   asd_timing_table u_table (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(delayed_rst_n_q),
       .now_next(now_next_q),
       .abort_now(abort_now),
       .busy_q(busy_q),
@@ -277,7 +293,7 @@ module asd_timing
 
     asd_timing_slot u_rot (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(delayed_rst_n_q),
         .start(gen_start[tag]),
         .start_time(new_first_rot_q),
         .clear(releasing[tag]),
@@ -290,7 +306,7 @@ module asd_timing
 
     asd_timing_slot u_egr (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(delayed_rst_n_q),
         .start(gen_start[tag]),
         .start_time(new_first_out_q - cycle_t'(EGRESS_LEAD)),
         .clear(releasing[tag]),
@@ -305,7 +321,7 @@ module asd_timing
     // the cycle after each ingest deadline.
     asd_timing_slot u_ing (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(delayed_rst_n_q),
         .start(gen_start[tag]),
         .start_time(new_first_rot_q - cycle_t'(X_ING) + 1'b1),
         .clear(releasing[tag]),
@@ -343,8 +359,8 @@ module asd_timing
   re_slot_t rot_slot_q;
   re_slot_t egr_slot_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge delayed_rst_n_q) begin
+    if (!delayed_rst_n_q) begin
       rot_valid_q <= 1'b0;
       egr_valid_q <= 1'b0;
       rot_slot_q  <= '0;
@@ -375,15 +391,23 @@ module asd_timing
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      refused_q <= 1'b0;
+      abort_q   <= 1'b0;
+    end else begin
+      refused_q <= strobe_seen && !strobe_accept;
+      abort_q   <= abort_now;
+    end
+  end
+
+  always_ff @(posedge clk or negedge delayed_rst_n_q) begin
+    if (!delayed_rst_n_q) begin
       flush_run_q <= 1'b0;
       flush_step_q <= '0;
       flush_pending_q <= '0;
       flush_k_q <= '0;
-      refused_q <= 1'b0;
       cfg_error_q <= 1'b0;
       symbol_q <= 1'b0;
       desc_miss_q <= 1'b0;
-      abort_q <= 1'b0;
     end else begin
       if (decide) begin
         flush_run_q <= 1'b1;
@@ -396,11 +420,9 @@ module asd_timing
         flush_step_q <= flush_step_q + 1'b1;
         if (flush_step_q == sym_tag_t'(NUM_SYM_TAGS - 1)) flush_run_q <= 1'b0;
       end
-      refused_q <= strobe_seen && !strobe_accept;
       cfg_error_q <= decide && !accepted_ok;
       symbol_q <= decide && accepted_ok;
       desc_miss_q <= decide && checks_ok_q && reload_q && !bound_hit;
-      abort_q <= abort_now;
     end
   end
 

@@ -7,6 +7,7 @@ module asd_timing_strobe
 ) (
     input logic clk,
     input logic rst_n,
+    input logic delayed_rst_n, // released one cycle after rst_n
 
     // Symbol strobe
     input logic                sym_strobe,
@@ -145,19 +146,21 @@ module asd_timing_strobe
       pend_time_q <= '0;
       pend_slot_q <= '0;
       pend_symbol_q <= '0;
-      pend_cfg_q <= '0;
+    end else if (strobe_accept) begin
+      pend_tag_q <= tag_chosen;
+      pend_time_q <= now;
+      pend_slot_q <= sym_slot;
+      pend_symbol_q <= sym_index;
+    end
+  end
+
+  always_ff @(posedge clk or negedge delayed_rst_n) begin
+    if (!delayed_rst_n) begin
+      pend_cfg_q  <= '0;
       pend_lead_q <= '0;
-    end else begin
-      if (strobe_accept) begin
-        pend_tag_q <= tag_chosen;
-        pend_time_q <= now;
-        pend_slot_q <= sym_slot;
-        pend_symbol_q <= sym_index;
-      end
-      if (busy_q && step_q == STEP_SNAPSHOT) begin
-        pend_cfg_q  <= regs_tim_cfg;
-        pend_lead_q <= regs_tim_input_lead;
-      end
+    end else if (busy_q && step_q == STEP_SNAPSHOT) begin
+      pend_cfg_q  <= regs_tim_cfg;
+      pend_lead_q <= regs_tim_input_lead;
     end
   end
 
@@ -214,8 +217,8 @@ module asd_timing_strobe
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge delayed_rst_n) begin
+    if (!delayed_rst_n) begin
       new_first_rot_q <= '0;
       new_first_out_q <= '0;
       window_q <= '0;

@@ -1,7 +1,9 @@
 bind asd_timing asd_timing_chk u_asd_timing_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .delayed_rst_n(delayed_rst_n_q),
     .strobe_accept(strobe_accept),
+    .busy_q(busy_q),
     .tag_chosen(tag_chosen),
     .decide(decide),
     .pend_tag_q(pend_tag_q),

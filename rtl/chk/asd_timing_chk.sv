@@ -4,7 +4,9 @@ module asd_timing_chk
 (
     input logic                                 clk,
     input logic                                 rst_n,
+    input logic                                 delayed_rst_n,
     input logic                                 strobe_accept,
+    input logic                                 busy_q,
     input sym_tag_t                             tag_chosen,
     input logic                                 decide,
     input sym_tag_t                             pend_tag_q,
@@ -78,6 +80,13 @@ module asd_timing_chk
   // Assertions are disabled in reset, which Verilator reads as a synchronous use of the
   // asynchronous reset.
   /* verilator lint_off SYNCASYNCNET */
+
+  // RESET RELEASE
+  // The check state, the table, the generators and the flush state leave reset a cycle after
+  // rst_n. That is exact only while nothing would change them on the release cycle.
+  a_quiet_on_delayed_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !delayed_rst_n |-> !busy_q && !decide && rot_fire == '0 && egr_fire == '0);
 
   // SLOT SPACING
   a_rot_one_generator :
