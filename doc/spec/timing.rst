@@ -434,6 +434,25 @@ their usual cycles. At NR strobe spacing at most two entries are valid at
 once, so a strobe that follows an abort finds a free tag unless ignored
 strobes hold the other two.
 
+Reset
+~~~~~
+
+Reset empties the symbol table, stops every slot generator and overlap
+search, drops the held per-slot load and the refused symbol indices, sets
+the sequence base to 0 and last to 3. A strobe sampled on the first cycle
+after the release (T = 0) is handled like any other, although in the block
+``ENABLE`` is set from cycle r + 4 at the earliest.
+
+Only the cycle counter, the strobe acceptance state (the running check, its
+step, the last tag, the refused indices and the tag, time, slot and symbol of
+the pending strobe) and the abort and refused pulses take their reset from
+``rst_n``. The rest takes it from a flop that releases one cycle after
+``rst_n``. None of it can change on the first cycle after the release,
+because no check is running and no entry, generator or search is active.
+The earliest write to it is the configuration snapshot of a strobe at
+T = 0, on the edge that ends T + 1, so the later release is not seen at the
+ports.
+
 Errors recorded by the timing unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
