@@ -214,7 +214,7 @@ release but `asd_dispatch` (`make synth-unit`).
 | Unit | Worst setup slack | Cells | Budget |
 |---|---|---|---|
 | `asd_regs` (before the reset value of the window field changed) | +1.43 ns | 7,645 | |
-| `asd_timing` (before the last change to its RTL) | +0.73 ns | 39,584 | |
+| `asd_timing` | +0.68 ns | 38,866 | |
 | `asd_re_ingest` | +0.34 ns | 20,271 and 48 RAM macros | 40,000 |
 | `asd_chan_fetch` | +0.54 ns | 33,164 and 4 RAM macros | |
 | `asd_chan_store` | +1.13 ns | 35,681 and 48 RAM macros | |
@@ -313,7 +313,7 @@ The whole-design row adds up every unit times its instance count.
 | Unit | Instances | Cells | Cell area (um2) | RAM macros | Worst setup slack | Synthesis | Floorplan | Model | Peak memory |
 |---|---|---|---|---|---|---|---|---|---|
 | `asd_regs` | 1 | 7,645 | 1,046 | 0 | +1.428 ns | 0.8 | 0.3 | 0.2 | 0.24 GB |
-| `asd_timing` | 1 | 39,018 | 5,208 | 0 | +0.703 ns | 10.6 | 7.1 | 1.3 | 0.37 GB |
+| `asd_timing` (before the delayed reset of its state) | 1 | 39,018 | 5,208 | 0 | +0.703 ns | 10.6 | 7.1 | 1.3 | 0.37 GB |
 | `asd_dispatch` (before the fix of its abort credit) | 1 | 31,441 | 4,077 | 48 | +0.335 ns | 13.7 | 1.9 | 14.6 | 0.36 GB |
 | `asd_chan_fetch` | 1 | 33,160 | 4,818 | 4 | +0.538 ns | 1.9 | 0.6 | 2.9 | 0.35 GB |
 | `asd_chan_store` | 1 | 27,556 | 3,491 | 54 | +0.382 ns | 1.5 | 0.7 | 0.3 | 0.35 GB |
@@ -609,7 +609,11 @@ checked through tap cells with `make pnr-floorplan`. On them:
   the read answer take their reset from a flop that releases one cycle after
   `rst_n`. In the netlist of `make syn-unit` the port drives 71 async reset
   pins in place of 1,404, and the flop drives the other 1,334. The layout
-  has not been run on that RTL.
+  has not been run on that RTL. The timing unit, which has not been laid
+  out, got the same kind of reset for everything but its cycle counter,
+  strobe acceptance and event pulses, and its port now drives 139 async
+  reset pins in place of 3,966 (`make syn-unit UNIT=asd_timing
+  FILES=rtl/asd_timing.f`).
 - `asd_chan_store` and `asd_dispatch` have not been run on theirs.
 
 Two runs were started on release 1.0 and stopped in detailed route, to
@@ -712,7 +716,7 @@ list of the line):
 | `asd_chan_store` | | 35,681 | 48 |
 | `asd_chan_fetch` | | 33,349 | 4 |
 | `asd_dispatch` | | 36,576 | 14 |
-| `asd_timing` | | 39,584 | 0 |
+| `asd_timing` | | 38,866 | 0 |
 | `asd_rotate_mac_row` | `asd_rotate` (one of two rows) | 26,243 | 0 |
 | `asd_llr_top` | `asd_llr` (with port shells for its lanes) | 23,217 | 0 |
 | `asd_pe_array_pe4` | `asd_pe_array` at `NUM_PE` = 4 | 30,551 | 0 |
@@ -803,7 +807,7 @@ layout and 23.5 minutes beside three).
 | Unit | RTL | Built at | Cells | Synthesis | Peak memory | Reset from X | Control outputs checked |
 |---|---|---|---|---|---|---|---|
 | `asd_regs` | current | defaults | 7,645 | 0.7 min | 0.18 GB | pass | 6 |
-| `asd_timing` | current | `NUM_PE` = 1 | 39,508 | 4.6 min | 0.30 GB | pass | 14 |
+| `asd_timing` | current | `NUM_PE` = 1 | 39,772 | 4.9 min | 0.30 GB | pass | 14 |
 | `asd_re_ingest` | current | defaults | 20,271 | 3.9 min | 0.30 GB | pass | 5 |
 | `asd_chan_fetch` | current | defaults | 33,349 | 2.0 min | 0.23 GB | pass | 8 |
 | `asd_chan_store` | current | defaults | 35,691 | 1.7 min | 0.26 GB | pass | 3 |
@@ -851,6 +855,11 @@ above. Its synthesis of `asd_qr` was killed by the machine's out-of-memory
 handler beside four layouts and the test suite, so `top_one_pe` with all
 eleven netlists has not been run on the final RTL. The RTL of `asd_qr` is
 unchanged since the run of all eleven above.
+
+The timing unit took its delayed reset after these runs. `make gate
+GATE_ONLY=asd_timing BUILD_JOBS=2` passed the reset check of its new netlist
+and `top_one_pe` with that netlist alone in place of its RTL (1,063 checks),
+and its row in the table above is of that run.
 
 `top_one_pe_window_zero` has not been run on the netlists of this RTL. It
 last ran with `make gate GATE_ONLY=asd_dispatch
