@@ -12,3 +12,6 @@ export FLOORPLAN_ROW_DEPTH = 1
 export FLOORPLAN_TALL_FIRST = 1
 # The macro columns cover the left and right edges.
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
+# A cut every 0.54 um between the M1 and M2 rails, which keeps detailed route within memory on
+# a die of this size
+export PDN_TCL = $(SYN_DIR)/pdn_sparse_rail_vias.tcl

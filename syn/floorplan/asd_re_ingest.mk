@@ -11,3 +11,6 @@ export FLOORPLAN_SPACING = 1.08
 export FLOORPLAN_ROW_DEPTH = 2
 # The macro columns cover the left and right edges.
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
+# A cut every 0.54 um between the M1 and M2 rails, which keeps detailed route within memory on
+# a die of this size
+export PDN_TCL = $(SYN_DIR)/pdn_sparse_rail_vias.tcl
