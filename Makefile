@@ -363,8 +363,8 @@ pnr-retime:
 	  || { tail -30 $$work/retime.log; echo "pnr-retime $$run: FAIL"; exit 1; }; \
 	$(PYTHON) syn/pnr_report.py $(PNR_HOME) $(PNR_RUNS) $$run
 
-# A run's floorplan alone, through macro placement and the tap cells, which cut the rows
-# round the macros. It writes to build/floorplan/<run> and leaves the layout's own folder.
+# A run's floorplan alone, through macro placement, the tap cells, which cut the rows round the
+# macros, and the power grid. It writes to build/floorplan/<run> and leaves the layout's own folder.
 FLOORPLAN_HOME = $(abspath $(BUILD))/floorplan
 
 pnr-floorplan:
@@ -378,9 +378,9 @@ pnr-floorplan:
 	$(MAKE) --no-print-directory -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$$work SYN_UNIT=$$module SYN_DIR=$(CURDIR)/syn SYN_VERILOG_FILES="$$verilog" \
 	  SYN_TOP_PARAMS="$$(tr '=' ' ' <<< "$$params")" SYN_STAGE=pnr PNR_RUN=$$run NUM_CORES=$(JOBS) \
-	  $$work/results/asap7/$$module/base/2_3_floorplan_tapcell.odb > $$work/flow.log 2>&1 \
+	  $$work/results/asap7/$$module/base/2_4_floorplan_pdn.odb > $$work/flow.log 2>&1 \
 	  || { tail -30 $$work/flow.log; echo "pnr-floorplan $$run: flow FAIL"; exit 1; }; \
-	FLOORPLAN_ODB=$$work/results/asap7/$$module/base/2_3_floorplan_tapcell.odb \
+	FLOORPLAN_ODB=$$work/results/asap7/$$module/base/2_4_floorplan_pdn.odb \
 	  openroad -no_init -no_splash -exit syn/floorplan_report.tcl > $$work/floorplan.rpt 2>&1 \
 	  || { cat $$work/floorplan.rpt; echo "pnr-floorplan $$run: report FAIL"; exit 1; }; \
 	grep -v -E '^(OpenROAD|Features|This program|license|$$)' $$work/floorplan.rpt

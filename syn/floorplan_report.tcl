@@ -55,6 +55,28 @@ foreach inst [$block getInsts] {
 }
 puts "rows $row_count, [format %.0f $row_area] um2 of sites"
 puts "standard cells [format %.0f $cell_area] um2, [format %.1f [expr {100.0 * $cell_area / $row_area}]]% of the rows"
+
+# RAIL VIAS
+set rail_cuts 0
+foreach net [$block getNets] {
+  if { ![$net isSpecial] } {
+    continue
+  }
+  foreach swire [$net getSWires] {
+    foreach sbox [$swire getWires] {
+      if { ![$sbox isVia] } {
+        continue
+      }
+      set via [$sbox getBlockVia]
+      if { $via eq "NULL" || [[$via getBottomLayer] getName] ne "M1" } {
+        continue
+      }
+      set params [$via getViaParams]
+      incr rail_cuts [expr {[$params getNumCutRows] * [$params getNumCutCols]}]
+    }
+  }
+}
+puts "rail vias $rail_cuts cuts, [format %.1f [expr {$rail_cuts / $row_area}]] per um2 of rows"
 if { $unplaced > 0 } {
   error "floorplan: $unplaced macros unplaced"
 }
