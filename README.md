@@ -374,7 +374,10 @@ and the flow's final report:
   the rows (`FLOORPLAN_TALL_FIRST`), as the dispatcher's does for the six
   macros of its ready queue. The pins of the unit
   are kept off the left and right edges, which the columns cover. The flow
-  places the macros of the other runs with a 2 um halo.
+  places the macros of the other runs with a 2 um halo. The floorplan files
+  of `asd_egress`, `asd_re_ingest`, `asd_chan_store`, `asd_dispatch` and
+  `asd_chan_fetch` also name a power grid of their own
+  (`syn/pdn_sparse_rail_vias.tcl`, see below).
 - The reset is timed from placement on. The false paths of the reset are
   kept for the floorplan-stage runs of `make syn-unit` and `make synth`
   only, and a layout checks recovery and removal on every async reset pin.
@@ -433,10 +436,11 @@ one of the present sources. `make pnr-retime` keeps the file, because it
 times the same layout again.
 
 `make pnr-floorplan UNIT=<run>` runs a line through synthesis, floorplan,
-macro placement and tap cells only, in `build/floorplan/<run>`, and prints
-the die, the place of every macro, the rows and the share of the rows that
-the cells take. It checks a floorplan file in a few minutes, before a
-layout is started.
+macro placement, tap cells and the power grid only, in
+`build/floorplan/<run>`, and prints the die, the place of every macro, the
+rows, the share of the rows that the cells take and the count of V1 cuts
+between the M1 and M2 rails. It checks a floorplan file in a few minutes,
+before a layout is started.
 
 `make pnr-retime UNIT=<run>` times a finished layout again from its routed
 database and parasitics with the SDC of the repository and the port delays
@@ -611,6 +615,51 @@ checked through tap cells with `make pnr-floorplan`. On them:
   pins in place of 1,404, and the flop drives the other 1,334. The layout
   has not been run on that RTL.
 - `asd_chan_store` and `asd_dispatch` have not been run on theirs.
+
+Detailed route of these units takes its time and memory from their net count
+and die area, not from the macros. Every macro pin lies on the M4 track grid
+and has a planar access point, global route had no overflow, and the first
+iteration left about as many violations per net as the passing runs. Over
+the 22 layouts that finished that iteration, its peak memory was the
+router's memory at the start plus about 132 kB per net and 348 kB per um2 of
+die outside the macros, within 6% for half of them. The largest of those
+dies is 8,100 um2, while `asd_egress` and `asd_re_ingest` have 33,000 and
+30,400 um2 outside their macros on the ring floorplans, which predicts 19
+and 17 GB.
+
+The die term is mostly the power grid. The platform's grid joins the M1 and
+M2 rails with a V1 cut every 36 nm, which makes 2.29 million cuts in
+`asd_re_ingest` and 2.80 million in `asd_egress`, three quarters of the
+fixed shapes the router reads. Each worker of the router copies the shapes
+of its region and is kept until a quarter of the die has been routed, at
+about 4 kB a cut. The five runs with floorplans of their own around RAM
+macros therefore take `syn/pdn_sparse_rail_vias.tcl`, the platform's grid
+with a rail cut every 0.54 um. We measured it on copies of two routed
+designs, with two threads:
+
+| Copy | Grid | V1 shapes | Violations after iteration 0 and 1 | Memory |
+|---|---|---|---|---|
+| `asd_pe_nodes` | platform | 116,337 | 509, 152 | 1.42 GB peak in iteration 0 |
+| `asd_pe_nodes` | 0.54 um rail cuts | 9,912 | 509, 152 | 1.00 GB peak in iteration 0 |
+| `asd_re_ingest` | platform (its layout) | 2,289,358 | 5,137 at 60% of iteration 0 | +3.79 GB over the start at 10% of iteration 0, +9.18 GB at 20% |
+| `asd_re_ingest` | 0.54 um rail cuts | 183,662 | not reached | +1.45 GB over the start at 10% of iteration 0, stopped at 3.8 GB before 20% |
+
+On `asd_pe_nodes` the two grids gave the same wire length and via count
+after each iteration (20,813 um and 27,582 vias after the second). Of the 152
+violations left after the second, 81 lay in the bands of the macro columns and their
+channels, which take 62% of the core width, and 18 were on nets of macro
+pins. The `asd_re_ingest` copy was stopped at 3.8 GB to leave the machine to
+the layouts beside it, with 62% less growth than its layout at the same
+mark. On the present RTL, `make pnr-floorplan UNIT=asd_re_ingest` counts
+151,271 rail cuts (6.9 per um2 of rows), where the platform's grid of its
+last layout has 2,256,967 (103 per um2). `asd_chan_store`, whose cells take
+4.3% of its rows, gets 666,264 cuts on 96,741 um2 of rows, where the
+platform's grid would put about ten million. With the cuts removed from the
+fit above, we expect about 8 GB for `asd_re_ingest` and 9 GB for
+`asd_egress` in detailed route. The time of the first iteration also follows
+nets and area (about 75 ms of CPU per net and 90 ms per um2 of die), and the
+sparse cuts took only 9% off it on `asd_pe_nodes`, so these units still take
+an hour or more of detailed route on two cores.
 
 Two runs were started on release 1.0 and stopped in detailed route, to
 leave the machine's memory and cores to the tests at the end of the work.
