@@ -653,15 +653,16 @@ the machine to the layouts beside it, with 62% less growth than its layout
 at the same mark. On the present RTL,
 `make pnr-floorplan UNIT=asd_re_ingest` counts 151,271 rail cuts (6.9 per
 um2 of rows), where the platform's grid of its last layout has 2,256,967
-(103 per um2). The five floorplans pass `make pnr-floorplan` with the sparse grid, at 6.9
-cuts per um2 of rows (183,029 in `asd_egress`). `asd_chan_store`, whose
-cells take 4.3% of its rows, gets 666,264 cuts on 96,741 um2 of rows, where
-the platform's grid would put about ten million. With the cuts removed from
-the fit above, we expect about 8 GB for `asd_re_ingest` and 9 GB for
-`asd_egress` in detailed route. The time of the first iteration also follows
-nets and area (about 75 ms of CPU per net and 90 ms per um2 of die), and the
-sparse cuts took only 9% off it on `asd_pe_nodes`, so these units still take
-an hour or more of detailed route on two cores.
+(103 per um2). The five floorplans pass `make pnr-floorplan` with the sparse
+grid, at 6.9 cuts per um2 of rows (183,029 in `asd_egress`).
+`asd_chan_store`, whose cells take 4.3% of its rows, gets 666,264 cuts on
+96,741 um2 of rows, where the platform's grid would put about ten million.
+With the cuts removed from the fit above, we expect about 8 GB for
+`asd_re_ingest` and 9 GB for `asd_egress` in detailed route. The time of the
+first iteration also follows nets and area (about 75 ms of CPU per net and
+90 ms per um2 of die), and the sparse cuts took only 9% off it on
+`asd_pe_nodes`, so these units still take an hour or more of detailed route
+on two cores.
 
 Two runs were started on release 1.0 and stopped in detailed route, to
 leave the machine's memory and cores to the tests at the end of the work.
