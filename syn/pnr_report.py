@@ -45,10 +45,12 @@ def read_runs(list_path):
 STAMP = "run.txt"
 INCLUDE = re.compile(r"\s*(?:-include|sinclude|include)\s+([^#]*)")
 SYN_DIR = re.compile(r"\$[({]SYN_DIR[)}]/")
+SYN_DIR_FILE = re.compile(r"\$[({]SYN_DIR[)}]/([^\s$]+)")
 
 
 # The flow reads a floorplan from its own folder, so an include must name its file from
-# $(SYN_DIR) to be found in the repository.
+# $(SYN_DIR) to be found in the repository. A script that a floorplan names from $(SYN_DIR), such
+# as its macro placement or power grid, is part of the layout too.
 def floorplan_files(repo, name, seen=None):
     seen = [] if seen is None else seen
     if name in seen:
@@ -58,8 +60,15 @@ def floorplan_files(repo, name, seen=None):
     if not path.is_file():
         raise ReportError(f"floorplan {name} missing")
     for line in path.read_text().splitlines():
+        line = line.split("#", 1)[0]
         match = INCLUDE.match(line)
         if not match:
+            for script in SYN_DIR_FILE.findall(line):
+                script = "syn/" + script
+                if ".." in Path(script).parts or not (repo / script).is_file():
+                    raise ReportError(f"file {script} named by {name} missing")
+                if script not in seen:
+                    seen.append(script)
             continue
         for word in match.group(1).split():
             included = SYN_DIR.sub("syn/", word, count=1)

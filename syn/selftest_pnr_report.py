@@ -100,11 +100,14 @@ def stamp(run, params="", floorplans=None):
     return "\n".join(lines) + "\n"
 
 
-# A floorplan that takes the ring settings from a shared file, which takes its pins from another
+# A floorplan that takes the ring settings from a shared file, which names a placement script and
+# takes its pins from another
 RING = {"syn/floorplan/unit_a.mk": "export DIE_AREA = 0 0 60 60\n"
                                    "include $(SYN_DIR)/floorplan/ring.mk\n",
-        "syn/floorplan/ring.mk": "export FLOORPLAN_CHANNEL = 10\n"
+        "syn/floorplan/ring.mk": "export MACRO_PLACEMENT_TCL = $(SYN_DIR)/ring_place.tcl\n"
+                                 "export FLOORPLAN_CHANNEL = 10\n"
                                  "include $(SYN_DIR)/floorplan/ring_pins.mk  # pins\n",
+        "syn/ring_place.tcl": "puts export\n",
         "syn/floorplan/ring_pins.mk": "export PLACE_PINS_ARGS = -exclude left:*\n"}
 
 
@@ -387,10 +390,10 @@ def recipe_sources(checks):
                 text = stamp_path.read_text() if stamp_path.is_file() else ""
                 stamped = [str(repo / line.split()[1]) for line in text.splitlines()
                            if line.startswith("file ") and line.split()[1] != f"rtl/{RUN}.f"
-                           and not line.split()[1].startswith("syn/floorplan/")]
+                           and line.split()[1] not in RING]
                 checks.check(given is not None and given == stamped,
                              f"pnr-unit gave the flow {given}, its stamp lists {stamped}", text)
-                checks.check(len(text.splitlines()) == 7,
+                checks.check(len(text.splitlines()) == 4 + len(RING),
                              "stamp of pnr-unit without its floorplan files", text)
 
 
@@ -459,7 +462,7 @@ def main():
     status, output = report([(RUN, files)], changes=RING)
     checks.check(status == 0 and table_row(output, RUN) == EXPECTED_ROW,
                  f"floorplan with includes unchanged: exit status {status}", output)
-    for name in ("syn/floorplan/ring.mk", "syn/floorplan/ring_pins.mk"):
+    for name in ("syn/floorplan/ring.mk", "syn/ring_place.tcl", "syn/floorplan/ring_pins.mk"):
         changed = dict(RING)
         changed[name] = RING[name].replace("export", "export FLOORPLAN_SPACING = 2\nexport", 1)
         expect_fail(checks, f"{name} changed after the layout",
@@ -469,6 +472,10 @@ def main():
                 replace("stamp", stamp(RUN, floorplans=RING)),
                 "floorplan syn/floorplan/ring_pins.mk missing",
                 changes=dict(RING, **{"syn/floorplan/ring_pins.mk": None}))
+    expect_fail(checks, "script named by a floorplan removed",
+                replace("stamp", stamp(RUN, floorplans=RING)),
+                "file syn/ring_place.tcl named by syn/floorplan/ring.mk missing",
+                changes=dict(RING, **{"syn/ring_place.tcl": None}))
     expect_fail(checks, "include from the flow's folder",
                 replace("stamp", stamp(RUN, floorplans=RING)),
                 r"include ring.mk of syn/floorplan/unit_a.mk is not a file under \$\(SYN_DIR\)",

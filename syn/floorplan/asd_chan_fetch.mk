@@ -8,3 +8,6 @@ export CORE_AREA = 2 2 148 96
 include $(SYN_DIR)/floorplan/macro_ring.mk
 export FLOORPLAN_ROW_DEPTH = 1
 export FLOORPLAN_TALL_FIRST = 1
+# A cut every 0.54 um between the M1 and M2 rails, which keeps detailed route within memory on
+# a die of this size
+export PDN_TCL = $(SYN_DIR)/pdn_sparse_rail_vias.tcl

@@ -7,3 +7,6 @@ export DIE_AREA = 0 0 530 405
 export CORE_AREA = 2 2 528 403
 include $(SYN_DIR)/floorplan/macro_ring.mk
 export FLOORPLAN_ROW_DEPTH = 2
+# A cut every 0.54 um between the M1 and M2 rails, which keeps detailed route within memory on
+# a die of this size
+export PDN_TCL = $(SYN_DIR)/pdn_sparse_rail_vias.tcl

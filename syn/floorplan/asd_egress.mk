@@ -7,3 +7,6 @@ export DIE_AREA = 0 0 280 150
 export CORE_AREA = 2 2 278 148
 include $(SYN_DIR)/floorplan/macro_ring.mk
 export FLOORPLAN_ROW_DEPTH = 1
+# A cut every 0.54 um between the M1 and M2 rails, which keeps detailed route within memory on
+# a die of this size
+export PDN_TCL = $(SYN_DIR)/pdn_sparse_rail_vias.tcl
