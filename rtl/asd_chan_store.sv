@@ -71,6 +71,21 @@ module asd_chan_store
 
   typedef logic [NUM_SYM_TAGS-1:0][K_W:0] tag_count_t;
 
+  // RESET RELEASE
+  // The group valid bits and the load shape of each bank take their reset from
+  // delayed_rst_n_q, which releases one cycle after rst_n, to keep the reset port off their
+  // recovery checks. Only the claim register and the write buffer change them, and both are
+  // still clear on the first cycle after the release, so the later release is not seen.
+  logic delayed_rst_n_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delayed_rst_n_q <= 1'b0;
+    end else begin
+      delayed_rst_n_q <= 1'b1;
+    end
+  end
+
   // WRITE BUFFER
   logic        write_buffer_valid_q;
   chan_group_t write_buffer_q;
@@ -159,8 +174,8 @@ module asd_chan_store
   assign write_in_range = (int'(write_buffer_q.group) < MAX_GROUPS);
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_valid
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge delayed_rst_n_q) begin
+      if (!delayed_rst_n_q) begin
         group_valid_q[bank] <= '0;
       end else if (claim_q.valid && (claim_q.bank == bank)) begin
         group_valid_q[bank] <= '0;
@@ -175,8 +190,8 @@ module asd_chan_store
   logic [NUM_BANKS-1:0][2:0] bank_layers_q;
   logic [NUM_BANKS-1:0][3:0] bank_ports_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge delayed_rst_n_q) begin
+    if (!delayed_rst_n_q) begin
       bank_regularize_q <= '0;
       bank_layers_q <= '0;
       bank_ports_q <= '0;

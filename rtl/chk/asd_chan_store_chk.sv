@@ -1,13 +1,16 @@
-// Bound checker for asd_chan_store: write buffer, read spacing and claims.
+// Bound checker for asd_chan_store: reset release, write buffer, read spacing and claims.
 module asd_chan_store_chk
   import asd_pkg::*;
 (
     input logic       clk,
     input logic       rst_n,
+    input logic       delayed_rst_n,
     input logic       qr_store_valid,
     input logic       write_buffer_valid_q,
     input logic       write_drain,
     input logic       write_conflict,
+    input logic       write_commit,
+    input logic       claim_valid,
     input logic       fetch_store_claim_valid,
     input logic       fetch_store_claim_bank,
     input logic [1:0] store_fetch_bank_busy,
@@ -17,6 +20,13 @@ module asd_chan_store_chk
 );
 
   /* verilator lint_off SYNCASYNCNET */
+
+  // RESET RELEASE
+  // The group valid bits and the load shapes leave reset a cycle after rst_n. That is exact
+  // only while no registered claim or group write reaches them on the release cycle.
+  a_quiet_on_delayed_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !delayed_rst_n |-> !claim_valid && !write_commit);
 
   // WRITE BUFFER
   a_no_overwrite :
