@@ -287,6 +287,17 @@ claim cycle itself.
 A reset clears the valid bits, the write buffer and the per-tag progress.
 RAM contents are kept but can no longer be read as valid.
 
+The valid bits and the layer count, port count and regularization flag of
+each bank take their reset from a flop that releases one cycle after
+``rst_n``, so that the reset port reaches only the write buffer and its
+write enables, the claim register, the per-tag progress and the output
+registers. Only a registered claim or a write from the write buffer
+changes the delayed flops. Both registers leave reset with ``rst_n`` and
+are empty on the first cycle after the release. A claim or a group that
+arrives on that cycle takes effect one cycle later as usual, and the later
+release is not seen at the ports. In the block the first claim comes after
+the quiet time of the fetch unit, and the first group later still.
+
 Rotation
 ~~~~~~~~
 
