@@ -217,7 +217,7 @@ release but `asd_dispatch` (`make synth-unit`).
 | `asd_timing` | +0.68 ns | 38,866 | |
 | `asd_re_ingest` | +0.34 ns | 20,271 and 48 RAM macros | 40,000 |
 | `asd_chan_fetch` | +0.54 ns | 33,164 and 4 RAM macros | |
-| `asd_chan_store` | +1.13 ns | 35,681 and 48 RAM macros | |
+| `asd_chan_store` | +0.96 ns | 35,623 and 48 RAM macros | |
 | `asd_qr_diag` (diagonal cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.70 ns | 21,236 | |
 | `asd_qr_rot` (24-bit R rotation cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.64 ns | 28,364 | |
 | `asd_rotate` (before its products were split into rows) | +0.83 ns | 79,665 | 100,000 |
@@ -643,7 +643,11 @@ checked through tap cells with `make pnr-floorplan`. On them:
   out, got the same kind of reset for everything but its cycle counter,
   strobe acceptance and event pulses, and its port now drives 139 async
   reset pins in place of 3,966 (`make syn-unit UNIT=asd_timing
-  FILES=rtl/asd_timing.f`).
+  FILES=rtl/asd_timing.f`). The channel store resets its group valid bits
+  and the layer count, port count and regularization flag of each bank
+  from such a flop as well, and its port drives 72 async reset pins in
+  place of 1,725 (`make syn-unit UNIT=asd_chan_store
+  FILES=rtl/asd_chan_store.f`).
 - `asd_chan_store` and `asd_dispatch` have not been run on theirs.
 
 Two runs were started on release 1.0 and stopped in detailed route, to
@@ -743,7 +747,7 @@ list of the line):
 |---|---|---|---|
 | `asd_egress` | | 32,057 | 33 |
 | `asd_re_ingest` | | 20,271 | 48 |
-| `asd_chan_store` | | 35,681 | 48 |
+| `asd_chan_store` | | 35,623 | 48 |
 | `asd_chan_fetch` | | 33,349 | 4 |
 | `asd_dispatch` | | 36,576 | 14 |
 | `asd_timing` | | 38,866 | 0 |
@@ -840,7 +844,7 @@ layout and 23.5 minutes beside three).
 | `asd_timing` | current | `NUM_PE` = 1 | 39,772 | 4.9 min | 0.30 GB | pass | 14 |
 | `asd_re_ingest` | current | defaults | 20,271 | 3.9 min | 0.30 GB | pass | 5 |
 | `asd_chan_fetch` | current | defaults | 33,349 | 2.0 min | 0.23 GB | pass | 8 |
-| `asd_chan_store` | current | defaults | 35,691 | 1.7 min | 0.26 GB | pass | 3 |
+| `asd_chan_store` | current | defaults | 35,623 | 1.4 min | 0.26 GB | pass | 3 |
 | `asd_rotate` | current | defaults | 79,551 | 12.1 min | 0.39 GB | pass | 6 |
 | `asd_dispatch` | current | `NUM_PE` = 1 | 35,488 | 2.4 min | 0.24 GB | pass | 3 |
 | `asd_llr` | current | defaults | 79,410 | 23.5 min | 0.35 GB | pass | 3 |
@@ -889,7 +893,9 @@ unchanged since the run of all eleven above.
 The timing unit took its delayed reset after these runs. `make gate
 GATE_ONLY=asd_timing BUILD_JOBS=2` passed the reset check of its new netlist
 and `top_one_pe` with that netlist alone in place of its RTL (1,063 checks),
-and its row in the table above is of that run.
+and its row in the table above is of that run. The same holds for the
+delayed reset of the channel store, checked later with `make gate
+GATE_ONLY=asd_chan_store BUILD_JOBS=2`.
 
 `top_one_pe_window_zero` has not been run on the netlists of this RTL. It
 last ran with `make gate GATE_ONLY=asd_dispatch
