@@ -56,7 +56,6 @@ module asd_re_ingest
   } record_t;
 
   localparam int RECORD_W = $bits(record_t);
-  localparam int WORD_W = RECORD_W + SAMPLE_W;
 
   typedef enum logic [1:0] {
     BEAT_WRITE      = 2'd0,
@@ -280,9 +279,9 @@ module asd_re_ingest
 
   // OCCUPANT OF THE HOLD ENTRY
   // The hold copy is read for every offered beat. A beat written into the same entry on the
-  // accept cycle makes the read undefined, so its record is taken from the holding register.
+  // accept cycle is not in the read, so its record is taken from the holding register.
   entry_t beat_entry;
-  record_t hold_copy_data;
+  logic [RECORD_W-1:0] hold_copy_data;
   logic occupant_fresh_q;
   logic occupant_bypass_q;
   record_t occupant_written_q;
@@ -291,17 +290,18 @@ module asd_re_ingest
 
   assign beat_entry = beat_k[ENTRY_W-1:0];
 
-  asd_ram_1r1w #(
+  asd_re_records #(
       .DEPTH(RE_BUF_DEPTH),
       .WIDTH(RECORD_W)
   ) u_hold_copy (
-      .clk  (clk),
-      .re   (s_axis_re_tvalid),
-      .raddr(beat_entry),
-      .rdata(hold_copy_data),
-      .we   (write_fire),
-      .waddr(hold_entry),
-      .wdata(write_record)
+      .clk(clk),
+      .rst_n(delayed_rst_n_q),
+      .write_valid(write_fire),
+      .write_addr(hold_entry),
+      .write_data(write_record),
+      .read_valid(s_axis_re_tvalid),
+      .read_addr(beat_entry),
+      .read_data(hold_copy_data)
   );
 
   always_ff @(posedge clk or negedge delayed_rst_n_q) begin
@@ -325,7 +325,7 @@ module asd_re_ingest
     end else if (occupant_bypass_q) begin
       occupant = occupant_written_q;
     end else begin
-      occupant = hold_copy_data;
+      occupant = record_t'(hold_copy_data);
     end
   end
 
@@ -431,7 +431,9 @@ module asd_re_ingest
   end
 
   // SAMPLE BANKS
-  logic [1:0][WORD_W-1:0] bank_read_data;
+  logic [1:0][SAMPLE_W-1:0] bank_read_data;
+  logic [1:0][RECORD_W-1:0] bank_read_record;
+  logic [1:0][BANK_ADDR_W-1:0] bank_read_addr;
   logic [1:0] bank_rotation_read;
   logic [1:0] scrub_read;
   logic [1:0][BANK_ADDR_W-1:0] scrub_pointer_q;
@@ -443,23 +445,40 @@ module asd_re_ingest
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     assign bank_rotation_read[bank] = rot_ing_rd_valid && (rot_ing_rd_k[0] == bank[0]);
     assign scrub_read[bank] = !bank_rotation_read[bank];
+    assign bank_read_addr[bank] = bank_rotation_read[bank] ? rot_ing_rd_k[ENTRY_W-1:1] :
+        scrub_pointer_q[bank];
 
     asd_re_bank #(
         .DEPTH(BANK_DEPTH),
-        .WIDTH(WORD_W)
+        .WIDTH(SAMPLE_W)
     ) u_bank (
         .clk(clk),
         .write_valid(write_fire && (hold_bank == bank[0])),
         .write_addr(hold_q.k[ENTRY_W-1:1]),
-        .write_data({write_record, hold_sample_q}),
+        .write_data(hold_sample_q),
         .read_valid(1'b1),
-        .read_addr(bank_rotation_read[bank] ? rot_ing_rd_k[ENTRY_W-1:1] : scrub_pointer_q[bank]),
+        .read_addr(bank_read_addr[bank]),
         .read_data(bank_read_data[bank])
     );
 
+    // Records of the bank, four to a row
+    asd_re_records #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(RECORD_W)
+    ) u_records (
+        .clk(clk),
+        .rst_n(delayed_rst_n_q),
+        .write_valid(write_fire && (hold_bank == bank[0])),
+        .write_addr(hold_q.k[ENTRY_W-1:1]),
+        .write_data(write_record),
+        .read_valid(1'b1),
+        .read_addr(bank_read_addr[bank]),
+        .read_data(bank_read_record[bank])
+    );
+
     // SCRUB
-    // Every cycle without a rotation read reads the next word of the bank. A word written on
-    // the cycle of its scrub read comes out undefined and is skipped.
+    // Every cycle without a rotation read reads the next word of the bank. A record written on
+    // the cycle of its scrub read is not in the read, so that word is skipped.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         scrub_pointer_q[bank] <= '0;
@@ -479,14 +498,11 @@ module asd_re_ingest
     assign scrub_stale[bank] = scrub_valid_q[bank] &&
         entry_valid_q[{scrub_address_q[bank], bank[0]}] &&
         !record_current(
-        record_t'(bank_read_data[bank][SAMPLE_W+:RECORD_W]),
-        {scrub_address_q[bank], bank[0]},
-        tim_sym_table,
-        era
+        record_t'(bank_read_record[bank]), {scrub_address_q[bank], bank[0]}, tim_sym_table, era
     );
   end
 
-  assign read_record = record_t'(bank_read_data[read_bank_q][SAMPLE_W+:RECORD_W]);
+  assign read_record = record_t'(bank_read_record[read_bank_q]);
   assign read_hit = read_valid_q && read_live_q && (read_record == read_expected_q);
 
   // ENTRY UPDATE
@@ -529,7 +545,7 @@ module asd_re_ingest
       ing_rot_rd_sample <= '0;
     end else begin
       ing_rot_rd_hit <= read_hit;
-      ing_rot_rd_sample <= read_hit ? bank_read_data[read_bank_q][SAMPLE_W-1:0] : '0;
+      ing_rot_rd_sample <= read_hit ? bank_read_data[read_bank_q] : '0;
     end
   end
 

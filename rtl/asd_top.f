@@ -58,6 +58,7 @@ rtl/asd_qr_sort.sv
 rtl/asd_ram_1p.sv
 rtl/asd_ram_1r1w.sv
 rtl/asd_re_bank.sv
+rtl/asd_re_records.sv
 rtl/asd_re_ingest.sv
 rtl/asd_regs.sv
 rtl/asd_rotate_mac_row.sv
@@ -84,6 +85,7 @@ rtl/chk/asd_pe_array_chk.sv
 rtl/chk/asd_pe_chk.sv
 rtl/chk/asd_qr_chk.sv
 rtl/chk/asd_re_ingest_chk.sv
+rtl/chk/asd_re_records_chk.sv
 rtl/chk/asd_regs_chk.sv
 rtl/chk/asd_rotate_chk.sv
 rtl/chk/asd_timing_chk.sv
@@ -99,6 +101,7 @@ dv/bind/asd_pe_array_bind.sv
 dv/bind/asd_pe_bind.sv
 dv/bind/asd_qr_bind.sv
 dv/bind/asd_re_ingest_bind.sv
+dv/bind/asd_re_records_bind.sv
 dv/bind/asd_regs_bind.sv
 dv/bind/asd_rotate_bind.sv
 dv/bind/asd_timing_bind.sv
