@@ -23,20 +23,18 @@ module asd_re_records_chk #(
   // A record counts as known once written after reset, because reset drops a pending row.
   logic [WIDTH-1:0] shadow_q[DEPTH];
   logic [DEPTH-1:0] known_q;
-  logic check_q;
+  logic check;
   logic [WIDTH-1:0] expected_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       known_q <= '0;
-      check_q <= 1'b0;
-    end else begin
-      if (write_valid) begin
-        known_q[write_addr] <= 1'b1;
-      end
-      check_q <= read_valid && known_q[read_addr];
+    end else if (write_valid) begin
+      known_q[write_addr] <= 1'b1;
     end
   end
+
+  assign check = read_valid && known_q[read_addr];
 
   always_ff @(posedge clk) begin
     if (write_valid) begin
@@ -58,8 +56,10 @@ module asd_re_records_chk #(
     pending_kept && write_valid && write_addr[ROW_ADDR_W-1:0] != read_addr[ROW_ADDR_W-1:0]
         |-> write_direct);
 
+  // The check is taken on the cycle after the read, so that the first edge of a reset that
+  // starts from random flop values disables it.
   a_read_as_written :
-  assert property (@(posedge clk) disable iff (!rst_n) check_q |-> read_data == expected_q);
+  assert property (@(posedge clk) disable iff (!rst_n) check |=> read_data == expected_q);
 
   /* verilator lint_on SYNCASYNCNET */
 
