@@ -407,6 +407,24 @@ of its bank, a drain and refill on one cycle, a read of the entry drained
 the cycle before, a clear on a meet and on a drain, a reset with the
 buffer full, 512 entries held) and fails when one of them never happens.
 
+RE buffer record RAMs
+~~~~~~~~~~~~~~~~~~~~~
+
+``unit-re-records`` drives a record RAM at the depth of a bank (512) and of
+the hold copy (1,024) with random reads and writes, most of them in three
+rows that move every 256 cycles, and compares every read with a plain
+array in the testbench. It counts the storage events of the record tiling
+(a write held in the pending row, a write merged into it, a read answered
+from it, a read of the entry written on its cycle) and fails when one of
+them never happens. It then reads every record back after the pending row
+has drained. ``unit-re-records-macro`` runs the same traffic on the
+``fakeregfile_128x64`` simulation model. The bound checker
+``asd_re_records_chk`` asserts in every test that holds the unit that the
+macro never writes the row it reads (``a_write_misses_read``), that a write
+into another row than a kept pending row goes to the macro on its cycle
+(``a_second_row_goes_out``), and that every read returns the record last
+written before its cycle (``a_read_as_written``).
+
 Leaf set and search exactness
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

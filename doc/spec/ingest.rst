@@ -8,14 +8,60 @@ slot. The buffer has 1,024 entries, and RE k of any symbol uses entry
 k mod 1,024. Every entry has a valid bit in a reset flop. Everything else
 about an entry is in RAM: the samples and a record of the RE that was
 written there (its tag, k[11:10] and the era of its tag, see below). The
-samples and the records sit in two RAM banks behind the two-port wrapper
+samples sit in two RAM banks behind the two-port wrapper
 (``asd_ram_1r1w``, one read and one write port), even k in bank 0 and odd
-k in bank 1, entry address k[9:1]. A third RAM (the hold copy, 1,024
-records) holds the same records for the check of an incoming beat. A beat
-is written into its bank and into the hold copy on the cycle it leaves the
-holding register, and a rotation read of the same bank on that cycle uses
-the read port, so a read and a write never wait for each other and the
-unit has no write buffer.
+k in bank 1, entry address k[9:1]. Each bank keeps its records in a record
+RAM of its own, and a third record RAM (the hold copy, 1,024 records)
+holds the same records for the check of an incoming beat. A beat is
+written into its bank, the bank's record RAM and the hold copy on the
+cycle it leaves the holding register, and a rotation read of the same bank
+on that cycle uses the read port, so a read and a write never wait for
+each other and the sample banks have no write buffer.
+
+Record RAMs
+~~~~~~~~~~~
+
+Up to three records are read on a cycle (one per bank and one from the
+hold copy), so the records are kept three times. A record RAM
+(``asd_re_records``) is one ``fakeregfile_128x64`` macro, whose write port
+has a bit mask, and packs the 7-bit records of entries 128 apart into one
+row. Record address a is in row a[6:0] and slot a[n-1:7]:
+
+.. list-table:: Record RAMs
+   :header-rows: 1
+
+   * - RAM
+     - Records
+     - Slots per row
+     - Read address
+   * - records of bank 0
+     - 512, even k
+     - 4
+     - rotation read of the bank, or its scrub pointer
+   * - records of bank 1
+     - 512, odd k
+     - 4
+     - rotation read of the bank, or its scrub pointer
+   * - hold copy
+     - 1,024
+     - 8
+     - entry of the offered beat, on cycles with ``tvalid``
+
+The unit takes 35 RAM macros, 32 for the samples and 3 for the records.
+
+The macro returns no defined row when it writes the row it reads, and a
+masked write of one record would spoil the read of every other record in
+that row. A record RAM therefore never writes the row being read on that
+cycle. A write into that row waits in a pending row register beside the
+macro, and a later write into the same row merges with it. The pending row
+goes to the macro on the first cycle on which its row is not read, and a
+read of a record held in it is answered from the register. Of two rows
+that wait for the write port at most one is being read, so a single
+pending row is enough, and every write is taken on its cycle. A read
+returns the record as written up to the cycle before it, as a read of a
+sample bank does, and the read of a record written on the same cycle
+returns the earlier record. The delay of a write inside the record RAM is
+not seen at the ports of the unit.
 
 Bank ports
 ~~~~~~~~~~
@@ -237,10 +283,10 @@ request on cycle r:
 The read uses the read port of its bank on cycle r, whatever the write
 port does. A beat written into the entry on cycle r found it free, so the
 read is a miss. The table, the live limit and the era that decide the hit
-are those of cycle r. The record comes out of the bank on r + 1, where it
-completes the hit. The valid bit of a hit entry falls at the end of r + 1,
-and on r + 1 the hit itself marks the entry free for a beat that waits for
-it, so a beat can be written on r + 1 as before.
+are those of cycle r. The record comes out of the bank's record RAM on
+r + 1, where it completes the hit. The valid bit of a hit entry falls at
+the end of r + 1, and on r + 1 the hit itself marks the entry free for a
+beat that waits for it, so a beat can be written on r + 1 as before.
 
 Abort and reset
 ~~~~~~~~~~~~~~~
@@ -251,10 +297,13 @@ cycle. Beats of the cut REs that arrive later are dropped as past-limit
 until the beats of a newer symbol come.
 
 Reset frees every entry, clears the sequence state, the eras and the scrub
-pointers, and empties the holding register. RAM contents are not reset.
+pointers, and empties the holding register. RAM contents are not reset, and
+a record waiting in a pending row is dropped, which loses nothing because
+every entry is free after reset.
 
-The valid bits, the sequence state, the occupant flag of the hold copy and the
-read answer registers take their reset from a flop that releases one cycle after ``rst_n``, so that the reset
+The valid bits, the sequence state, the occupant flag of the hold copy, the
+pending rows of the record RAMs and the read answer registers take their
+reset from a flop that releases one cycle after ``rst_n``, so that the reset
 port reaches only the flops whose first clock edge out of reset depends on
 the inputs (the table edges, the eras, the scrub pointers, the holding
 register and the abort and read strobes). None of the delayed flops can
@@ -286,8 +335,8 @@ entry that is not current:
   read port has no rotation read, the scrub reads the word at the pointer
   and the pointer advances by one;
 - on the next cycle the entry is cleared when it is valid and not current,
-  unless it was written on the cycle of the scrub read (the read returns no
-  defined word then) or is written on the cycle of the clear.
+  unless it was written on the cycle of the scrub read (the read does not
+  return that write) or is written on the cycle of the clear.
 
 Rotation reads are at least two cycles apart, so each pointer advances at
 least once in any two cycles and passes every word of its bank within

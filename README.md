@@ -102,7 +102,7 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | `.ci/run` on a clean clone | about half an hour | 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check, 46 minutes (2,756 s) at commit 0f5bca0 beside two to four layouts | `.ci/run` |
 | Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 21 of 46 lines pass `make pnr-report` on this release, 5 more passed in earlier layouts that it no longer counts, and the other 20 are not finished | `make pnr-unit UNIT=<run>` |
 | Place and route of `asd_egress` | as above | on its floorplan, +0.571 ns of setup slack and no overflow after global route, then stopped in the first iteration of detailed route (no violation at 10%) | `make pnr-unit UNIT=asd_egress` |
-| Place and route of `asd_re_ingest` | as above | on its floorplan and the RTL before the delayed reset of its entry valid bits, -0.6 ps of setup slack (reset recovery) and no overflow after global route, then stopped in the first iteration of detailed route | `make pnr-unit UNIT=asd_re_ingest` |
+| Place and route of `asd_re_ingest` | as above | on its earlier floorplan of 48 macros and the RTL before the delayed reset of its entry valid bits, -0.6 ps of setup slack (reset recovery) and no overflow after global route, then stopped in the first iteration of detailed route | `make pnr-unit UNIT=asd_re_ingest` |
 
 These runs were not made on the present RTL, or not at all:
 
@@ -215,7 +215,7 @@ release but `asd_dispatch` (`make synth-unit`).
 |---|---|---|---|
 | `asd_regs` (before the reset value of the window field changed) | +1.43 ns | 7,645 | |
 | `asd_timing` (before the last change to its RTL) | +0.73 ns | 39,584 | |
-| `asd_re_ingest` | +0.34 ns | 20,271 and 48 RAM macros | 40,000 |
+| `asd_re_ingest` | +0.14 ns | 22,187 and 35 RAM macros | 40,000 |
 | `asd_chan_fetch` | +0.54 ns | 33,164 and 4 RAM macros | |
 | `asd_chan_store` | +1.13 ns | 35,681 and 48 RAM macros | |
 | `asd_qr_diag` (diagonal cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.70 ns | 21,236 | |
@@ -245,8 +245,9 @@ below).
 ## Full-size synthesis
 
 The figures of this section were measured on release 1.0, before the
-budget window, the new tilings of the ready queue and the channel store and
-the module splits for layout, and `make synth` has not been run since.
+budget window, the new tilings of the ready queue, the channel store and
+the RE buffer's records and the module splits for layout, and `make synth`
+has not been run since.
 
 We synthesize the full design bottom-up, because the flat netlist at
 `NUM_PE` = 24 projects to several million cells and does not fit in the
@@ -581,7 +582,7 @@ floorplans, and we list their best figures here:
 
 The four units with many RAM macros have floorplans of their own, with the
 macros in a ring and the cells in the middle: `asd_egress` (33 macros, a
-280 by 150 um die), `asd_re_ingest` (48, 225 by 195 um), `asd_chan_store`
+280 by 150 um die), `asd_re_ingest` (35, 170 by 195 um), `asd_chan_store`
 (48, 530 by 405 um) and `asd_dispatch` (14, 165 by 260 um, with the
 ready queue's six tall macros in the two columns). Each was
 checked through tap cells with `make pnr-floorplan`. On them:
@@ -597,7 +598,8 @@ checked through tap cells with `make pnr-floorplan`. On them:
   iteration of detailed route with no violation at its 10% mark and 13.1 GB
   in use, to leave memory to the test suite
   (`make pnr-unit UNIT=asd_egress`).
-- `asd_re_ingest` passed detailed placement, clock tree synthesis (4,340
+- `asd_re_ingest`, on its earlier floorplan of 48 macros and 225 by 195 um,
+  passed detailed placement, clock tree synthesis (4,340
   hold buffers on 776 endpoints) and global route, where the flow's report
   gave no overflow and -0.6 ps of setup slack after its repair, on the
   recovery check of `rst_n` at `entry_valid_q[971]`. That reset net reaches
@@ -609,7 +611,10 @@ checked through tap cells with `make pnr-floorplan`. On them:
   the read answer take their reset from a flop that releases one cycle after
   `rst_n`. In the netlist of `make syn-unit` the port drives 71 async reset
   pins in place of 1,404, and the flop drives the other 1,334. The layout
-  has not been run on that RTL.
+  has not been run on that RTL. The RE buffer now keeps its records in
+  three RAMs of one macro each, 128 rows of four or eight records, so the
+  unit has 32 sample tiles and 3 record macros. Its floorplan of 35 macros
+  was checked with `make pnr-floorplan` and has not been laid out.
 - `asd_chan_store` and `asd_dispatch` have not been run on theirs.
 
 Two runs were started on release 1.0 and stopped in detailed route, to
@@ -708,7 +713,7 @@ list of the line):
 | Run | Part of | Cells | RAM macros |
 |---|---|---|---|
 | `asd_egress` | | 32,057 | 33 |
-| `asd_re_ingest` | | 20,271 | 48 |
+| `asd_re_ingest` | | 22,187 | 35 |
 | `asd_chan_store` | | 35,681 | 48 |
 | `asd_chan_fetch` | | 33,349 | 4 |
 | `asd_dispatch` | | 36,576 | 14 |
@@ -804,7 +809,7 @@ layout and 23.5 minutes beside three).
 |---|---|---|---|---|---|---|---|
 | `asd_regs` | current | defaults | 7,645 | 0.7 min | 0.18 GB | pass | 6 |
 | `asd_timing` | current | `NUM_PE` = 1 | 39,508 | 4.6 min | 0.30 GB | pass | 14 |
-| `asd_re_ingest` | current | defaults | 20,271 | 3.9 min | 0.30 GB | pass | 5 |
+| `asd_re_ingest` | before its record RAMs | defaults | 20,271 | 3.9 min | 0.30 GB | pass | 5 |
 | `asd_chan_fetch` | current | defaults | 33,349 | 2.0 min | 0.23 GB | pass | 8 |
 | `asd_chan_store` | current | defaults | 35,691 | 1.7 min | 0.26 GB | pass | 3 |
 | `asd_rotate` | current | defaults | 79,551 | 12.1 min | 0.39 GB | pass | 6 |
