@@ -7,4 +7,5 @@ rtl/chk/asd_re_ingest_chk.sv
 rtl/chk/asd_re_records_chk.sv
 dv/bind/asd_re_ingest_bind.sv
 dv/bind/asd_re_records_bind.sv
+dv/unit/re_ingest/records_cases.sv
 dv/unit/re_ingest/tb_re_ingest.sv

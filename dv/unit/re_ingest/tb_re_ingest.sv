@@ -608,6 +608,97 @@ module tb_re_ingest;
     end
   end
 
+  // RECORD RAM CASES
+  // Each hazard of the record RAMs must occur at least once over the scenarios.
+  int bank_rotation_shared[2];
+  int bank_scrub_shared[2];
+  int abort_pending;
+  int era_wrap_shared;
+  bit in_era_wrap;
+  logic [2:0] records_pending;
+  logic [1:0] bank_write_blocked;
+
+  assign records_pending = {
+    u_dut.u_hold_copy.pending_valid_q,
+    u_dut.g_bank[1].u_records.pending_valid_q,
+    u_dut.g_bank[0].u_records.pending_valid_q
+  };
+  assign bank_write_blocked = {
+    u_dut.g_bank[1].u_records.write_valid && u_dut.g_bank[1].u_records.write_blocked,
+    u_dut.g_bank[0].u_records.write_valid && u_dut.g_bank[0].u_records.write_blocked
+  };
+
+  initial begin
+    bank_rotation_shared = '{0, 0};
+    bank_scrub_shared = '{0, 0};
+    abort_pending = 0;
+    era_wrap_shared = 0;
+    in_era_wrap = 1'b0;
+  end
+
+  // The inputs are idle through reset, so no case is counted there
+  always @(posedge clk) begin
+    for (int bank = 0; bank < 2; bank++) begin
+      if (bank_write_blocked[bank]) begin
+        if (u_dut.bank_rotation_read[bank])
+          bank_rotation_shared[bank] <= bank_rotation_shared[bank] + 1;
+        else bank_scrub_shared[bank] <= bank_scrub_shared[bank] + 1;
+      end
+    end
+    if (in_era_wrap && |(bank_write_blocked & ~u_dut.bank_rotation_read))
+      era_wrap_shared <= era_wrap_shared + 1;
+    if (tim_abort && records_pending != '0) abort_pending <= abort_pending + 1;
+  end
+
+  int cases_missed;
+
+  task automatic expect_case(string name, int seen);
+    $display("record RAM case %s: %0d", name, seen);
+    if (seen == 0) cases_missed++;
+    checks++;
+  endtask
+
+  task automatic expect_record_cases();
+    cases_missed = 0;
+    expect_case("bank 0 write beside another record of its row",
+                u_dut.g_bank[0].u_records.u_records_cases.shared_row);
+    expect_case("bank 1 write beside another record of its row",
+                u_dut.g_bank[1].u_records.u_records_cases.shared_row);
+    expect_case("hold copy write beside another record of its row",
+                u_dut.u_hold_copy.u_records_cases.shared_row);
+    expect_case("bank write and read of one entry",
+                u_dut.g_bank[0].u_records.u_records_cases.same_entry +
+                u_dut.g_bank[1].u_records.u_records_cases.same_entry);
+    expect_case("hold copy write and read of one entry",
+                u_dut.u_hold_copy.u_records_cases.same_entry);
+    expect_case("hold copy merge", u_dut.u_hold_copy.u_records_cases.merged);
+    expect_case("hold copy forwarded read", u_dut.u_hold_copy.u_records_cases.forwarded);
+    expect_case("hold copy row kept 8 cycles or more",
+                (u_dut.u_hold_copy.u_records_cases.longest_kept >= 8) ?
+                u_dut.u_hold_copy.u_records_cases.longest_kept : 0);
+    expect_case("bank 0 rotation read beside a write of its row", bank_rotation_shared[0]);
+    expect_case("bank 1 rotation read beside a write of its row", bank_rotation_shared[1]);
+    expect_case("bank 0 scrub read beside a write of its row", bank_scrub_shared[0]);
+    expect_case("bank 1 scrub read beside a write of its row", bank_scrub_shared[1]);
+    expect_case("era wrap scrub beside a write of its row", era_wrap_shared);
+    expect_case("reset with a pending row",
+                u_dut.g_bank[0].u_records.u_records_cases.reset_pending +
+                u_dut.g_bank[1].u_records.u_records_cases.reset_pending +
+                u_dut.u_hold_copy.u_records_cases.reset_pending);
+    expect_case("abort with a pending row", abort_pending);
+    if (cases_missed != 0) $fatal(1, "%0d record RAM cases never occurred", cases_missed);
+
+    // A bank row is read on two cycles in a row only where a rotation read and a scrub read
+    // of that row meet, so merges and forwarded reads of the bank RAMs are rare here. They
+    // are shown, not required, and unit-re-records drives them.
+    $display("record RAM case bank merge: %0d",
+             u_dut.g_bank[0].u_records.u_records_cases.merged +
+             u_dut.g_bank[1].u_records.u_records_cases.merged);
+    $display("record RAM case bank forwarded read: %0d",
+             u_dut.g_bank[0].u_records.u_records_cases.forwarded +
+             u_dut.g_bank[1].u_records.u_records_cases.forwarded);
+  endtask
+
   // SCENARIOS
   initial begin
     longint base;
@@ -894,6 +985,7 @@ module tb_re_ingest;
     // the cut symbol's era again. By then the scrub has cleared the old records, and the
     // eighth symbol must get every RE in on time.
     start_scenario("era wrap after a cut");
+    in_era_wrap = 1'b1;
     base = cycle + 2;
     id_first = add_symbol(0, 3, base, 2000, P_2, 1100, 1'b0);
     symbols[0].end_cycle = base + 3300;
@@ -921,6 +1013,7 @@ module tb_re_ingest;
     expect_count("late", seen_late, 0);
     expect_count("sequence", seen_sequence, 0);
     release_all();
+    in_era_wrap = 1'b0;
 
     // SCRUB MEETS A WRITE
     // A symbol fills every entry and is cut from RE 0 before any read, and a symbol on
@@ -945,7 +1038,38 @@ module tb_re_ingest;
       release_all();
     end
 
+    // BEATS 128 ENTRIES APART
+    // The first symbol fills every entry. The second sends only REs 128 apart, each followed
+    // by a repeat of the one before, so each beat waits in the holding register for its
+    // entry while the next offered beat reads the same hold copy row, and the repeat reads
+    // the record that is still waiting to go to the RAM. The second round aborts both
+    // symbols while such a record waits.
+    for (int round = 0; round < 2; round++) begin
+      start_scenario($sformatf("beats 128 entries apart with repeats, round %0d", round));
+      base = cycle + 2;
+      id_first = add_symbol(0, 14, base, 2000, P_2, 1024, 1'b0);
+      for (int k = 0; k < 1024; k++) add_beat(base + STROBE_TO_VISIBLE, 14, k);
+      id_second = add_symbol(1, 15, base + 1100, 3000, P_2, 1024, 1'b0);
+      for (int step = 0; step < 8; step++) begin
+        add_beat(symbols[1].visible, 15, 128 * step);
+        if (step > 0) add_beat(symbols[1].visible, 15, 128 * (step - 1));
+      end
+      if (round == 1) add_command(base + 2100, CMD_ABORT, 0, 0);
+      run_until(slot_of(1, 1023) + 8);
+      if (round == 0) begin
+        expect_hits(id_first, 0, 1023, -1, -1);
+        for (int step = 0; step < 8; step++) begin
+          if (!hit_map[id_second][128*step])
+            $fatal(1, "beats 128 apart: RE %0d of the second symbol missed", 128 * step);
+          checks++;
+        end
+      end
+      expect_count("late", seen_late, 0);
+      release_all();
+    end
+
     run_until(cycle + 20);
+    expect_record_cases();
     $display("TEST PASSED (%0d checks)", checks);
     $finish;
   end
