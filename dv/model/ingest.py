@@ -1,5 +1,8 @@
+import bisect
+
 X_ING = 8
 RE_BUFFER = 1024
+RECORD_ROWS = 128  # rows of a record RAM, one RAM per bank and the hold copy
 
 # Outcomes, named as their counters
 LATE, DUPLICATE, SEQUENCE, PAST_LIMIT = "LATE_SAMPLE", "DUPLICATE", "SEQUENCE", "PAST_LIMIT"
@@ -108,6 +111,18 @@ class Ingest:
                     return True
         return False
 
+    def row_read_on(self, entry, cycle):
+        """A rotation read on the cycle of another entry in the same row of the bank's record RAM."""
+        stride = 2 * RECORD_ROWS
+        for symbol in self.symbols:
+            for other in range(entry % stride, symbol.cfg["re_count"], stride):
+                if other % RE_BUFFER == entry:
+                    continue
+                slot = symbol.rotation_slot(other)
+                if slot + 1 == cycle and other < symbol.live_limit(slot) and symbol.valid(slot):
+                    return True
+        return False
+
     def read(self, symbol, k):
         """Beat that the rotation read on R_k + 1 finds, or None for a miss (an erasure).
 
@@ -141,7 +156,48 @@ class Ingest:
             self.classify(beat, cycle, previous_slot)
             if beat.get("write") is not None:
                 ready = beat["write"]
+        self.count_hold_rows(beats)
         return self
+
+    def count_hold_rows(self, beats):
+        """Record writes that meet a hold copy read of their row, which reads the offered beat.
+
+        A write into the row being read waits until the first cycle on which the row is not
+        read, later writes into it on those cycles merge with it, and reads of its entry on
+        those cycles are answered from the waiting row.
+        """
+        offers = []
+        taken = None
+        for beat in beats:
+            start = beat["cycle"] if taken is None else max(beat["cycle"], taken + 1)
+            taken = beat["taken"]
+            offers.append((start, taken, beat["k"] % RE_BUFFER))
+        starts = [offer[0] for offer in offers]
+        for beat in beats:
+            if not beat.get("record_written"):
+                continue
+            write, entry = beat["write"], beat["k"] % RE_BUFFER
+            row = entry % RECORD_ROWS
+            index = bisect.bisect_right(starts, write) - 1
+            if index < 0 or offers[index][1] < write or offers[index][2] % RECORD_ROWS != row:
+                continue
+            if offers[index][2] != entry:
+                self.count("hold_row_shared_on_write")
+            end = offers[index][1]
+            while index + 1 < len(offers) and offers[index + 1][0] == end + 1 and \
+                    offers[index + 1][2] % RECORD_ROWS == row:
+                index += 1
+                end = offers[index][1]
+            if end == write:
+                continue
+            self.count("hold_row_kept_after_write")
+            for other in beats:
+                if other.get("record_written") and other is not beat and \
+                        write < other["write"] <= end and other["k"] % RECORD_ROWS == row:
+                    self.count("hold_row_merged_write")
+            for start, last, other_entry in offers:
+                if other_entry == entry and start <= end and last > write:
+                    self.count("hold_read_of_waiting_record")
 
     def classify(self, beat, cycle, previous_slot):
         k = beat["k"]
@@ -191,6 +247,7 @@ class Ingest:
         self.entries[entry] = Occupant(symbol, k, write, self.freed_cycle(symbol, k, write))
         self.occupants[(symbol.index, k)] = self.entries[entry]
         self.written[(symbol.index, k)] = (write, beat)
+        beat["record_written"] = True
         self.outcomes.append((beat, "written", write))
 
         # Entry histories that the top-level tests ask for
@@ -200,6 +257,8 @@ class Ingest:
             self.count("write_on_rotation_slot")
         if self.missed_read_on(entry, write):
             self.count("write_on_missed_read")
+        if self.row_read_on(entry, write):
+            self.count("record_row_read_on_write")
         previous_slot[entry] = symbol.rotation_slot(k)
         for flush, older, first in self.flushes:
             if older is symbol and k >= first and 1 <= flush - write <= 2:
