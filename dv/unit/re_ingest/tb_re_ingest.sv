@@ -7,6 +7,7 @@ module tb_re_ingest;
   localparam longint INGEST_LEAD = longint'(X_ING);
   localparam int BUFFER_ENTRIES = RE_BUF_DEPTH;
   localparam longint P_2 = 64'h0002_0000;
+  localparam longint P_8 = 64'h0008_0000;
   localparam longint P_4 = 64'h0004_0000;
 
   typedef logic [MAX_PORTS*$bits(iq_t)-1:0] sample_t;
@@ -672,6 +673,8 @@ module tb_re_ingest;
     expect_case("hold copy write and read of one entry",
                 u_dut.u_hold_copy.u_records_cases.same_entry);
     expect_case("hold copy merge", u_dut.u_hold_copy.u_records_cases.merged);
+    expect_case("bank forwarded read", u_dut.g_bank[0].u_records.u_records_cases.forwarded +
+                u_dut.g_bank[1].u_records.u_records_cases.forwarded);
     expect_case("hold copy forwarded read", u_dut.u_hold_copy.u_records_cases.forwarded);
     expect_case("hold copy row kept 8 cycles or more",
                 (u_dut.u_hold_copy.u_records_cases.longest_kept >= 8) ?
@@ -689,14 +692,11 @@ module tb_re_ingest;
     if (cases_missed != 0) $fatal(1, "%0d record RAM cases never occurred", cases_missed);
 
     // A bank row is read on two cycles in a row only where a rotation read and a scrub read
-    // of that row meet, so merges and forwarded reads of the bank RAMs are rare here. They
-    // are shown, not required, and unit-re-records drives them.
+    // of that row meet, and no scenario puts two writes into the row on those cycles. The
+    // bank merge is shown, not required, and unit-re-records drives it.
     $display("record RAM case bank merge: %0d",
              u_dut.g_bank[0].u_records.u_records_cases.merged +
              u_dut.g_bank[1].u_records.u_records_cases.merged);
-    $display("record RAM case bank forwarded read: %0d",
-             u_dut.g_bank[0].u_records.u_records_cases.forwarded +
-             u_dut.g_bank[1].u_records.u_records_cases.forwarded);
   endtask
 
   // SCENARIOS
@@ -1067,6 +1067,23 @@ module tb_re_ingest;
       expect_count("late", seen_late, 0);
       release_all();
     end
+
+    // READ TWO CYCLES AFTER THE OCCUPANT'S
+    // Two symbols read the same entries at P = 8, the second two cycles after the first. Each
+    // beat of the second waits for its entry, is written on the cycle after the first
+    // symbol's hit and read on the next. Where that write meets the scrub in its bank row it
+    // waits beside the RAM, and the read that follows must take the record from there.
+    start_scenario("second symbol reads two cycles after the first at P = 8");
+    base = cycle + 2;
+    id_first = add_symbol(0, 1, base, 1200, P_8, 1024, 1'b0);
+    id_second = add_symbol(1, 2, base + 2, 1200, P_8, 1024, 1'b0);
+    for (int k = 0; k < 1024; k++) add_beat(base + STROBE_TO_VISIBLE, 1, k);
+    for (int k = 0; k < 1024; k++) add_beat(symbols[1].visible, 2, k);
+    run_until(slot_of(1, 1023) + 8);
+    expect_hits(id_first, 0, 1023, -1, -1);
+    expect_hits(id_second, 0, 1023, -1, -1);
+    expect_count("late", seen_late, 0);
+    release_all();
 
     run_until(cycle + 20);
     expect_record_cases();
