@@ -1268,3 +1268,135 @@ cycle run in another order. The results section now fixes that order
        the model follows them.
      - the top-level tests, among them ``top_window_expiry`` and
        ``top_window_mode_switch``
+
+Review of the record RAMs of the RE buffer
+------------------------------------------
+
+The entry records of the RE buffer moved from the sample words into three
+record RAMs, each one ``fakeregfile_128x64`` with four or eight records to a
+row and a pending row beside it. We worked through the cases where the
+packed rows could change what the ports of the ingest show, and drove each
+of them with a test that counts it and fails when it never happens. The
+unit test counts the events inside the record RAMs, and the two top-level
+tests count them in the model, whose cycle of every write and offered beat
+is independent of the RTL. No case broke the design. Row 108 is a note on
+the RTL, not a fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 98
+     - A write meets a read of another record in its row. In the hold
+       copy, beat k is written while beat k + 128 is offered. In a bank,
+       RE k is written on the cycle of the rotation read of RE k - 256,
+       or while the scrub pointer is in its row. A masked write into the
+       row being read would spoil the other records of the read.
+     - none
+     - Holds. The write waits in the pending row and the read comes from
+       the macro, which holds every other record of the row. A write into
+       another row than a kept pending row goes to the macro on its cycle,
+       so one pending row is enough.
+     - ``top_ingest_record_rows`` (24 such writes in the hold copy),
+       ``top_ingest_record_rows_bank`` (336 in bank 0), ``unit-re-ingest``,
+       ``a_write_misses_read`` and ``a_second_row_goes_out``, mutants M33,
+       M34 and M36
+   * - 99
+     - A write and a read of the same entry on one cycle. The read used to
+       be undefined and now returns the earlier record.
+     - none
+     - Holds. The rotation read, the scrub and the hold decision still
+       exclude that record (``read_live``, ``scrub_valid`` and the
+       occupant bypass), so the earlier record is never used.
+     - ``unit-re-ingest`` (64 in the banks, 82 in the hold copy),
+       ``unit-re-records``
+   * - 100
+     - Two writes into a row that stays read. The second merges into the
+       pending row, and a lost slot would leave a stale record.
+     - none
+     - Holds. The slots of a kept row are kept and the new slot is added.
+       A bank row is read on two cycles in a row only where a rotation
+       read and a scrub read of that row meet. No ingest test puts two
+       writes into the row on those cycles, so the merge of the bank RAMs
+       is driven by the record RAM test alone.
+     - ``top_ingest_record_rows`` (hold copy), ``unit-re-ingest`` (7 in the
+       hold copy), ``unit-re-records`` (bank depth), mutant M35
+   * - 101
+     - A long wait with ``tvalid`` high. The hold copy reads one row for
+       as long as the offered beat waits, so a record written into that
+       row stays pending, and the beats offered meanwhile read it.
+     - none
+     - Holds. The row stays pending as long as it is read and is written
+       on the first cycle it is not. With every beat in row 0 the pending
+       row took all eight slots, and each repeat or later beat of a
+       waiting entry was answered from it.
+     - ``top_ingest_record_rows`` (27 reads of a waiting record),
+       ``unit-re-ingest`` (1,885 forwarded reads, a row kept for 1,792
+       cycles), mutants M31, M32 and M37
+   * - 102
+     - A rotation read of bank b and a write into its row of bank b on the
+       same cycle, while the other bank scrubs.
+     - none
+     - Holds. The write waits for one cycle, then the row is not read and
+       the pending row goes to the macro. The other bank's record RAM is
+       not involved.
+     - ``top_ingest_record_rows_bank``, ``unit-re-ingest`` (1 in bank 0,
+       25 in bank 1, and 168 and 132 writes beside a scrub read)
+   * - 103
+     - A bank record read on the cycle after its write, where the write met
+       the scrub in its row. The second symbol of two that read the same
+       entries two cycles apart writes each entry on the cycle after the
+       first symbol's hit, and its own read of that entry follows.
+     - none
+     - Holds. The row is read again on the next cycle, so it stays pending
+       and the read is answered from it, and the hit is taken.
+     - ``unit-re-ingest`` (second symbol two cycles after the first at
+       P = 8, 8 forwarded bank reads)
+   * - 104
+     - Reset right after a held write. The pending row is dropped, so the
+       RAM keeps the record from before the write.
+     - none
+     - Holds. Every entry is free after reset, and a record is read only
+       for a valid entry.
+     - ``unit-re-ingest`` (reset with a pending row), ``a_read_as_written``
+       on records written after reset
+   * - 105
+     - Abort while a record waits in a pending row. The record is written
+       into the macro after the abort.
+     - none
+     - Holds. The abort frees the entries but the record stays the one
+       last written, as the earlier RAM would hold it, and a newer write
+       merges over it.
+     - ``unit-re-ingest`` (beats 128 entries apart, round 1)
+   * - 106
+     - Era wrap and the scrub meeting a write. A scrub read of a record
+       written on that cycle now returns the earlier record.
+     - none
+     - Holds. That word is skipped as before, and the next pass of the
+       pointer clears it if it is stale.
+     - ``unit-re-ingest`` (14 writes beside a scrub read in the era wrap,
+       and the scrub meets a write scenario)
+   * - 107
+     - X from the RAM reaching logic. The behavioural array and the macro
+       model return X when no read is made, and the pending data of an
+       unwritten slot is X.
+     - none
+     - Holds. The banks read on every cycle, the hold copy's data is used
+       only on the cycle after an accepted beat, which was read, and the
+       pending data is selected only for a slot whose pending bit is set.
+     - ``unit-re-records-macro``, ``a_read_as_written``
+   * - 108
+     - The merge of a write into a pending row that leaves on the same
+       cycle (``write_merged`` with ``pending_out``) is not needed. Without
+       it the write would be held and written one cycle later, which is
+       also correct.
+     - none
+     - Not changed. We expect a mutant of that term to survive as an
+       equivalent, which we have not proven, so the mutant of the merge
+       drops the kept slots instead.
+     - reading of the RTL

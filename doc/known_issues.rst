@@ -77,6 +77,7 @@ Weaknesses
 - The reset check of ``make gate`` holds every input of a unit at zero. A control output that becomes unknown only under other idle inputs or after traffic is not caught, and data outputs are not checked.
 - The checkers bound into a unit (``rtl/chk``, ``dv/bind``) are left out when its netlist replaces the RTL in the top test of ``make gate``, because they look at RTL internals.
 - The RE buffer keeps its entry records three times, in a record RAM per bank and in the hold copy, because up to three records are read on a cycle. Each record RAM is one macro with four or eight 7-bit records to a row, so ``asd_re_ingest`` takes 35 RAM macros, 3 of them for the records, against 48 when every bank word carried its record (``make syn-unit UNIT=asd_re_ingest FILES=rtl/asd_re_ingest.f``). The pending rows, row compares and slot selects of the record RAMs bring the unit from 20,271 to 22,187 cells, and the worst setup slack of that run fell from +0.34 ns to +0.14 ns. The worst path is the same as before, from ``hold_entry`` through the select of its valid bit to ``ing_regs_late``, and about 1.1 ns of it is one unbuffered net of ``hold_entry[7]`` that also drives the write address of the 32 sample tiles. The layout, the full-size synthesis and the gate-level netlist of the unit predate the record RAMs.
+- No ingest test makes a merge in the record RAMs of the two banks. A bank row is read on two cycles in a row only where a rotation read and a scrub read of that row meet, and no scenario of ``unit-re-ingest`` or the top-level tests puts two writes into the row on those cycles, so ``unit-re-ingest`` prints that count (0) without requiring it. The merge of a bank RAM is driven only by ``unit-re-records`` and ``unit-re-records-macro`` at the depth of a bank. The merge of the hold copy is made by ``unit-re-ingest`` and ``top_ingest_record_rows``.
 - The egress checker's ``a_word_not_lost`` and ``a_read_takes_port`` restate the RTL's bank enables, so they fail only if those enables change. A lost or misplaced word is caught end to end by ``a_word_data_kept`` and ``a_word_on_its_slot``, which compare the output with the checker's own record of every write.
 - The array registers the flush and abort pulses once per group, but Yosys merges the four copies into one set of 16 flops, so in ``make syn-unit UNIT=asd_pe_array FILES=syn/shell/asd_pe_array.f`` a single copy drives all 24 PEs and the four group buffers. A ``keep`` attribute on the registers did not stop the merge. That run's worst setup path is no longer on the flush inputs but from ``pe_llr_result_ready`` into the output buffer, with 1.72 ns of slack (1.27 ns before the change, from the dispatch and flush inputs into the PEs).
 - ``a_ready_registered`` in the array's checker compares every ``result_ready`` at the clock edge with the round-robin pick over the previous cycle's candidates. It cannot see a combinational path that gives the same value, so that ``result_ready`` is driven straight from the grant flops is shown by reading the RTL only.

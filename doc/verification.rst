@@ -425,6 +425,20 @@ into another row than a kept pending row goes to the macro on its cycle
 (``a_second_row_goes_out``), and that every read returns the record last
 written before its cycle (``a_read_as_written``).
 
+``unit-re-ingest`` binds a counter into each of its three record RAMs and
+fails unless its scenarios make every case of the record RAM review: a
+write beside a read of another record of its row (both banks and the hold
+copy), a write and a read of one entry, a merge in the hold copy, a
+forwarded read in the banks and in the hold copy, a hold copy row kept for
+8 cycles or more, a bank write beside a
+rotation read and beside a scrub read of its row, such a scrub write in the
+era wrap, and a reset and an abort with a pending row. It prints the merges
+of the bank RAMs without requiring them. The model
+counts the same cases at the top level from its own cycles of writes,
+offered beats and rotation reads (``hold_row_shared_on_write``,
+``hold_row_kept_after_write``, ``hold_row_merged_write``,
+``hold_read_of_waiting_record`` and ``record_row_read_on_write``).
+
 Leaf set and search exactness
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -811,6 +825,17 @@ tag.
      - beats offered on the cycle of the hit read of their entry's
        occupant, one cycle before and one cycle after it
      - 26
+     - passes
+   * - ``top_ingest_record_rows``
+     - every 128th RE, so all beats share row 0 of the hold copy's record
+       RAM, writes waiting beside it for the whole wait of the next beat,
+       merged and read back from the pending row (model counts)
+     - 98, 100, 101
+     - passes
+   * - ``top_ingest_record_rows_bank``
+     - one PE at P = 46.0, REs 264 to 599 written on the rotation read of
+       RE k - 256, in the same row of bank 0's record RAM (model count)
+     - 98, 102
      - passes
    * - ``top_ingest_long_run``
      - 1,101 symbols in 138,000 cycles, 273 on tag 0 after a cut with
