@@ -673,7 +673,8 @@ module tb_re_ingest;
     expect_case("hold copy write and read of one entry",
                 u_dut.u_hold_copy.u_records_cases.same_entry);
     expect_case("hold copy merge", u_dut.u_hold_copy.u_records_cases.merged);
-    expect_case("bank forwarded read", u_dut.g_bank[0].u_records.u_records_cases.forwarded +
+    expect_case("bank forwarded read",
+                u_dut.g_bank[0].u_records.u_records_cases.forwarded +
                 u_dut.g_bank[1].u_records.u_records_cases.forwarded);
     expect_case("hold copy forwarded read", u_dut.u_hold_copy.u_records_cases.forwarded);
     expect_case("hold copy row kept 8 cycles or more",
@@ -694,9 +695,9 @@ module tb_re_ingest;
     // A bank row is read on two cycles in a row only where a rotation read and a scrub read
     // of that row meet, and no scenario puts two writes into the row on those cycles. The
     // bank merge is shown, not required, and unit-re-records drives it.
-    $display("record RAM case bank merge: %0d",
-             u_dut.g_bank[0].u_records.u_records_cases.merged +
-             u_dut.g_bank[1].u_records.u_records_cases.merged);
+    $display(
+        "record RAM case bank merge: %0d",
+        u_dut.g_bank[0].u_records.u_records_cases.merged + u_dut.g_bank[1].u_records.u_records_cases.merged);
   endtask
 
   // SCENARIOS
