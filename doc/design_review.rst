@@ -1304,8 +1304,7 @@ the RTL, not a fault.
        so one pending row is enough.
      - ``top_ingest_record_rows`` (24 such writes in the hold copy),
        ``top_ingest_record_rows_bank`` (336 in bank 0), ``unit-re-ingest``,
-       ``a_write_misses_read`` and ``a_second_row_goes_out``, mutants M33,
-       M34 and M36
+       ``a_write_misses_read`` and ``a_second_row_goes_out``
    * - 99
      - A write and a read of the same entry on one cycle. The read used to
        be undefined and now returns the earlier record.
@@ -1325,7 +1324,7 @@ the RTL, not a fault.
        writes into the row on those cycles, so the merge of the bank RAMs
        is driven by the record RAM test alone.
      - ``top_ingest_record_rows`` (hold copy), ``unit-re-ingest`` (7 in the
-       hold copy), ``unit-re-records`` (bank depth), mutant M35
+       hold copy), ``unit-re-records`` (bank depth)
    * - 101
      - A long wait with ``tvalid`` high. The hold copy reads one row for
        as long as the offered beat waits, so a record written into that
@@ -1337,7 +1336,7 @@ the RTL, not a fault.
        waiting entry was answered from it.
      - ``top_ingest_record_rows`` (27 reads of a waiting record),
        ``unit-re-ingest`` (1,885 forwarded reads, a row kept for 1,792
-       cycles), mutants M31, M32 and M37
+       cycles)
    * - 102
      - A rotation read of bank b and a write into its row of bank b on the
        same cycle, while the other bank scrubs.
@@ -1397,6 +1396,18 @@ the RTL, not a fault.
        also correct.
      - none
      - Not changed. We expect a mutant of that term to survive as an
-       equivalent, which we have not proven, so the mutant of the merge
-       drops the kept slots instead.
+       equivalent, which we have not proven.
      - reading of the RTL
+   * - 109
+     - Targeted faults in a copy of ``asd_re_records``: forwarding off,
+       forwarded data of the wrong slot, the collision check on the entry
+       instead of the row, the pending row released while it is read, a
+       merge that drops the earlier slots, and no collision check.
+     - none
+     - Each was caught, by the read compare or ``a_write_misses_read`` of
+       ``unit-re-records``, by ``a_write_misses_read`` in
+       ``top_ingest_record_rows_bank`` and by the reference model's take
+       cycles in ``top_ingest_record_rows``. They were chosen by hand for
+       the review and are not rows of the mutant table.
+     - ``unit-re-records``, ``top_ingest_record_rows``,
+       ``top_ingest_record_rows_bank``
