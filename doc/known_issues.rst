@@ -71,13 +71,15 @@ Weaknesses
 - The timing models of ``make synth`` are written at the floorplan stage, with ideal clocks and no wire parasitics, so the paths between units are timed without the wires between them. Hold slack is not reported.
 - Mutant M11 (``counts_ok_q <= 1'b1`` in the reset branch of ``asd_timing_channel``) is waived. The register is written at the counts step of every check, before the decision step that alone reads it, and a check cannot start while another runs, so its reset value never reaches an output. An ``eqy`` run on the whole unit did not finish in 10 minutes, so the equivalence is argued, not proved.
 - Mutant M30 (``want`` with the allowance cast to ``POOL_W - 1`` bits in ``asd_dispatch``) is waived. ``head_allowance_q`` is ``BUDGET_W`` bits wide, so the cast only zero-extends it and the sum is unchanged. ``eqy`` on the unit did not finish, and crashed with its partitions merged, so this equivalence is argued, not proved. No further row may be waived.
+- ``rtl/asd_re_records.sv`` and the record RAM lines of ``asd_re_ingest`` have no row in the mutant table. A draw of six rows from them (``dv/mutants/draw.py --files``, seeds 31 and 32) was run before it was committed, against the rule that a table is committed before any run, so it was not kept. Five of its faults were killed, and one survived in ``unit-re-ingest``: the era of a tag stepped down instead of up (``era[tag] = era_q[tag] - era_t'(fresh[tag])``). We expect it to be equivalent, because an era is only ever compared for equality with the era of its tag and both directions come round after the same number of steps, but ``eqy`` matches registers by value and cannot prove a design whose eras are negated. The next draw is to be committed before it is run.
 - The gate-level runs are zero-delay and carry no timing. The top test on the netlists takes the cell functions from the platform's Liberty files, not from its Verilog cell models, and Verilator starts those flops from two-state values, so only the Icarus reset check starts from X.
 - In the top test of ``make gate`` every netlist module is a Verilator model library, whose wrapper updates every output from every input, so the run is slow. With all eleven netlists ``top_one_pe`` took 367 s to simulate its 81 us (``make gate``).
 - The Icarus build of the reset check of ``asd_qr`` peaks at 8.77 GB (``make gate``), the most of any gate-level step, so it should not run beside another large job on a 24 GB machine.
 - ``make gate`` synthesizes the units one at a time. Their eleven syntheses took 103 minutes together on the current RTL beside several layouts, so a netlist can be built ahead with ``make gate-netlist``, which ``make gate`` then reuses.
 - The reset check of ``make gate`` holds every input of a unit at zero. A control output that becomes unknown only under other idle inputs or after traffic is not caught, and data outputs are not checked.
 - The checkers bound into a unit (``rtl/chk``, ``dv/bind``) are left out when its netlist replaces the RTL in the top test of ``make gate``, because they look at RTL internals.
-- The RE buffer keeps its entry records in RAM, one copy beside the samples in each bank and one in a hold copy of 1,024 words of 7 bits, so ``asd_re_ingest`` takes 48 RAM macros (``make syn-unit UNIT=asd_re_ingest FILES=rtl/asd_re_ingest.f``). Sixteen of them hold only records, which use 7 of each macro's 64 bits.
+- The RE buffer keeps its entry records three times, in a record RAM per bank and in the hold copy, because up to three records are read on a cycle. Each record RAM is one macro with four or eight 7-bit records to a row, so ``asd_re_ingest`` takes 35 RAM macros, 3 of them for the records, against 48 when every bank word carried its record (``make syn-unit UNIT=asd_re_ingest FILES=rtl/asd_re_ingest.f``). The pending rows, row compares and slot selects of the record RAMs bring the unit from 20,271 to 22,187 cells, and the worst setup slack of that run fell from +0.34 ns to +0.14 ns. The worst path is the same as before, from ``hold_entry`` through the select of its valid bit to ``ing_regs_late``, and about 1.1 ns of it is one unbuffered net of ``hold_entry[7]`` that also drives the write address of the 32 sample tiles. The layout, the full-size synthesis and the gate-level netlist of the unit predate the record RAMs.
+- No ingest test makes a merge in the record RAMs of the two banks. A bank row is read on two cycles in a row only where a rotation read and a scrub read of that row meet, and no scenario of ``unit-re-ingest`` or the top-level tests puts two writes into the row on those cycles, so ``unit-re-ingest`` prints that count (0) without requiring it. The merge of a bank RAM is driven only by ``unit-re-records`` and ``unit-re-records-macro`` at the depth of a bank. The merge of the hold copy is made by ``unit-re-ingest`` and ``top_ingest_record_rows``.
 - The egress checker's ``a_word_not_lost`` and ``a_read_takes_port`` restate the RTL's bank enables, so they fail only if those enables change. A lost or misplaced word is caught end to end by ``a_word_data_kept`` and ``a_word_on_its_slot``, which compare the output with the checker's own record of every write.
 - The array registers the flush and abort pulses once per group, but Yosys merges the four copies into one set of 16 flops, so in ``make syn-unit UNIT=asd_pe_array FILES=syn/shell/asd_pe_array.f`` a single copy drives all 24 PEs and the four group buffers. A ``keep`` attribute on the registers did not stop the merge. That run's worst setup path is no longer on the flush inputs but from ``pe_llr_result_ready`` into the output buffer, with 1.72 ns of slack (1.27 ns before the change, from the dispatch and flush inputs into the PEs).
 - ``a_ready_registered`` in the array's checker compares every ``result_ready`` at the clock edge with the round-robin pick over the previous cycle's candidates. It cannot see a combinational path that gives the same value, so that ``result_ready`` is driven straight from the grant flops is shown by reading the RTL only.
