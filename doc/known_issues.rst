@@ -23,11 +23,11 @@ Missed targets
 Not built or not run
 --------------------
 
-- Of the 46 lines of ``syn/pnr.list``, 21 passed ``make pnr-report`` on this release (``make pnr-unit UNIT=<run>``, listed in the README), and each of them now needs ``make pnr-retime`` for the open net check, as described below. ``asd_pe_nodes`` also fails on its ``run.txt``. Five more passed in earlier layouts that the report no longer counts, because their folders are gone or their sources have changed (``asd_qr_diag``, ``asd_qr_rot``, ``asd_qr_rot_q``, ``asd_rotate_group`` and ``asd_rotate_top``). The other 20 have not been finished for machine time: the four units with many RAM macros and the channel fetch unit on their floorplans, ``asd_timing``, ``asd_pe_array_pe4``, the LLR unit with port shells for its lanes, one row of the rotation products, the five leaf-side modules other than ``asd_pe_leafset_shared``, the job store and the top of the PE, and the feed, the level-0 deskew FIFO and the level-0 diagonal and rotation cells of the QR engine. ``asd_chan_fetch`` and ``asd_pe_array_pe4`` were stopped in detailed route on release 1.0 with no failed check, and ``asd_qr_feed`` and ``asd_pe_top`` in detailed route on this release (the README gives their stage). A layout of about 30,000 cells takes two hours or more and 10 to 13 GB of the machine's 24 GB, so we lay out one large unit at a time beside small ones, and a session finishes about a third of the lines. The README lists every line with its cells and macros.
+- Of the 46 lines of ``syn/pnr.list``, 23 pass ``make pnr-report`` on this release (``make pnr-unit UNIT=<run>``, listed in the README). Five more passed in earlier layouts that the report no longer counts, because their folders are gone or their sources have changed (``asd_qr_diag``, ``asd_qr_rot``, ``asd_qr_rot_q``, ``asd_rotate_group`` and ``asd_rotate_top``, whose port shells have changed since). The other 18 have not been finished for machine time: the four units with many RAM macros and the channel fetch unit on their floorplans, ``asd_timing``, ``asd_pe_array_pe4``, the LLR unit with port shells for its lanes, one row of the rotation products, the five leaf-side modules other than ``asd_pe_leafset_shared``, the job store and the top of the PE, and the level-0 deskew FIFO and level-0 rotation cell of the QR engine. ``asd_chan_fetch`` and ``asd_pe_array_pe4`` were stopped in detailed route on release 1.0 with no failed check, and ``asd_pe_top`` in detailed route on this release (the README gives its stage). A layout of 10,000 to 20,000 cells takes one to two and a half hours here on two cores, and one of about 30,000 cells two hours or more, so a session finishes about a quarter of the lines. The README lists every line with its cells and macros.
 - ``asd_pe_s4`` failed its first layout after clock tree synthesis, because it holds no register and its port delays had no clock pin to be referred to, and passed on its second attempt with the port delays on the ideal edge. ``asd_qr_out`` passed on its second attempt once the hold repair after clock tree synthesis could add more buffers than 20% of the instances (``syn/pnr_cts.tcl``). ``asd_pe_nodes`` reached even that limit of one buffer per instance after 2,513 hold buffers on its first attempt. The flow's macro placement had left the clock pins of its four RAM tiles in gaps that the halos filled, and detailed placement moved their clock buffers far enough that the tiles were clocked up to 84 ps after the flops. It passed on a ring floorplan of its own on the second attempt. ``asd_pe_result`` stopped in pin placement (1,762 ports) on its first attempt and passed on a die sized by its ports.
 - The top of ``asd_pe`` is laid out by its modules as well: the context state, K-best lists, job store, node store and result each have a line, and the PE's own logic with port shells for all its modules but S4 has ``asd_pe_top`` (13,215 cells). With shells for the loop stages and the leaf side alone it came to 45,301 cells (``make syn-unit UNIT=asd_pe``), past the 40,000 of a layout here, and that run was stopped after three minutes. The sample recoding and level select of ``asd_rotate_mac`` and the rest of the ``asd_rotate`` top have a line of their own (``asd_rotate_top``, with port shells for the product rows and the group values). The level-0 unit rotator of the QR array is laid out with its row at ports, because no parameter of ``asd_qr_rot`` ties it to the constant of the array.
 - ``make synth`` has not been run since the budget window, the new tilings of the ready queue and the channel store, and the module splits, so the full-design figures in the README are of release 1.0, with the capped-surplus pool.
-- ``top_one_pe`` has not been run with all eleven netlists at once on the final RTL (``make gate``). After the delayed reset of the RE ingest and the new slicer outputs of S1, the reset checks and model libraries of the ten units other than ``asd_qr`` passed, and ``top_one_pe`` passed with the ``asd_re_ingest`` netlist alone (``make gate GATE_ONLY=asd_re_ingest``), but the synthesis of ``asd_qr`` in the same run was killed by the out-of-memory handler beside four layouts and the test suite. The RTL of ``asd_qr`` has not changed since the last run with all eleven netlists, which passed. The delayed reset of the timing unit came later, and its netlist has passed the reset check and ``top_one_pe`` alone (``make gate GATE_ONLY=asd_timing``). The channel store took its delayed reset after that, and its netlist has passed the same two checks (``make gate GATE_ONLY=asd_chan_store``).
+- ``top_one_pe`` has not been run with all eleven netlists at once on the final RTL (``make gate``). It passed with all eleven on the RTL before the delayed resets of the timing unit and the channel store and the record RAMs of the RE buffer (1,063 checks, with every reset check from X, 115 minutes for the whole target beside three layouts, of which 67 for the synthesis of ``asd_qr``). Since then the netlists of ``asd_timing`` and ``asd_chan_store`` have each passed the reset check and ``top_one_pe`` alone (``make gate GATE_ONLY=<unit>``), and so has the netlist of ``asd_re_ingest`` with its record RAMs (22,187 cells).
 - ``top_one_pe_window_zero`` has not been run on the netlists of the current RTL (``make gate GATE_TEST=top_one_pe_window_zero``). It last passed with the netlist of ``asd_dispatch`` alone in place of its RTL, built from the dispatcher's change before it was merged.
 - ``asd_pe`` is not laid out whole (``make pnr``), because it is past 40,000 cells. The four stages of its loop (``asd_pe_s1`` to ``asd_pe_s4``, 4,362 to 11,182 cells) and the six modules of its leaf side are each under 40,000 cells in ``make syn-unit`` and have lines in ``syn/pnr.list``. The merge (``asd_pe_leaf_merge``) holds no register, so its own run times a path from input port to output port, which kept +0.053 ns of setup slack in synthesis. The split costs 8,988 cells in the hierarchical run of ``asd_pe_leaf`` (128,389 against 119,401), 7,707 of them in the leaf set, because logic no longer folds across the ports between its modules.
 - ``asd_pe_array`` is not laid out at ``NUM_PE`` = 24, because with port shells for the PEs it is past the 40,000 cells of a layout here. ``syn/pnr.list`` runs it at ``NUM_PE`` = 4 instead (``asd_pe_array_pe4``).
@@ -90,7 +90,6 @@ Weaknesses
 - ``top_rob_parity_burst`` takes the length of its parity burst (45 words against the 30 it requires) from the reference model's order of results. The testbench compares every word, its cycle and the node counters with the model, so a different order in the RTL would show there, but it does not record the cycles on which words enter the reorder buffer, so the burst itself is not observed in the RTL.
 - The reference model treats a bank as claimable from the cycle after the last group read of its last symbol, one cycle before the channel store section releases it (two cycles after that read). No test places a claim on that cycle. ``top_stale_head_claim`` puts a bind request there, so its claim comes later under either reading.
 - The open net check of ``syn/pnr_checks.tcl`` reads the network that the extraction builds from the wires, so it finds a pin that no wire of its net reaches. A short between two nets is left to the detailed router's DRC count.
-- The 21 finished layouts were checked before ``6_checks.rpt`` held the open net count, so ``make pnr-report`` fails each of them on the missing count until ``make pnr-retime UNIT=<run>`` writes its checks again from the routed database. A retime of a copy of the ``asd_llr_lane`` layout gives no open net and leaves its other checks unchanged. The other 20 have not been retimed for it.
-- Eight of the passing layouts (``asd_qr_fifo_l2``, ``asd_qr_out``, ``asd_qr_fifo_meta``, ``asd_pe_context``, ``asd_pe_nodes``, ``asd_pe_result``, ``asd_pe_s2`` and ``asd_pe_kbest``) were started before ``make pnr-unit`` wrote ``run.txt``. Their ``run.txt`` was written afterwards from the repository at the commit on which each started in a clean clone, as the layout queue logged it, and each was timed again with ``make pnr-retime`` for the clock and constraint checks. Their provenance thus rests on that log and not on the layout itself. The five earlier passes that the report no longer counts are listed in the README with their figures.
-- ``asd_pe_nodes`` fails ``make pnr-report`` on its ``run.txt``, because its floorplan file now takes the ring settings from ``syn/floorplan/macro_ring.mk`` and the stamp of its layout holds the digest of the file before that change. The settings themselves are unchanged. The variables that the flow reads are the same for every line of ``syn/pnr.list``, and ``make pnr-floorplan UNIT=asd_pe_nodes`` prints the same die, macro places, rows and row share as before. The run counts again once it is laid out anew or its ``run.txt`` is written again from the present repository.
+- The open net count of the twenty-two layouts that were started before it joined ``6_checks.rpt`` was written afterwards by ``make pnr-retime`` from their routed databases, not by the layouts themselves. Each gave no open net, and their slack figures did not change.
+- Seven of the passing layouts (``asd_qr_fifo_l2``, ``asd_qr_out``, ``asd_qr_fifo_meta``, ``asd_pe_context``, ``asd_pe_result``, ``asd_pe_s2`` and ``asd_pe_kbest``) were started before ``make pnr-unit`` wrote ``run.txt``. Their ``run.txt`` was written afterwards from the repository at the commit on which each started in a clean clone, as the layout queue logged it, and each was timed again with ``make pnr-retime`` for the clock and constraint checks. Their provenance thus rests on that log and not on the layout itself. The five earlier passes that the report no longer counts are listed in the README with their figures.
 - The port delays of a layout are referred to the unit's own clock pins after clock tree synthesis (``syn/pnr_port_delays.tcl``). The clock pins of the RAM macros count among them, so a macro with a late clock sets the output reference, and a feedthrough from an input to an output must hold for the whole skew of the unit (about 90 ps of BC hold repair on the ``m_axis_llr_tready`` to ``egr_regs_word`` path of ``asd_egress`` after global route).

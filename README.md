@@ -100,18 +100,19 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | Channel fetch rate with 256 cycles of memory latency to the first beat | 0.5 beat per cycle | 0.469 | `make unit-chan_fetch` |
 | One PE with K-best and the leaf set | at most 160,000 cells | 172,536 cells | `make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f` |
 | `.ci/run` on a clean clone | about half an hour | 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check, 46 minutes (2,756 s) at commit 0f5bca0 beside two to four layouts | `.ci/run` |
-| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 21 of 46 lines passed `make pnr-report` on this release (they need `make pnr-retime` for the open net check, and `asd_pe_nodes` also fails on its `run.txt`, see the known issues), 5 more passed in earlier layouts that it no longer counts, and the other 20 are not finished | `make pnr-unit UNIT=<run>` |
+| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 23 of 46 lines pass `make pnr-report` on this release, 5 more passed in earlier layouts that it no longer counts, and the other 18 are not finished | `make pnr-unit UNIT=<run>` |
 | Place and route of `asd_egress` | as above | on its floorplan, +0.571 ns of setup slack and no overflow after global route, then stopped in the first iteration of detailed route (no violation at 10%) | `make pnr-unit UNIT=asd_egress` |
 | Place and route of `asd_re_ingest` | as above | on its earlier floorplan of 48 macros and the RTL before the delayed reset of its entry valid bits, -0.6 ps of setup slack (reset recovery) and no overflow after global route, then stopped in the first iteration of detailed route | `make pnr-unit UNIT=asd_re_ingest` |
 
 These runs were not made on the present RTL, or not at all:
 
-- Place and route of 25 of the 46 lines of `syn/pnr.list` on this
+- Place and route of 23 of the 46 lines of `syn/pnr.list` on this
   release, among them every unit with RAM macros on its floorplan (see
   place and route).
 - `top_one_pe` with all eleven netlists at once on the final RTL
-  (`make gate`). The reset checks of ten netlists passed on it, and the
-  synthesis of `asd_qr`, whose RTL has not changed, was killed for memory.
+  (`make gate`). It passed on the RTL before the delayed resets of the
+  timing unit and the channel store and the record RAMs of the RE ingest,
+  and each of those three netlists has passed it alone since.
 - `top_one_pe_window_zero` on the netlists (`make gate
   GATE_TEST=top_one_pe_window_zero`). It passed with the netlist of
   `asd_dispatch` alone, built before the dispatcher's change was merged.
@@ -519,6 +520,7 @@ macros.
 | `asd_qr_noise` | 2,714 | 0 | 305 | 40.3% | +0.933 ns | +0.096 ns | +1.573 ns | +0.043 ns | 0 | 0 | PASS |
 | `asd_qr_rank` | 1,289 | 0 | 169 | 46.3% | +1.403 ns | +0.038 ns | +1.776 ns | +0.022 ns | 0 | 0 | PASS |
 | `asd_qr_norm` | 11,978 | 0 | 1,353 | 39.9% | +0.410 ns | +0.051 ns | +1.331 ns | +0.022 ns | 0 | 0 | PASS |
+| `asd_qr_feed` | 14,198 | 0 | 1,859 | 37.5% | +1.176 ns | +0.037 ns | +1.640 ns | +0.014 ns | 0 | 0 | PASS |
 | `asd_qr_bank` | 6,452 | 0 | 958 | 41.4% | +0.525 ns | +0.057 ns | +0.837 ns | +0.024 ns | 0 | 0 | PASS |
 | `asd_qr_fifo_l1` | 10,526 | 0 | 1,598 | 43.0% | +1.174 ns | +0.050 ns | +1.624 ns | +0.019 ns | 0 | 0 | PASS |
 | `asd_qr_fifo_l2` | 7,010 | 0 | 981 | 43.7% | +1.215 ns | +0.046 ns | +1.672 ns | +0.018 ns | 0 | 0 | PASS |
@@ -526,6 +528,7 @@ macros.
 | `asd_qr_out` | 8,891 | 0 | 1,151 | 16.1% | +1.250 ns | +0.044 ns | +1.660 ns | +0.020 ns | 0 | 0 | PASS |
 | `asd_qr_rot_q_l0` | 12,121 | 0 | 1,537 | 40.5% | +0.653 ns | +0.063 ns | +1.415 ns | +0.030 ns | 0 | 0 | PASS |
 | `asd_qr_phase_l0` | 8,591 | 0 | 1,069 | 40.6% | +0.711 ns | +0.064 ns | +1.462 ns | +0.028 ns | 0 | 0 | PASS |
+| `asd_qr_diag_l0` | 19,059 | 0 | 2,365 | 40.1% | +0.314 ns | +0.064 ns | +1.274 ns | +0.031 ns | 0 | 0 | PASS |
 | `asd_llr_lane` | 1,837 | 0 | 233 | 41.0% | +0.756 ns | +0.046 ns | +1.491 ns | +0.022 ns | 0 | 0 | PASS |
 | `asd_pe_s1` | 13,263 | 0 | 1,535 | 45.9% | +0.175 ns | +0.042 ns | +1.187 ns | +0.019 ns | 0 | 0 | PASS |
 | `asd_pe_s2` | 12,115 | 0 | 1,485 | 45.7% | +0.060 ns | +0.050 ns | +1.131 ns | +0.022 ns | 0 | 0 | PASS |
@@ -537,15 +540,24 @@ macros.
 | `asd_pe_result` | 5,679 | 0 | 734 | 35.6% | +0.712 ns | +0.046 ns | +0.973 ns | +0.016 ns | 0 | 0 | PASS |
 | `asd_pe_leafset_shared` | 8,406 | 0 | 1,148 | 47.4% | +1.644 ns | +0.056 ns | +1.865 ns | +0.024 ns | 0 | 0 | PASS |
 
-Eight of these layouts were started before `make pnr-unit` wrote `run.txt`:
+Seven of these layouts were started before `make pnr-unit` wrote `run.txt`:
 `asd_qr_fifo_l2`, `asd_qr_out`, `asd_qr_fifo_meta`, `asd_pe_context`,
-`asd_pe_nodes`, `asd_pe_result`, `asd_pe_s2` and `asd_pe_kbest`. Each ran in
+`asd_pe_result`, `asd_pe_s2` and `asd_pe_kbest`. Each ran in
 a clean clone of the repository at a commit that the layout queue logged
 when it started, so we wrote its `run.txt` afterwards from the repository at
 that commit, and timed the layout again with `make pnr-retime`, which writes
 the present checks. The report then compares those sources with the present
 ones as for any other run. `asd_qr_fifo_l2`, `asd_qr_out`, `asd_qr_fifo_meta`
 and `asd_pe_context` kept the slack of their earlier checks.
+
+The open net count joined `6_checks.rpt` after twenty of these layouts had
+finished and while `asd_qr_diag_l0` and `asd_qr_feed` were being laid
+out, so we wrote the checks of all twenty-two again with `make pnr-retime`.
+It gave no open net for any of them, and the same slack, cells and counts
+as the checks it replaced.
+`asd_pe_nodes` was laid out again, because its floorplan file now includes
+the shared ring settings, and came out with the same figures as its earlier
+layout.
 
 The runs took the following times and peak memory (wall clock, summed over
 the steps in the flow's logs). They shared a machine of eight cores with
@@ -558,6 +570,7 @@ other layouts, tests and gate-level checks, on one to three cores each
 | `asd_qr_noise` | 16.5 min | 11.6 min | 1.9 GB |
 | `asd_qr_rank` | 9.5 min | 5.2 min | 1.3 GB |
 | `asd_qr_norm` | 40.8 min | 29.6 min | 3.9 GB |
+| `asd_qr_feed` | 156.8 min | 114.1 min | 5.3 GB |
 | `asd_qr_bank` | 52.2 min | 42.9 min | 3.2 GB |
 | `asd_qr_fifo_l1` | 70.1 min | 57.2 min | 4.2 GB |
 | `asd_qr_fifo_l2` | 41.3 min | 32.2 min | 2.9 GB |
@@ -565,6 +578,7 @@ other layouts, tests and gate-level checks, on one to three cores each
 | `asd_qr_out` | 95.7 min | 79.4 min | 5.0 GB |
 | `asd_qr_rot_q_l0` | 39.2 min | 28.1 min | 4.2 GB |
 | `asd_qr_phase_l0` | 46.3 min | 34.6 min | 3.2 GB |
+| `asd_qr_diag_l0` | 144.3 min | 92.5 min | 5.7 GB |
 | `asd_llr_lane` | 8.8 min | 4.9 min | 1.7 GB |
 | `asd_pe_s1` | 92.1 min | 78.5 min | 4.3 GB |
 | `asd_pe_s2` | 74.0 min | 56.2 min | 4.0 GB |
@@ -572,7 +586,7 @@ other layouts, tests and gate-level checks, on one to three cores each
 | `asd_pe_s4` | 11.6 min | 7.1 min | 1.5 GB |
 | `asd_pe_context` | 18.4 min | 12.7 min | 2.7 GB |
 | `asd_pe_kbest` | 75.0 min | 59.4 min | 3.6 GB |
-| `asd_pe_nodes` | 32.5 min | 27.6 min | 2.8 GB |
+| `asd_pe_nodes` | 31.3 min | 24.3 min | 3.0 GB |
 | `asd_pe_result` | 57.5 min | 47.9 min | 6.8 GB |
 | `asd_pe_leafset_shared` | 44.0 min | 35.1 min | 3.2 GB |
 
@@ -816,9 +830,8 @@ list of the line):
 | `asd_pe_top` | `asd_pe` (with port shells for all its modules but S4) | 13,215 | 0 |
 | `asd_pe_leafset_axis`, `_sum` | `asd_pe` (leaf set) | 17,141, 20,143 | 0 |
 | `asd_pe_leaf_merge`, `_metric`, `_radius` | `asd_pe` (merge and soft state) | 24,403, 26,984, 14,458 | 0 |
-| `asd_qr_feed` | `asd_qr` (top level) | 10,606 | 0 |
 | `asd_qr_fifo_l0` | `asd_qr` (deskew FIFO) | 17,969 | 0 |
-| `asd_qr_diag_l0`, `asd_qr_rot_l0` | `asd_qr` (level-0 cells) | 19,944, 29,609 | 0 |
+| `asd_qr_rot_l0` | `asd_qr` (level-0 rotation cell) | 29,609 | 0 |
 
 The five lines of the table of earlier layouts above have not been laid
 out on this release either. The line of the level-0 unit rotator
@@ -883,7 +896,7 @@ reports the others as not run. `GATE_TEST=<test>` runs another one-PE top
 test on the netlists in place of `top_one_pe`. Netlists, flattened
 netlists and libraries are reused while they are up to date.
 
-We ran the gate-level check on the current RTL for all eleven units with
+We first ran the gate-level check for all eleven units with
 `make gate BUILD_JOBS=2`, on a machine shared with several layouts. The
 netlists of `asd_dispatch` and `asd_pe_array` were first synthesized one at
 a time with `make gate-netlist`. `make gate` then synthesized the eight
@@ -900,7 +913,7 @@ layout and 23.5 minutes beside three).
 |---|---|---|---|---|---|---|---|
 | `asd_regs` | current | defaults | 7,645 | 0.7 min | 0.18 GB | pass | 6 |
 | `asd_timing` | current | `NUM_PE` = 1 | 39,772 | 4.9 min | 0.30 GB | pass | 14 |
-| `asd_re_ingest` | before its record RAMs | defaults | 20,271 | 3.9 min | 0.30 GB | pass | 5 |
+| `asd_re_ingest` | current | defaults | 22,187 | 3.6 min | 0.29 GB | pass | 5 |
 | `asd_chan_fetch` | current | defaults | 33,349 | 2.0 min | 0.23 GB | pass | 8 |
 | `asd_chan_store` | current | defaults | 35,623 | 1.4 min | 0.26 GB | pass | 3 |
 | `asd_rotate` | current | defaults | 79,551 | 12.1 min | 0.39 GB | pass | 6 |
@@ -937,23 +950,21 @@ checks). The model's case, the top-level build and the run took 6.6
 minutes together, of which the simulation took 367 s.
 
 Two units changed after that run: the RE ingest took the delayed reset of
-its entry valid bits, and S1 of the PE its new slicer outputs. `make gate
-GATE_ONLY=asd_re_ingest` then passed the reset check of the new
-`asd_re_ingest` netlist and `top_one_pe` with that netlist alone in place of
-its RTL (1,063 checks). A second `make gate BUILD_JOBS=2` synthesized the
-ten units other than `asd_qr` again and passed every reset check and model
-library, with the figures of `asd_re_ingest` and `asd_pe_array` in the table
-above. Its synthesis of `asd_qr` was killed by the machine's out-of-memory
-handler beside four layouts and the test suite, so `top_one_pe` with all
-eleven netlists has not been run on the final RTL. The RTL of `asd_qr` is
-unchanged since the run of all eleven above.
+its entry valid bits, and S1 of the PE its new slicer outputs. A later
+`make gate BUILD_JOBS=2` on that RTL synthesized `asd_qr` again (66.7
+minutes, 1.19 GB), reused the other ten netlists and passed every step of
+the eleven units. Its `asd_qr` reset check took 3.2 minutes to build at
+8.77 GB and 5.3 minutes to run, and `top_one_pe` passed with all eleven
+netlists in place of their RTL (1,063 checks, 10.3 minutes with the case
+and the build). The whole target took 115 minutes beside three layouts.
 
-The timing unit took its delayed reset after these runs. `make gate
-GATE_ONLY=asd_timing BUILD_JOBS=2` passed the reset check of its new netlist
-and `top_one_pe` with that netlist alone in place of its RTL (1,063 checks),
-and its row in the table above is of that run. The same holds for the
-delayed reset of the channel store, checked later with `make gate
-GATE_ONLY=asd_chan_store BUILD_JOBS=2`.
+Three units changed after that run, and each was checked alone with
+`make gate GATE_ONLY=<unit> BUILD_JOBS=2`, which passed the reset check of
+the new netlist and `top_one_pe` with that netlist in place of its RTL
+(1,063 checks): the timing unit and the channel store with their delayed
+resets, and the RE ingest with its record RAMs. Their rows in the table
+above are of those runs. `top_one_pe` with all eleven netlists at once has
+not been run on the final RTL.
 
 `top_one_pe_window_zero` has not been run on the netlists of this RTL. It
 last ran with `make gate GATE_ONLY=asd_dispatch
