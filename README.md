@@ -100,13 +100,13 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | Channel fetch rate with 256 cycles of memory latency to the first beat | 0.5 beat per cycle | 0.469 | `make unit-chan_fetch` |
 | One PE with K-best and the leaf set | at most 160,000 cells | 172,536 cells | `make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f` |
 | `.ci/run` on a clean clone | about half an hour | 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check, 46 minutes (2,756 s) at commit 0f5bca0 beside two to four layouts | `.ci/run` |
-| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 23 of 46 lines pass `make pnr-report` on this release, 5 more passed in earlier layouts that it no longer counts, and the other 18 are not finished | `make pnr-unit UNIT=<run>` |
+| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 24 of 46 lines pass `make pnr-report` on this release, 5 more passed in earlier layouts that it no longer counts, and the other 17 are not finished | `make pnr-unit UNIT=<run>` |
 | Place and route of `asd_egress` | as above | on its floorplan, +0.571 ns of setup slack and no overflow after global route, then stopped in the first iteration of detailed route (no violation at 10%) | `make pnr-unit UNIT=asd_egress` |
 | Place and route of `asd_re_ingest` | as above | on its earlier floorplan of 48 macros and the RTL before the delayed reset of its entry valid bits, -0.6 ps of setup slack (reset recovery) and no overflow after global route, then stopped in the first iteration of detailed route | `make pnr-unit UNIT=asd_re_ingest` |
 
 These runs were not made on the present RTL, or not at all:
 
-- Place and route of 23 of the 46 lines of `syn/pnr.list` on this
+- Place and route of 22 of the 46 lines of `syn/pnr.list` on this
   release, among them every unit with RAM macros on its floorplan (see
   place and route).
 - `top_one_pe` with all eleven netlists at once on the final RTL
@@ -539,6 +539,7 @@ macros.
 | `asd_pe_nodes` | 3,249 | 4 | 322 | 55.1% | +1.462 ns | +0.030 ns | +1.750 ns | +0.008 ns | 0 | 0 | PASS |
 | `asd_pe_result` | 5,679 | 0 | 734 | 35.6% | +0.712 ns | +0.046 ns | +0.973 ns | +0.016 ns | 0 | 0 | PASS |
 | `asd_pe_leafset_shared` | 8,406 | 0 | 1,148 | 47.4% | +1.644 ns | +0.056 ns | +1.865 ns | +0.024 ns | 0 | 0 | PASS |
+| `asd_pe_top` | 20,927 | 0 | 3,024 | 50.0% | +1.252 ns | +0.044 ns | +1.697 ns | +0.016 ns | 0 | 0 | PASS |
 
 Seven of these layouts were started before `make pnr-unit` wrote `run.txt`:
 `asd_qr_fifo_l2`, `asd_qr_out`, `asd_qr_fifo_meta`, `asd_pe_context`,
@@ -589,6 +590,7 @@ other layouts, tests and gate-level checks, on one to three cores each
 | `asd_pe_nodes` | 31.3 min | 24.3 min | 3.0 GB |
 | `asd_pe_result` | 57.5 min | 47.9 min | 6.8 GB |
 | `asd_pe_leafset_shared` | 44.0 min | 35.1 min | 3.2 GB |
+| `asd_pe_top` | 132.8 min | 87.3 min | 6.7 GB |
 
 These lines passed in earlier layouts that the report no longer counts,
 because their folders are gone from the build machine or their sources have
@@ -801,15 +803,12 @@ the edge of the slicer tests and picks its bias bases by level, which took
 the stage from +0.229 ns to +0.699 ns in `make syn-unit`, and the second
 attempt passed with +0.175 ns.
 
-Two runs were stopped on this release without a failed check, to leave
-memory to other layouts and to the test suite:
-
-- `asd_qr_feed` was stopped in the first iteration of detailed route.
-- `asd_pe_top` (13,006 cells after synthesis) passed clock tree synthesis,
-  whose hold repair added 2,327 buffers on 1,092 endpoints, and global route
-  with +1.186 ns of setup slack in the flow's report. It was stopped 59
-  minutes in, 80% through the first iteration of detailed route with 1,807
-  violations and 5.6 GB in use (`make pnr-unit UNIT=asd_pe_top`).
+`asd_qr_feed` and `asd_pe_top` passed on their second attempts on this
+release. The first of each was stopped in the first iteration of detailed
+route without a failed check, to leave memory to other layouts and to the
+test suite. `asd_pe_top` has 13,215 cells after synthesis and 20,927
+after layout, of which 2,756 are the buffers that the hold repair after
+clock tree synthesis inserted on 1,075 endpoints.
 
 These lines of `syn/pnr.list` have not been laid out on this release, or
 not at all (cells and macros after synthesis, `make syn-unit` with the file
@@ -827,7 +826,6 @@ list of the line):
 | `asd_llr_top` | `asd_llr` (with port shells for its lanes) | 21,665 | 0 |
 | `asd_pe_array_pe4` | `asd_pe_array` at `NUM_PE` = 4 | 30,551 | 0 |
 | `asd_pe_job_store` | `asd_pe` (search state) | 20,573 | 0 |
-| `asd_pe_top` | `asd_pe` (with port shells for all its modules but S4) | 13,215 | 0 |
 | `asd_pe_leafset_axis`, `_sum` | `asd_pe` (leaf set) | 17,141, 20,143 | 0 |
 | `asd_pe_leaf_merge`, `_metric`, `_radius` | `asd_pe` (merge and soft state) | 24,403, 26,984, 14,458 | 0 |
 | `asd_qr_fifo_l0` | `asd_qr` (deskew FIFO) | 17,969 | 0 |
