@@ -18,7 +18,7 @@ Missed targets
 - The layout of ``asd_egress`` missed after two attempts (``make pnr-unit UNIT=asd_egress``). With the port delays on the ideal edge and a 0 ns minimum input delay, the hold repair after clock tree synthesis reached its buffer limit and left -0.394 ns at the write data inputs of the RAM macros. With a 0.40 ns minimum input delay the run passed clock tree synthesis and global route, where the flow's own report gave +0.594 ns of setup and +0.019 ns of hold slack over both corners, but its first iteration of detailed route took 58 minutes and left 15,291 violations at a peak of 15.4 GB, and the run was stopped 126 minutes in. On its floorplan (``syn/floorplan/asd_egress.mk``), with the port delays referred to the clock tree, the first run stopped in detailed placement (``DPL-0036``, 3 buffers in a pin channel with 1 um of rows), and with 10 um channels the second was killed by the out-of-memory handler in detailed route, when a gate-level build took the memory. The third passed detailed placement, clock tree synthesis and global route (+0.571 ns of setup slack, no negative hold slack, no overflow in the flow's report) and was stopped 106 minutes in, during the first iteration of detailed route with no violation at its 10% mark and 13.1 GB in use, to leave memory to the test suite. Its layout has not been finished.
 - The layout of ``asd_re_ingest`` missed after two attempts (``make pnr-unit UNIT=asd_re_ingest``). With the port delays on the ideal edge it left -0.262 ns of hold slack at ``abort_q`` after the hold repair of clock tree synthesis. With the delays referred to the tree it stopped in detailed placement (``DPL-0036``), where 181 of its 26,891 instances, glue cells between its 48 RAM macros, found no legal site in the 203 um die. On its floorplan (``syn/floorplan/asd_re_ingest.mk``, 10 um pin channels) it passed detailed placement, clock tree synthesis and global route, where the flow's report gave -0.6 ps of setup slack after its repair, on the recovery check of ``rst_n`` at ``entry_valid_q[971]``, because the reset reached about 1,000 flops of the entry valid bits behind 0.9 ns of input delay. The run was stopped at the end of the work, 60% through the first iteration of detailed route with 5,137 violations and 14.1 GB in use, 123 minutes in. Since then the entry valid bits, the sequence state, the occupant flag and the read answer take their reset from a flop that releases one cycle after ``rst_n``, which leaves 71 async reset pins on the port in place of 1,404 (``make syn-unit UNIT=asd_re_ingest FILES=rtl/asd_re_ingest.f``). Its layout has not been run on that RTL and has not been finished.
 - The RAM units on ring floorplans (``asd_egress``, ``asd_re_ingest``, ``asd_chan_store``, ``asd_dispatch`` and ``asd_chan_fetch``) lay out with a V1 cut every 0.54 um between the M1 and M2 rails (``syn/pdn_sparse_rail_vias.tcl``), where the platform's grid has one every 36 nm, to keep detailed route within memory. The grid has been checked on copies only. On ``asd_pe_nodes`` it gave the same routes and violations as the platform's grid in two iterations of detailed route, and on ``asd_re_ingest`` it was stopped at 3.8 GB, past 10% of the first iteration. No layout has been finished with it, and the flow runs no IR drop analysis, so the drop along an M1 rail with fewer cuts is not checked. By the memory fit in the place and route section of the README, ``asd_chan_store`` (530 by 405 um, 114,600 um2 outside its macros) still needs about 13 GB with the sparse cuts, close to the 16 GB that one layout can take of the build machine's 24 GB, against 47 GB with the platform's grid.
-- ``.ci/run`` took 33 minutes (1,951 s) in its last clean run, at commit 4e8524a with 66 top-level tests and 107 tests in all, on all eight cores of the build machine with no other job, above the half hour that CI aims at. A run at commit 32e33ac took 29 minutes (1,714 s) with two layouts on the machine for its first 26 minutes, so the time varies by some minutes from run to run. Most of the time is the coverage run, in which the model's top-level case writer and the top-level builds and simulations take the largest part. The suite has not been timed on two cores since commit 859a834, when it took 41 minutes (2,441 s) with 39 top-level tests on a clean clone limited to two cores (``taskset -c 0,1``, so ``JOBS`` is 2). The suite at commit 6f707c3, with 71 top-level tests and 114 tests in all, took 52 minutes (3,093 s) on a clean clone while two to four layouts and a gate-level check ran on the machine (load 10 to 37 on eight cores), so it has not been timed on an idle machine since commit 4e8524a. At commit 0f5bca0, with 119 tests, it took 46 minutes (2,756 s) on a clean clone beside two to four layouts.
+- ``.ci/run`` took 33 minutes (1,951 s) in its last clean run, at commit 4e8524a with 66 top-level tests and 107 tests in all, on all eight cores of the build machine with no other job, above the half hour that CI aims at. A run at commit 32e33ac took 29 minutes (1,714 s) with two layouts on the machine for its first 26 minutes, so the time varies by some minutes from run to run. Most of the time is the coverage run, in which the model's top-level case writer and the top-level builds and simulations take the largest part. The suite has not been timed on two cores since commit 859a834, when it took 41 minutes (2,441 s) with 39 top-level tests on a clean clone limited to two cores (``taskset -c 0,1``, so ``JOBS`` is 2). The suite at commit 6f707c3, with 71 top-level tests and 114 tests in all, took 52 minutes (3,093 s) on a clean clone while two to four layouts and a gate-level check ran on the machine (load 10 to 37 on eight cores), so it has not been timed on an idle machine since commit 4e8524a. At commit 0f5bca0, with 119 tests, it took 46 minutes (2,756 s) on a clean clone beside two to four layouts, and at commit 97dd619, with 126 tests, 45 minutes (2,710 s) beside three layouts and a gate-level check.
 
 Not built or not run
 --------------------
@@ -27,7 +27,6 @@ Not built or not run
 - ``asd_pe_s4`` failed its first layout after clock tree synthesis, because it holds no register and its port delays had no clock pin to be referred to, and passed on its second attempt with the port delays on the ideal edge. ``asd_qr_out`` passed on its second attempt once the hold repair after clock tree synthesis could add more buffers than 20% of the instances (``syn/pnr_cts.tcl``). ``asd_pe_nodes`` reached even that limit of one buffer per instance after 2,513 hold buffers on its first attempt. The flow's macro placement had left the clock pins of its four RAM tiles in gaps that the halos filled, and detailed placement moved their clock buffers far enough that the tiles were clocked up to 84 ps after the flops. It passed on a ring floorplan of its own on the second attempt. ``asd_pe_result`` stopped in pin placement (1,762 ports) on its first attempt and passed on a die sized by its ports.
 - The top of ``asd_pe`` is laid out by its modules as well: the context state, K-best lists, job store, node store and result each have a line, and the PE's own logic with port shells for all its modules but S4 has ``asd_pe_top`` (13,215 cells). With shells for the loop stages and the leaf side alone it came to 45,301 cells (``make syn-unit UNIT=asd_pe``), past the 40,000 of a layout here, and that run was stopped after three minutes. The sample recoding and level select of ``asd_rotate_mac`` and the rest of the ``asd_rotate`` top have a line of their own (``asd_rotate_top``, with port shells for the product rows and the group values). The level-0 unit rotator of the QR array is laid out with its row at ports, because no parameter of ``asd_qr_rot`` ties it to the constant of the array.
 - ``make synth`` has not been run since the budget window, the new tilings of the ready queue and the channel store, and the module splits, so the full-design figures in the README are of release 1.0, with the capped-surplus pool.
-- ``top_one_pe`` has not been run with all eleven netlists at once on the final RTL (``make gate``). It passed with all eleven on the RTL before the delayed resets of the timing unit and the channel store and the record RAMs of the RE buffer (1,063 checks, with every reset check from X, 115 minutes for the whole target beside three layouts, of which 67 for the synthesis of ``asd_qr``). Since then the netlists of ``asd_timing`` and ``asd_chan_store`` have each passed the reset check and ``top_one_pe`` alone (``make gate GATE_ONLY=<unit>``), and so has the netlist of ``asd_re_ingest`` with its record RAMs (22,187 cells).
 - ``top_one_pe_window_zero`` has not been run on the netlists of the current RTL (``make gate GATE_TEST=top_one_pe_window_zero``). It last passed with the netlist of ``asd_dispatch`` alone in place of its RTL, built from the dispatcher's change before it was merged.
 - ``asd_pe`` is not laid out whole (``make pnr``), because it is past 40,000 cells. The four stages of its loop (``asd_pe_s1`` to ``asd_pe_s4``, 4,362 to 11,182 cells) and the six modules of its leaf side are each under 40,000 cells in ``make syn-unit`` and have lines in ``syn/pnr.list``. The merge (``asd_pe_leaf_merge``) holds no register, so its own run times a path from input port to output port, which kept +0.053 ns of setup slack in synthesis. The split costs 8,988 cells in the hierarchical run of ``asd_pe_leaf`` (128,389 against 119,401), 7,707 of them in the leaf set, because logic no longer folds across the ports between its modules.
 - ``asd_pe_array`` is not laid out at ``NUM_PE`` = 24, because with port shells for the PEs it is past the 40,000 cells of a layout here. ``syn/pnr.list`` runs it at ``NUM_PE`` = 4 instead (``asd_pe_array_pe4``).

@@ -82,13 +82,13 @@ layout and gate-level scripts of this repository, with every feature listed
 above. No line of `doc/known_issues.rst` describes a wrong word or a lost
 RE in operation within the interface rules of the specification, or a hang.
 
-In the last run of `.ci/run` on a clean clone (commit 0f5bca0, with later
-commits changing documents only), 116 of its 119 tests passed, and
+In the last run of `.ci/run` on a clean clone (commit 97dd619, with later
+commits changing documents only), 123 of its 126 tests passed, and
 `accuracy`, `top_pool_15db` and `top_pool_20db` were reported as known
 failures. Coverage, the cover points, the proofs and the mutants met their
 targets, with the figures given under measured results. That run shared
-the machine with two to four layouts, so its time is not a figure of the
-suite.
+the machine with three layouts and a gate-level check, so its time is not
+a figure of the suite.
 
 ### What 1.0 does not meet
 
@@ -99,7 +99,7 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | Default-budget LLRs within 2 LSB of clipped max-log, 15 to 35 dB pooled | at least 95% of bits | 93.7% (78.5% at 15 dB, 90.4% at 20 dB) | `make accuracy` |
 | Channel fetch rate with 256 cycles of memory latency to the first beat | 0.5 beat per cycle | 0.469 | `make unit-chan_fetch` |
 | One PE with K-best and the leaf set | at most 160,000 cells | 172,536 cells | `make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f` |
-| `.ci/run` on a clean clone | about half an hour | 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check, 46 minutes (2,756 s) at commit 0f5bca0 beside two to four layouts | `.ci/run` |
+| `.ci/run` on a clean clone | about half an hour | 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check, 46 minutes (2,756 s) at commit 0f5bca0 beside two to four layouts, 45 minutes (2,710 s) at commit 97dd619 beside three layouts and a gate-level check | `.ci/run` |
 | Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 24 of 46 lines pass `make pnr-report` on this release, 5 more passed in earlier layouts that it no longer counts, and the other 17 are not finished | `make pnr-unit UNIT=<run>` |
 | Place and route of `asd_egress` | as above | on its floorplan, +0.571 ns of setup slack and no overflow after global route, then stopped in the first iteration of detailed route (no violation at 10%) | `make pnr-unit UNIT=asd_egress` |
 | Place and route of `asd_re_ingest` | as above | on its earlier floorplan of 48 macros and the RTL before the delayed reset of its entry valid bits, -0.6 ps of setup slack (reset recovery) and no overflow after global route, then stopped in the first iteration of detailed route | `make pnr-unit UNIT=asd_re_ingest` |
@@ -109,10 +109,6 @@ These runs were not made on the present RTL, or not at all:
 - Place and route of 22 of the 46 lines of `syn/pnr.list` on this
   release, among them every unit with RAM macros on its floorplan (see
   place and route).
-- `top_one_pe` with all eleven netlists at once on the final RTL
-  (`make gate`). It passed on the RTL before the delayed resets of the
-  timing unit and the channel store and the record RAMs of the RE ingest,
-  and each of those three netlists has passed it alone since.
 - `top_one_pe_window_zero` on the netlists (`make gate
   GATE_TEST=top_one_pe_window_zero`). It passed with the netlist of
   `asd_dispatch` alone, built before the dispatcher's change was merged.
@@ -192,7 +188,7 @@ as does `make pnr` (place and route, described below).
 | 4-layer 256-QAM hard decision, gap to a floating-point sphere decoder | <= 1.0 dB | 0.000 dB | `make accuracy` |
 | Default-budget LLRs within 2 LSB of clipped max-log, 15 to 35 dB pooled | >= 95% of bits | 93.7% (missed) | `make accuracy` |
 | Channel fetch rate with eight 16-beat bursts covering 256 cycles of memory latency | 0.5 beat per cycle | 0.469 with 256 cycles from the address handshake to the first beat (missed), 0.500 with each burst outstanding 256 cycles | `make unit-chan_fetch` |
-| Line and branch coverage of `rtl/` over the whole suite | 90% each | 95.8% of 2,265 lines, 97.2% of 1,086 branches | `make coverage` |
+| Line and branch coverage of `rtl/` over the whole suite | 90% each | 95.9% of 2,290 lines, 97.3% of 1,114 branches | `make coverage` |
 | Cover points of the test plan | every one hit | 8 of 8 | `make coverage` |
 | Dispatcher and egress proofs | every property | all pass, to 16 (dispatcher, 12 for its five budget window properties) and 20 (egress) cycles from reset, three properties of the dispatcher and four of the egress without a bound | `make formal` |
 | Whole QR engine at 3.0 ns, ASAP7 slow corner, floorplan stage | at most 1,000,000 cells, positive setup slack | 949,973 cells, no RAM macro, +1.05 ns | `make synth-unit UNIT=asd_qr` |
@@ -910,10 +906,10 @@ layout and 23.5 minutes beside three).
 | Unit | RTL | Built at | Cells | Synthesis | Peak memory | Reset from X | Control outputs checked |
 |---|---|---|---|---|---|---|---|
 | `asd_regs` | current | defaults | 7,645 | 0.7 min | 0.18 GB | pass | 6 |
-| `asd_timing` | current | `NUM_PE` = 1 | 39,772 | 4.9 min | 0.30 GB | pass | 14 |
+| `asd_timing` | current | `NUM_PE` = 1 | 39,772 | 4.2 min | 0.30 GB | pass | 14 |
 | `asd_re_ingest` | current | defaults | 22,187 | 3.6 min | 0.29 GB | pass | 5 |
 | `asd_chan_fetch` | current | defaults | 33,349 | 2.0 min | 0.23 GB | pass | 8 |
-| `asd_chan_store` | current | defaults | 35,623 | 1.4 min | 0.26 GB | pass | 3 |
+| `asd_chan_store` | current | defaults | 35,623 | 1.2 min | 0.26 GB | pass | 3 |
 | `asd_rotate` | current | defaults | 79,551 | 12.1 min | 0.39 GB | pass | 6 |
 | `asd_dispatch` | current | `NUM_PE` = 1 | 35,488 | 2.4 min | 0.24 GB | pass | 3 |
 | `asd_llr` | current | defaults | 79,410 | 23.5 min | 0.35 GB | pass | 3 |
@@ -956,13 +952,16 @@ the eleven units. Its `asd_qr` reset check took 3.2 minutes to build at
 netlists in place of their RTL (1,063 checks, 10.3 minutes with the case
 and the build). The whole target took 115 minutes beside three layouts.
 
-Three units changed after that run, and each was checked alone with
-`make gate GATE_ONLY=<unit> BUILD_JOBS=2`, which passed the reset check of
-the new netlist and `top_one_pe` with that netlist in place of its RTL
-(1,063 checks): the timing unit and the channel store with their delayed
-resets, and the RE ingest with its record RAMs. Their rows in the table
-above are of those runs. `top_one_pe` with all eleven netlists at once has
-not been run on the final RTL.
+Three units changed after that run, and each was first checked alone with
+`make gate GATE_ONLY=<unit> BUILD_JOBS=2`: the timing unit and the channel
+store with their delayed resets, and the RE ingest with its record RAMs.
+On the final RTL, `make gate BUILD_JOBS=2` then synthesized the timing unit
+and the channel store again (4.2 and 1.2 minutes), reused the other nine
+netlists, passed every reset check from X, and `top_one_pe` passed with the
+netlists of all eleven units in place of their RTL (1,063 checks, 5.7
+minutes with the case and the build). The whole target took 22 minutes at a
+peak of 8.77 GB. The table above gives the figures of the latest build of
+each netlist.
 
 `top_one_pe_window_zero` has not been run on the netlists of this RTL. It
 last ran with `make gate GATE_ONLY=asd_dispatch
