@@ -109,9 +109,6 @@ These runs were not made on the present RTL, or not at all:
 - Place and route of 22 of the 46 lines of `syn/pnr.list` on this
   release, among them every unit with RAM macros on its floorplan (see
   place and route).
-- `top_one_pe_window_zero` on the netlists (`make gate
-  GATE_TEST=top_one_pe_window_zero`). It passed with the netlist of
-  `asd_dispatch` alone, built before the dispatcher's change was merged.
 - `make synth`, whose figures are of release 1.0.
 - The accuracy figures in RTL. `make accuracy` runs the bit-exact model,
   which matches the RTL word for word in the top-level tests.
@@ -963,10 +960,10 @@ minutes with the case and the build). The whole target took 22 minutes at a
 peak of 8.77 GB. The table above gives the figures of the latest build of
 each netlist.
 
-`top_one_pe_window_zero` has not been run on the netlists of this RTL. It
-last ran with `make gate GATE_ONLY=asd_dispatch
-GATE_TEST=top_one_pe_window_zero` on the dispatcher's change before it was
-merged, with a netlist of the same 35,488 cells that includes the budget
-window, and passed with that netlist in place of its RTL (1,063 checks). The
-top test runs in Verilator, which has no X, so that run shows only that the
-store words never written at N = 0 do not reach an output.
+`make gate BUILD_JOBS=2 GATE_TEST=top_one_pe_window_zero` on the final RTL
+reused every netlist and library, passed every reset check again, and
+`top_one_pe_window_zero` passed with all eleven netlists in place of their
+RTL (1,063 checks, 4.2 minutes with the case and the build). The top test
+runs in Verilator, which has no X, so that run shows only that the store
+words of the budget window never written at N = 0 do not reach an
+output.
