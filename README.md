@@ -102,7 +102,7 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | `.ci/run` on a clean clone | about half an hour | 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check, 46 minutes (2,756 s) at commit 0f5bca0 beside two to four layouts, 45 minutes (2,710 s) at commit 97dd619 beside three layouts and a gate-level check | `.ci/run` |
 | Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 24 of 46 lines pass `make pnr-report` on this release, 5 more passed in earlier layouts that it no longer counts, and the other 17 are not finished | `make pnr-unit UNIT=<run>` |
 | Place and route of `asd_egress` | as above | on its floorplan, +0.571 ns of setup slack and no overflow after global route, then stopped in the first iteration of detailed route (no violation at 10%) | `make pnr-unit UNIT=asd_egress` |
-| Place and route of `asd_re_ingest` | as above | on its earlier floorplan of 48 macros and the RTL before the delayed reset of its entry valid bits, -0.6 ps of setup slack (reset recovery) and no overflow after global route, then stopped in the first iteration of detailed route | `make pnr-unit UNIT=asd_re_ingest` |
+| Place and route of `asd_re_ingest` | as above | on its floorplan of 35 macros with the record RAMs and the delayed reset, no overflow and +6 ps of setup slack after global route, then stopped at the start of detailed route for time (on its earlier floorplan of 48 macros, -0.6 ps of setup slack on a reset recovery check after global route) | `make pnr-unit UNIT=asd_re_ingest` |
 
 These runs were not made on the present RTL, or not at all:
 
@@ -666,7 +666,15 @@ checked through tap cells with `make pnr-floorplan`. On them:
   The RE buffer now keeps its records in three RAMs of one macro each, 128
   rows of four or eight records, so the unit has 32 sample tiles and 3
   record macros. Its floorplan of 35 macros was checked with
-  `make pnr-floorplan` and has not been laid out.
+  `make pnr-floorplan`. A layout on it, with the sparse rail cuts described
+  below, was started on four cores 37 minutes before the end of the work
+  and stopped at the start of detailed route (pin access) without a failed
+  check. Clock tree synthesis inserted 799 hold buffers on 1,159
+  endpoints, and global route had no overflow. Its repair took the setup
+  slack from -0.205 ns to +0.008 ns (on the output `ing_regs_duplicate`)
+  and the hold slack of 581 endpoints to +0.020 ns with 329 buffers, and
+  the flow's report after global route gave +6 ps of setup slack. No step
+  so far took more than 1.4 GB (`make pnr-unit UNIT=asd_re_ingest`).
 - `asd_chan_store` and `asd_dispatch` have not been run on theirs.
 
 Detailed route of these units takes its time and memory from their net count
