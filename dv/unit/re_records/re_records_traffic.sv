@@ -62,6 +62,15 @@ module re_records_traffic #(
     return ADDR_W'($urandom_range(SLOTS - 1) * ROWS + row);
   endfunction
 
+  // The read of the previous cycle, if it was of a written record
+  task automatic check_read(string what);
+    if (read_pending) begin
+      if (read_data !== read_expected)
+        $fatal(1, "re_records %0d: %s %h, expected %h", DEPTH, what, read_data, read_expected);
+      checks++;
+    end
+  endtask
+
   initial begin
     checks = 0;
     done = 1'b0;
@@ -81,18 +90,7 @@ module re_records_traffic #(
       @(negedge clk);
 
       // CHECK READ
-      if (read_pending) begin
-        if (read_data !== read_expected)
-          $fatal(
-              1,
-              "re_records %0d: read %h at cycle %0d, expected %h",
-              DEPTH,
-              read_data,
-              cycle,
-              read_expected
-          );
-        checks++;
-      end
+      check_read($sformatf("read at cycle %0d", cycle));
 
       // NEXT ACCESS
       // A read of the entry written on the same cycle returns the earlier record.
@@ -114,11 +112,7 @@ module re_records_traffic #(
     end
 
     @(negedge clk);
-    if (read_pending) begin
-      if (read_data !== read_expected)
-        $fatal(1, "re_records %0d: last read %h, expected %h", DEPTH, read_data, read_expected);
-      checks++;
-    end
+    check_read("last read");
     write_valid  = 1'b0;
     read_valid   = 1'b0;
     read_pending = 1'b0;
@@ -134,22 +128,14 @@ module re_records_traffic #(
     if (u_dut.pending_valid_q) $fatal(1, "re_records %0d: pending row kept without reads", DEPTH);
     for (int entry = 0; entry < DEPTH; entry++) begin
       @(negedge clk);
-      if (read_pending) begin
-        if (read_data !== read_expected)
-          $fatal(1, "re_records %0d: read back %h, expected %h", DEPTH, read_data, read_expected);
-        checks++;
-      end
+      check_read("read back");
       read_valid = 1'b1;
       read_addr = ADDR_W'(entry);
       read_pending = written[entry];
       read_expected = model[entry];
     end
     @(negedge clk);
-    if (read_pending) begin
-      if (read_data !== read_expected)
-        $fatal(1, "re_records %0d: read back %h, expected %h", DEPTH, read_data, read_expected);
-      checks++;
-    end
+    check_read("read back");
     read_valid = 1'b0;
     done = 1'b1;
   end
