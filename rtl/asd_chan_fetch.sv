@@ -322,7 +322,7 @@ module asd_chan_fetch
     group_t groups_left;
     group_t page_groups;
     group_t noise_ahead;
-    group_t beats_needed;
+    logic [GROUP_W:0] beats_needed;  // a bit wider, so a count near 1,023 does not wrap
     group_t page_beats;
 
     groups_left = group_count_q - h_next_q;
@@ -333,10 +333,11 @@ module asd_chan_fetch
     if (page_groups < h_groups) h_groups = page_groups;
     if (noise_ahead < h_groups) h_groups = noise_ahead;
 
-    beats_needed = (group_count_q - noise_next_q + group_t'(GROUPS_PER_NOISE_BEAT - 1)) >> 4;
-    page_beats   = group_t'(PAGE_BEATS) - group_t'(noise_address[11:5]);
-    noise_beats  = BEATS_W'(BURST_BEATS);
-    if (beats_needed < group_t'(noise_beats)) noise_beats = BEATS_W'(beats_needed);
+    beats_needed = ((GROUP_W + 1)'(group_count_q - noise_next_q)
+        + (GROUP_W + 1)'(GROUPS_PER_NOISE_BEAT - 1)) >> 4;
+    page_beats = group_t'(PAGE_BEATS) - group_t'(noise_address[11:5]);
+    noise_beats = BEATS_W'(BURST_BEATS);
+    if (beats_needed < (GROUP_W + 1)'(noise_beats)) noise_beats = BEATS_W'(beats_needed);
     if (page_beats < group_t'(noise_beats)) noise_beats = BEATS_W'(page_beats);
     noise_groups = group_t'(noise_beats) << 4;
     if (group_count_q - noise_next_q < noise_groups) noise_groups = group_count_q - noise_next_q;
