@@ -1085,6 +1085,38 @@ matches the RTL word for word in the top-level tests, with whole symbols
 run through the default budget policy and timeline. Run it with ``make
 accuracy``.
 
+The runner judges each figure against its own target and prints the verdict
+on the figure's line. Its exit status tells the test runner which case
+holds, and only status 1 is reported as the known failure of ``accuracy``.
+
+.. list-table:: Exit status of ``run_accuracy.py``
+   :header-rows: 1
+
+   * - Status
+     - Meaning
+   * - 0
+     - every figure meets its target
+   * - 1
+     - both hard-decision gaps meet their targets, and the LLR figure misses
+       its target but, to three places, is at or above the figure recorded
+       for it in the Known issues list
+   * - 2
+     - a figure was not measured (no results file, a figure missing, or a
+       model script status other than 0 or 1)
+   * - 3
+     - a hard-decision gap misses its target, or the LLR figure is below
+       its recorded figure
+
+The recorded figure is ``LLR_RECORDED`` in the runner and changes only with
+the Known issues entry of ``accuracy``. The self-test ``accuracy-verdict``
+(``dv/tb/selftest_accuracy.py``) runs the runner against a stand-in model
+script that writes given figures. It requires the status of the table for
+each case, among them gaps of 3.0 and 2.0 dB with an LLR figure of 0.5
+(status 3), good gaps with an LLR figure of 0.93 (status 3), good gaps with
+the recorded figure (status 1) and every figure met (status 0), and it
+requires each figure's line to show its target and its own verdict. It
+takes about a second.
+
 LLR accuracy conditions
 ^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -1137,7 +1169,7 @@ bit of the five points, and the requirement applies to the pooled figure.
    * - 20 dB
      - 90.4 percent
    * - 25 dB
-     - 99.6 percent
+     - 99.5 percent
    * - 30 dB
      - 99.9 percent
    * - 35 dB
@@ -2023,6 +2055,8 @@ How to run
      - a top-level test whose definition a generator wrote
    * - ``python3 dv/tb/run_accuracy.py``
      - the accuracy figures
+   * - ``python3 dv/tb/selftest_accuracy.py``
+     - the self-test of the accuracy verdict
    * - ``make test``
      - every registered test
    * - ``make coverage``
