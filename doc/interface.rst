@@ -30,6 +30,16 @@ transfer: ``s_axis_re_tready`` and ``s_apb_pready`` are low,
 never reset, and every RAM entry that can be read has a valid bit or a
 generation tag held in reset flops.
 
+The flops clear as soon as ``rst_n`` falls, so the output ports change within
+the cycle. When the block is reset alone while the memory, the APB master,
+the RE source and the LLR sink keep running, ``rst_n`` must fall within
+0.9 ns after a rising edge of ``clk``, the input delay of the other inputs.
+An asynchronous assertion is allowed only together with the resets of every
+interface attached to the block (at power-on, for example), and the release
+can come at any time. The layout checks (``make pnr-unit``) time the
+assertion from ``rst_n`` through the clear pins to the block's output ports
+at both corners.
+
 .. list-table:: Build parameters
    :header-rows: 1
 
@@ -69,7 +79,8 @@ Ports
    * - ``rst_n``
      - in
      - 1
-     - asynchronous reset, active low
+     - reset, active low, asserted as given under Clock, reset and build
+       parameters
    * - ``s_apb_paddr``
      - in
      - 12

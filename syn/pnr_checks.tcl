@@ -1,6 +1,7 @@
 # CLOCKS
 set checks_file [open $::env(REPORTS_DIR)/6_checks.rpt w]
 puts $checks_file "recovery_removal_checks [sta::recovery_removal_checks_enabled]"
+puts $checks_file "preset_clear_arcs [sta::preset_clr_arcs_enabled]"
 foreach clock [all_clocks] {
   puts $checks_file [format "clock %s period %.1f" [get_name $clock] [get_property $clock period]]
 }
@@ -101,6 +102,69 @@ foreach corner $::env(CORNERS) {
         [string map {" " _} [$path_end check_role]] $start $end]
     }
   }
+}
+
+# RESET ASSERTION
+# A reset of the block alone is asserted within the input delay after a clock edge, while the
+# neighbours keep sampling the outputs, so each path from rst_n through a clear pin to an output
+# is timed against the port delays. OpenSTA leaves preset and clear arcs out by default, and they
+# are enabled for this section alone, after the figures above. Only the block's own ports are
+# taken, because inside the block every flop that a clear reaches is itself in reset or holds
+# data that the reset makes invalid, and only the ports leave the reset domain.
+set block_ports {}
+foreach port [all_outputs] {
+  set name [regsub {\[[0-9]+\]$} [get_full_name $port] ""]
+  if {[regexp {^(s_apb_.+|irq|s_axis_re_tready|m_axi_ch_.+|m_axis_llr_.+)$} $name]} {
+    lappend block_ports $port
+  }
+}
+set reset_ports [get_ports -quiet rst_n]
+set clear_pins [all_registers -async_pins]
+foreach pin $clear_pins {
+  set is_clear_pin([get_full_name $pin]) 1
+}
+
+set arcs_enabled [sta::preset_clr_arcs_enabled]
+sta::set_preset_clr_arcs_enabled 1
+set reset_lines {}
+set reset_reached {}
+if {[llength $block_ports] > 0 && [llength $reset_ports] > 0 && [llength $clear_pins] > 0} {
+  foreach corner $::env(CORNERS) {
+    foreach {check min_max} {setup max hold min} {
+      set path_ends [find_timing_paths -from $reset_ports -through $clear_pins -to $block_ports \
+        -corner $corner -path_delay $min_max -group_path_count [llength $block_ports] \
+        -endpoint_path_count 1 -sort_by_slack]
+      if {[llength $path_ends] == 0} {
+        continue
+      }
+      set worst [sta::time_sta_ui [[lindex $path_ends 0] slack]]
+      lappend reset_lines [format "reset_assertion %s %s worst %.1f" $corner $check $worst]
+      foreach path_end $path_ends {
+        set port [get_full_name [$path_end pin]]
+        if {$port ni $reset_reached} {
+          lappend reset_reached $port
+        }
+        set slack [sta::time_sta_ui [$path_end slack]]
+        if {$slack >= 0} {
+          continue
+        }
+        # The last clear pin on the path belongs to the flop that drives the port
+        set clear "-"
+        foreach pin [[$path_end path] pins] {
+          if {[info exists is_clear_pin([get_full_name $pin])]} {
+            set clear [get_full_name $pin]
+          }
+        }
+        lappend reset_lines [format "reset_path %s %s %.1f %s %s" $corner $check $slack $clear $port]
+      }
+    }
+  }
+}
+sta::set_preset_clr_arcs_enabled $arcs_enabled
+puts $checks_file [format "reset_assertion ports %d reached %d" [llength $block_ports] \
+  [llength $reset_reached]]
+foreach line $reset_lines {
+  puts $checks_file $line
 }
 
 # UNROUTED NETS

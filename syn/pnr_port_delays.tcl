@@ -89,9 +89,10 @@ proc asd_refer_port_delays {} {
   set input_max [expr {$input_max + $share}]
   set output_max [expr {$output_max + $share}]
 
+  # The delays are set over the ones in place, on the same clock edge, and never unset first.
+  # OpenSTA keeps a deleted input delay in the list of its reference pin, and the next full
+  # timing update (after the clear arcs are enabled, for one) reads it and crashes.
   set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
-  unset_input_delay -clock clk $inputs
-  unset_output_delay -clock clk [all_outputs]
   set_input_delay -min $input_min -clock clk -reference_pin $input_pin $inputs
   set_input_delay -max $input_max -clock clk -reference_pin $input_pin $inputs
   set_output_delay -min $output_min -clock clk -reference_pin $output_pin [all_outputs]

@@ -125,11 +125,13 @@ def stale_sources(path, repo, run, fields):
     return None
 
 
-# CORNER TIMING, UNROUTED AND OPEN NETS
+# CORNER TIMING, RESET ASSERTION, UNROUTED AND OPEN NETS
 def read_checks(path):
     checks = {"slack": {}, "paths": [], "nets": None, "unrouted": None, "open": None, "clocks": {},
-              "constraints": [], "constraint_warnings": None}
+              "constraints": [], "constraint_warnings": None, "reset_ports": None,
+              "reset_reached": None, "reset_slack": {}, "reset_paths": []}
     recovery_removal = None
+    preset_clear = None
     corner = "|".join(CORNERS)
     for line in path.read_text().splitlines():
         text = line.strip()
@@ -138,6 +140,10 @@ def read_checks(path):
         match = re.fullmatch(r"recovery_removal_checks ([01])", text)
         if match:
             recovery_removal = match.group(1) == "1"
+            continue
+        match = re.fullmatch(r"preset_clear_arcs ([01])", text)
+        if match:
+            preset_clear = match.group(1) == "1"
             continue
         match = re.fullmatch(rf"clock (\S+) period ({NUMBER})", text)
         if match:
@@ -170,6 +176,26 @@ def read_checks(path):
                 "role": match.group(4).replace("_", " "), "start": match.group(5),
                 "end": match.group(6)})
             continue
+        match = re.fullmatch(r"reset_assertion ports ([0-9]+) reached ([0-9]+)", text)
+        if match:
+            if checks["reset_ports"] is not None:
+                raise ReportError(f"two reset assertion counts in {path.name}")
+            checks["reset_ports"] = int(match.group(1))
+            checks["reset_reached"] = int(match.group(2))
+            continue
+        match = re.fullmatch(rf"reset_assertion ({corner}) (setup|hold) worst ({NUMBER})", text)
+        if match:
+            key = (match.group(1), match.group(2))
+            if key in checks["reset_slack"]:
+                raise ReportError(f"two reset assertion lines for {key[0]} {key[1]} in {path.name}")
+            checks["reset_slack"][key] = float(match.group(3))
+            continue
+        match = re.fullmatch(rf"reset_path ({corner}) (setup|hold) ({NUMBER}) (\S+) (\S+)", text)
+        if match:
+            checks["reset_paths"].append({
+                "corner": match.group(1), "check": match.group(2), "slack": float(match.group(3)),
+                "clear": match.group(4), "end": match.group(5)})
+            continue
         match = re.fullmatch(r"nets ([0-9]+) unrouted ([0-9]+)", text)
         if match:
             if checks["nets"] is not None:
@@ -187,6 +213,10 @@ def read_checks(path):
 
     if recovery_removal is not True:
         raise ReportError(f"recovery and removal checks are not enabled in {path.name}")
+    if preset_clear is None:
+        raise ReportError(f"no preset and clear arc setting in {path.name}")
+    if preset_clear:
+        raise ReportError(f"corner timing with the preset and clear arcs enabled in {path.name}")
     if CLOCK not in checks["clocks"]:
         raise ReportError(f"no clock {CLOCK} in {path.name}")
     if checks["constraint_warnings"] is None:
@@ -201,6 +231,7 @@ def read_checks(path):
                 raise ReportError(f"no {check} slack at {corner} in {path.name}")
             if abs(checks["slack"][(corner, check)][0]) >= UNTIMED_SLACK:
                 raise ReportError(f"no timed {check} path at {corner} in {path.name}")
+    read_reset_assertion(checks, path)
     if checks["nets"] is None:
         raise ReportError(f"no net count in {path.name}")
     if checks["nets"] == 0:
@@ -208,6 +239,33 @@ def read_checks(path):
     if checks["open"] is None:
         raise ReportError(f"no open net count in {path.name}")
     return checks
+
+
+# RESET ASSERTION
+# The paths from rst_n through the clear pins to the block's output ports are timed only where
+# the run has such ports. A port count without one reached means that the clear arcs were not
+# timed at all.
+def read_reset_assertion(checks, path):
+    ports, reached = checks["reset_ports"], checks["reset_reached"]
+    if ports is None:
+        raise ReportError(f"no reset assertion count in {path.name}")
+    if reached > ports:
+        raise ReportError(f"{reached} of {ports} block output ports reached from rst_n in "
+                          f"{path.name}")
+    if ports == 0:
+        if checks["reset_slack"] or checks["reset_paths"]:
+            raise ReportError(f"reset assertion slack without block output ports in {path.name}")
+        return
+    if reached == 0:
+        raise ReportError(f"none of {ports} block output ports reached from rst_n through a "
+                          f"clear pin in {path.name}")
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in checks["reset_slack"]:
+                raise ReportError(f"no reset assertion {check} slack at {corner} in {path.name}")
+            if abs(checks["reset_slack"][(corner, check)]) >= UNTIMED_SLACK:
+                raise ReportError(f"no timed reset assertion {check} path at {corner} in "
+                                  f"{path.name}")
 
 
 # CELL USAGE
@@ -311,7 +369,9 @@ def run_figures(home, repo, run, fields):
     figures = {"cells": cells, "macros": macros, "area": area,
                "utilization": 100.0 * values["utilization"], "drc": drc,
                "unrouted": checks["unrouted"], "nets": checks["nets"],
-               "slack": checks["slack"], "paths": checks["paths"]}
+               "slack": checks["slack"], "paths": checks["paths"],
+               "reset_ports": checks["reset_ports"], "reset_reached": checks["reset_reached"],
+               "reset_slack": checks["reset_slack"], "reset_paths": checks["reset_paths"]}
     failures = []
     if drc:
         failures.append(f"{drc} DRC violations")
@@ -332,6 +392,9 @@ def run_figures(home, repo, run, fields):
     for (corner, check), (worst, _) in checks["slack"].items():
         if math.copysign(1.0, worst) < 0:
             failures.append(f"negative {check} slack at {corner}")
+    for (corner, check), worst in checks["reset_slack"].items():
+        if math.copysign(1.0, worst) < 0:
+            failures.append(f"negative reset assertion {check} slack at {corner}")
     stale = stale_sources(paths["stamp"], repo, run, fields)
     if stale:
         failures.append(stale)
@@ -385,6 +448,9 @@ def main():
     columns = ["Run", "Cells", "Macros", "Area (um2)", "Util (%)"]
     for corner in CORNERS:
         columns += [f"{corner} setup WS/TNS (ns)", f"{corner} hold WS/TNS (ns)"]
+    columns += ["Reset ports reached"]
+    for corner in CORNERS:
+        columns.append(f"{corner} reset setup/hold WS (ns)")
     columns += ["DRC", "Unrouted", "Result"]
     rows = []
     failed = 0
@@ -403,6 +469,13 @@ def main():
             for check in CHECKS:
                 worst, total = figures["slack"][(corner, check)]
                 row.append(f"{ns(worst)}/{ns(total)}")
+        row.append(f"{figures['reset_reached']}/{figures['reset_ports']}")
+        for corner in CORNERS:
+            if figures["reset_ports"]:
+                row.append("/".join(ns(figures["reset_slack"][(corner, check)])
+                                    for check in CHECKS))
+            else:
+                row.append("-")
         row += [str(figures["drc"]), str(figures["unrouted"])]
         row.append("FAIL" if figures["failures"] else "PASS")
         rows.append(row)
@@ -412,6 +485,9 @@ def main():
         for path in figures["paths"]:
             details.append(f"{run}: {path['corner']} {path['role']} {ns(path['slack'])} ns from "
                            f"{path['start']} to {path['end']}")
+        for path in figures["reset_paths"]:
+            details.append(f"{run}: {path['corner']} reset assertion {path['check']} "
+                           f"{ns(path['slack'])} ns through {path['clear']} to {path['end']}")
 
     widths = [max(len(column), *(len(row[index]) for row in rows))
               for index, column in enumerate(columns)]

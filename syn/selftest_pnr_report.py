@@ -52,12 +52,18 @@ Elapsed time: 0:23.49[h:]min:sec. CPU time: user 24.73 sys 1.38 (111%). Peak mem
 """
 
 CHECKS = """recovery_removal_checks 1
+preset_clear_arcs 0
 clock clk period 3000.0
 constraint_warnings 0
 corner WC setup worst 1015.7 total 0.0
 corner WC hold worst 107.3 total 0.0
 corner BC setup worst 1617.9 total 0.0
 corner BC hold worst 52.7 total 0.0
+reset_assertion ports 35 reached 33
+reset_assertion WC setup worst 335.1
+reset_assertion WC hold worst 266.1
+reset_assertion BC setup worst 754.8
+reset_assertion BC hold worst 128.6
 nets 2724 unrouted 0
 open_nets 0
 """
@@ -121,7 +127,12 @@ LAYOUT = {
 }
 
 EXPECTED_ROW = [RUN, "2,585", "2", "298", "40.3", "+1.016/+0.000", "+0.107/+0.000",
-                "+1.618/+0.000", "+0.053/+0.000", "0", "0", "PASS"]
+                "+1.618/+0.000", "+0.053/+0.000", "33/35", "+0.335/+0.266", "+0.755/+0.129",
+                "0", "0", "PASS"]
+
+# A run without block output ports has no reset assertion paths
+NO_BLOCK_PORTS = re.sub(r"reset_assertion ports 35 reached 33\n(reset_assertion .*\n)+",
+                        "reset_assertion ports 0 reached 0\n", CHECKS)
 
 
 def complete_run():
@@ -417,6 +428,14 @@ def main():
                  f"run without macros: exit status {status}, row {table_row(output, RUN)}",
                  output)
 
+    files = complete_run()
+    files["checks"] = NO_BLOCK_PORTS
+    status, output = report([(RUN, files)])
+    expected = EXPECTED_ROW[:9] + ["0/0", "-", "-"] + EXPECTED_ROW[12:]
+    checks.check(status == 0 and table_row(output, RUN) == expected,
+                 f"run without block output ports: exit status {status}, "
+                 f"row {table_row(output, RUN)}", output)
+
     status, output = report([(RUN, complete_run()), ("unit_b", None)])
     checks.check(status == 1, "a run that is missing beside a complete one passes", output)
     checks.check(table_row(output, RUN) == EXPECTED_ROW, "complete run beside a missing one",
@@ -441,7 +460,7 @@ def main():
     checks.check(status == 1 and "source rtl/asd_unit.sv missing" in output,
                  f"stamp of a run without its source: exit status {status}", output)
     expect_fail(checks, "source changed after the layout", lambda files: None,
-                r"laid out from other sources \(rtl/asd_unit.sv\)", row={11: "FAIL"},
+                r"laid out from other sources \(rtl/asd_unit.sv\)", row={14: "FAIL"},
                 changes={"rtl/asd_unit.sv": "module asd_unit;\n  logic spare;\nendmodule\n"})
     expect_fail(checks, "parameters given after the layout", lambda files: None,
                 "laid out from the line 'unit_a asd_unit rtl/unit_a.f'", params=" W=18")
@@ -506,6 +525,20 @@ def main():
     expect_fail(checks, "recovery and removal disabled",
                 edit("checks", "recovery_removal_checks 1", "recovery_removal_checks 0"),
                 "recovery and removal")
+    expect_fail(checks, "no preset and clear arc line",
+                edit("checks", "preset_clear_arcs 0\n", ""), "no preset and clear arc setting")
+    expect_fail(checks, "corner timing with the clear arcs",
+                edit("checks", "preset_clear_arcs 0", "preset_clear_arcs 1"),
+                "corner timing with the preset and clear arcs enabled")
+    expect_fail(checks, "no reset assertion section",
+                replace("checks", re.sub(r"reset_assertion .*\n", "", CHECKS)),
+                "no reset assertion count")
+    for line in CHECKS.splitlines():
+        match = re.match(r"reset_assertion (WC|BC) (\S+) ", line)
+        if match:
+            expect_fail(checks, f"no reset assertion {match.group(1)} {match.group(2)} line",
+                        edit("checks", line + "\n", ""),
+                        f"no reset assertion {match.group(2)} slack at {match.group(1)}")
     for line in CHECKS.splitlines():
         match = re.match(r"corner (\S+) (\S+) ", line)
         if match:
@@ -539,6 +572,14 @@ def main():
                 edit("checks", "worst 107.3", "worst 107.3.1"), "unparsed line")
     expect_fail(checks, "slack given as inf", edit("checks", "worst 52.7", "worst inf"),
                 "unparsed line")
+    expect_fail(checks, "reset assertion count without a reached count",
+                edit("checks", "ports 35 reached 33", "ports 35"), "unparsed line")
+    expect_fail(checks, "reset assertion slack given as inf",
+                edit("checks", "reset_assertion BC hold worst 128.6",
+                     "reset_assertion BC hold worst inf"), "unparsed line")
+    expect_fail(checks, "reset assertion path without its port",
+                edit("checks", "nets 2724", "reset_path WC hold -3.2 u_reg/RESETN\nnets 2724"),
+                "unparsed line")
     expect_fail(checks, "stray line in the cell type report",
                 edit("final", "  Tie cell", "  Tie cell (new)  four\n  Tie cell"),
                 "unparsed line in the cell type report")
@@ -557,6 +598,20 @@ def main():
     expect_fail(checks, "two lines for one corner",
                 edit("checks", "nets 2724", "corner WC hold worst 107.3 total 0.0\nnets 2724"),
                 "two lines for WC hold")
+    expect_fail(checks, "two reset assertion counts",
+                edit("checks", "reset_assertion ports 35 reached 33",
+                     "reset_assertion ports 35 reached 33\nreset_assertion ports 35 reached 33"),
+                "two reset assertion counts")
+    expect_fail(checks, "two reset assertion lines for one corner",
+                edit("checks", "nets 2724", "reset_assertion WC setup worst 335.1\nnets 2724"),
+                "two reset assertion lines for WC setup")
+    expect_fail(checks, "more block output ports reached than there are",
+                edit("checks", "ports 35 reached 33", "ports 35 reached 36"),
+                "36 of 35 block output ports reached")
+    expect_fail(checks, "reset assertion slack without block output ports",
+                replace("checks", NO_BLOCK_PORTS.replace(
+                    "nets 2724", "reset_assertion WC setup worst 335.1\nnets 2724")),
+                "reset assertion slack without block output ports")
     nets = "nets 2724 unrouted 0"
     expect_fail(checks, "two net counts", edit("checks", nets, f"{nets}\n{nets}"),
                 "two net counts")
@@ -580,11 +635,11 @@ def main():
     # FAILING RUNS
     expect_fail(checks, "DRC violations", lambda files: files.update(
         drc=VIOLATION + VIOLATION_COMMENT + VIOLATION, route=ROUTE_LOG.format(count=3)),
-        "3 DRC violations", row={9: "3", 10: "0"})
+        "3 DRC violations", row={12: "3", 13: "0"})
     expect_fail(checks, "unrouted net", edit("checks", "unrouted 0", "unrouted 1"),
-                "1 unrouted nets", row={9: "0", 10: "1"})
+                "1 unrouted nets", row={12: "0", 13: "1"})
     expect_fail(checks, "open nets", edit("checks", "open_nets 0", "open_nets 3"),
-                "3 open nets", row={9: "0", 10: "0"})
+                "3 open nets", row={12: "0", 13: "0"})
     columns = {("WC", "setup"): 5, ("WC", "hold"): 6, ("BC", "setup"): 7, ("BC", "hold"): 8}
     for (corner, check), column in columns.items():
         line = next(line for line in CHECKS.splitlines()
@@ -593,6 +648,45 @@ def main():
                    f"path {corner} {check} -12.6 {check} data_q[3]$_DFF_P_/Q out_data[3]")
         expect_fail(checks, f"negative {check} slack at {corner}", edit("checks", line, failing),
                     f"negative {check} slack at {corner}", row={column: "-0.013/-0.040"})
+    # Block output ports that no path from rst_n reaches, as when the clear arcs are not enabled
+    expect_fail(checks, "block output ports and none reached from rst_n",
+                replace("checks", re.sub(r"reset_assertion (WC|BC) .*\n", "", CHECKS).replace(
+                    "ports 35 reached 33", "ports 35 reached 0")),
+                "none of 35 block output ports reached from rst_n through a clear pin")
+    columns = {"WC": 10, "BC": 11}
+    for corner, column in columns.items():
+        for check in ("setup", "hold"):
+            line = next(line for line in CHECKS.splitlines()
+                        if line.startswith(f"reset_assertion {corner} {check} "))
+            failing = (f"reset_assertion {corner} {check} worst -12.6\n"
+                       f"reset_path {corner} {check} -12.6 u_regs/pready_q_reg/RESETN "
+                       f"s_apb_pready")
+            other = "+0.335" if corner == "WC" else "+0.755"
+            if check == "hold":
+                value = f"{other}/-0.013"
+            else:
+                value = "-0.013/" + ("+0.266" if corner == "WC" else "+0.129")
+            expect_fail(checks, f"negative reset assertion {check} slack at {corner}",
+                        edit("checks", line, failing),
+                        f"negative reset assertion {check} slack at {corner}",
+                        row={column: value})
+    files = complete_run()
+    files["checks"] = CHECKS.replace("reset_assertion WC hold worst 266.1",
+                                     "reset_assertion WC hold worst -12.6\n"
+                                     "reset_path WC hold -12.6 u_regs/irq_q_reg/RESETN irq")
+    status, output = report([(RUN, files)])
+    checks.check(re.search(r"^unit_a: WC reset assertion hold -0.013 ns through "
+                           r"u_regs/irq_q_reg/RESETN to irq$", output, re.MULTILINE) is not None,
+                 "failing reset assertion path not listed", output)
+    expect_fail(checks, "reset assertion slack that rounds to -0.0",
+                edit("checks", "reset_assertion BC hold worst 128.6",
+                     "reset_assertion BC hold worst -0.0"),
+                "negative reset assertion hold slack at BC", row={11: "+0.755/-0.000"})
+    untimed_reset = "1000000019043269116898905829602460421849088.0"
+    expect_fail(checks, "reset assertion setup not timed at WC",
+                edit("checks", "reset_assertion WC setup worst 335.1",
+                     f"reset_assertion WC setup worst {untimed_reset}"),
+                "no timed reset assertion setup path at WC")
     # A check with no timed path, here hold at BC with every hold path false, as OpenSTA writes it
     untimed = "1000000019043269116898905829602460421849088.0"
     expect_fail(checks, "hold not timed at BC",
