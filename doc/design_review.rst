@@ -1411,3 +1411,153 @@ the RTL, not a fault.
        the review and are not rows of the mutant table.
      - ``unit-re-records``, ``top_ingest_record_rows``,
        ``top_ingest_record_rows_bank``
+
+Review of the reset assertion rule
+----------------------------------
+
+The reset paragraph of the interface gains a rule for a reset of the block
+alone, while the memory, the APB master, the RE source and the LLR sink
+keep running. ``rst_n`` is then asserted synchronously to ``clk``, within
+the input delay of the other inputs, and an asynchronous assertion comes
+only with the resets of every interface attached to the block. The release
+may come at any time and goes through the two-flop synchronizer. Sign-off
+times ``rst_n`` through the clear pins to the output ports, so every port
+shows its reset state on the first edge after ``rst_n`` falls, and the
+paths inside the block are left untimed.
+
+We worked the rule through against the specification and the top-level
+reset tests. An RE beat in its handshake, ``irq``, read beats still to
+come, the delayed-reset flops of the channel store and the RE ingest, and
+RAM writes on the cycle ``rst_n`` falls hold as the specification stands.
+The delayed flops are cleared at once, because the flop they take their
+reset from is cleared by the synchronized reset. A RAM word that takes
+garbage on the falling cycle is never read as valid, because every
+readable entry has a valid bit or tag in flops that the reset clears, and
+no RAM holds anything that must outlive a reset of the block alone. Rows
+110 to 112, 115 and 116 need a sentence in the specification, and rows
+113 and 114 are gaps in the sign-off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 110
+     - A reset of the block alone while a read address waits, with
+       ``m_axi_ch_arvalid`` high and ``m_axi_ch_arready`` low on the edge
+       before ``rst_n`` falls. ``arvalid`` is low on the next edge without
+       a handshake, which AXI4 allows only under ARESETn, and the memory's
+       ARESETn stays high. The port checker does not judge
+       ``a_ar_valid_held`` while the ports are in reset.
+     - major
+     - No design change, because the same flop must be cleared at
+       power-on. A sentence in the reset paragraph. Such a reset can
+       withdraw ``arvalid``, and the memory port must take a cycle with
+       ``arvalid`` low as no transfer, as a slave or register slice does
+       that acts only on ``arvalid`` and ``arready`` both high. Bursts
+       taken before the fall are drained as the channel section says.
+     - none. The memory model raises ``arready`` whenever fewer than eight
+       of its bursts are pending, so no test meets the case. The drain is
+       covered by ``c_reset_with_bursts_outstanding``
+   * - 111
+     - A reset of the block alone while an LLR word waits, with
+       ``m_axis_llr_tvalid`` high and ``m_axis_llr_tready`` low.
+       ``tvalid`` is low on the next edge, which AXI4-Stream allows only
+       under the sink's own reset, and the words of every symbol in flight
+       end without ``tlast``. A sink that frames symbols by ``tlast`` joins
+       the cut symbol to the first one after the reset.
+     - major
+     - No design change. A sentence in the reset paragraph. The sink must
+       take a cycle with ``tvalid`` low as no transfer, the words of a cut
+       symbol end without ``tlast``, and the first word after the reset
+       starts a new symbol, as its ``tuser`` shows.
+     - ``top_reset_egress_full`` (the waiting word is marked lost and
+       never taken, ``a_lost_word_not_taken``). No test checks the framing
+       across the reset.
+   * - 112
+     - An APB write in its access phase when ``rst_n`` falls, with the
+       master running. ``pready`` is low on the next edge, and APB4 gives
+       the master no way to drop the access, so it holds it until
+       ``pready`` on r + 3 and the write acts on the registers as the
+       reset left them. A held DESC_PUSH pushes a descriptor of slot 0,
+       symbol 0 with no layers, ports or groups, and a reload strobe of
+       that slot and symbol can bind to it and is then ignored for its bank
+       counts. The register section calls such an access lost and has the
+       master start it again, which performs it a second time.
+     - major
+     - A sentence in the register section. An access under way when
+       ``rst_n`` falls is held by a master that keeps running and completes
+       on r + 3, so a read returns the reset value and a write takes effect
+       once, on the registers after the reset. Only a master that is reset
+       with the block loses the access. Software that resets the block
+       alone must let such a write complete before it programs the block
+       again.
+     - none. ``top_reset_apb`` drops the access, as a master reset with
+       the block does, ``top_reset_apb_last_cycle`` and
+       ``top_reset_early_traffic`` hold accesses through the release only,
+       and the reference model refuses a held write that meets the fall
+   * - 113
+     - OpenSTA times no path through the clear arc of a flop unless
+       ``sta_preset_clear_arcs_enabled`` is set, and neither the flow nor
+       the layout checks set it. A check from ``rst_n`` to the output ports
+       then finds no path and reports no slack. On one ASAP7 flop with an
+       asynchronous reset (``DFFASRHQNx1``) between ``rst_n`` and an output
+       port, with 0.9 ns port delays, ``report_checks -from rst_n -to
+       q_out`` finds no path by default and 1,134 ps of slack with the
+       variable set.
+     - major
+     - The layout checks set the variable in a pass of their own, after
+       the corner figures, report the worst slack from ``rst_n`` to the
+       output ports at each corner, and fail when a port that the reset
+       clears has no such path. Set for the whole run, the variable would
+       also time every path from a clear into the flops and RAM pins, which
+       the rule leaves untimed, and an exception to remove them counts as a
+       constraint warning.
+     - none in the repository. The one-flop run was an ``sta`` session by
+       hand
+   * - 114
+     - No layout holds the block's ports. ``asd_top`` is only synthesized,
+       with its units as black boxes and ``rst_n`` false-pathed, and each
+       unit layout sees its own ``rst_n`` pin, which carries the
+       synchronized reset, with the 0.9 ns input delay of every other
+       input. The clear-to-output delay of the synchronizer's last flop and
+       the reset net between the units lie on the path of the rule and are
+       timed nowhere. ``asd_regs``, ``asd_re_ingest``, ``asd_chan_fetch``
+       and ``asd_egress``, which drive the ports that the reset clears,
+       would be given the whole 1.2 ns between the input and output delays.
+     - major
+     - The rule states the share of the cycle left to the synchronizer and
+       the block's reset net. The layouts of those four units time
+       ``rst_n`` to their ports with that much more input delay on
+       ``rst_n``. The share itself can be checked only in a layout of
+       ``asd_top``, which is not made.
+     - none
+   * - 115
+     - A release that is not synchronous to ``clk``, which the rule
+       allows. The register and ingest sections put the first access and
+       the first beat on r + 3 and ``tim_now`` = 0 on r + 2, with ``rst_n``
+       high from cycle r. When ``rst_n`` rises inside the setup and hold
+       window of the synchronizer's first flop, that flop can take it on
+       either edge, so the rise alone does not fix r.
+     - minor
+     - A sentence in the reset paragraph. For a release that is not
+       synchronous to ``clk``, r is the cycle that starts with the first
+       edge at which the synchronizer takes ``rst_n`` as high, which can be
+       one cycle after the edge that follows the rise.
+     - ``top_reset_apb_last_cycle`` and ``top_reset_early_traffic`` for a
+       release half a cycle before an edge, as the testbench gives every
+       reset. A zero-delay simulation cannot release inside the window
+   * - 116
+     - A reset that rises again soon after it falls. The rule lets the
+       release come at any time, also before the next edge, but the clear
+       pins of the synchronizer have a minimum pulse width (``RESETN`` of
+       the ASAP7 flops). A shorter pulse can leave the synchronizer's
+       output with a runt pulse, which clears some flops and not others.
+     - minor
+     - A sentence in the reset paragraph. ``rst_n`` must stay low across
+       at least one rising edge of ``clk``.
+     - none. Every reset of the top-level tests lasts several cycles
