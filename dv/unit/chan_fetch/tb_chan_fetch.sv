@@ -13,6 +13,7 @@ module tb_chan_fetch;
   typedef struct {
     logic [ADDR_W-1:0] address;
     int beats;
+    bit noise;
   } burst_plan_t;
 
   typedef struct {
@@ -188,6 +189,9 @@ module tb_chan_fetch;
   int groups_delivered;
   int rate_first_beat;
   int rate_beats;
+  bit count_reads;
+  int beat_reads[logic [ADDR_W-1:0]];  // reads of each beat address of the load under test
+  int page_end_bursts[2];  // H and noise bursts of that load that end on a 4 KB boundary
 
   task automatic check(input bit condition, input string what);
     if (!condition) $fatal(1, "cycle %0d: %s", cycle, what);
@@ -232,6 +236,7 @@ module tb_chan_fetch;
         if (128 - int'(burst.address[11:5]) < beats) beats = 128 - int'(burst.address[11:5]);
         if ((groups - n + 15) / 16 < beats) beats = (groups - n + 15) / 16;
         burst.beats = beats;
+        burst.noise = 1'b1;
         n = n + 16 * beats;
         if (n > groups) n = groups;
       end else begin
@@ -242,6 +247,7 @@ module tb_chan_fetch;
         if (32 - int'(burst.address[11:7]) < count) count = 32 - int'(burst.address[11:7]);
         if (n - h < count) count = n - h;
         burst.beats = 4 * count;
+        burst.noise = 1'b0;
         h = h + count;
       end
       plan.push_back(burst);
@@ -490,6 +496,10 @@ module tb_chan_fetch;
           m_axi_ch_arsize == 3'd5 && m_axi_ch_arburst == 2'b01 && m_axi_ch_arid == '0 &&
             m_axi_ch_arcache == 4'b0011 && m_axi_ch_arprot == 3'b000,
           "fixed AR fields");
+      check(m_axi_ch_arlen <= 8'd15, $sformatf(
+            "burst %h of %0d beats", m_axi_ch_araddr, int'(m_axi_ch_arlen) + 1));
+      check(int'(m_axi_ch_araddr[11:0]) + 32 * (int'(m_axi_ch_arlen) + 1) <= PAGE_BYTES, $sformatf(
+            "burst %h/%0d crosses a 4 KB boundary", m_axi_ch_araddr, int'(m_axi_ch_arlen) + 1));
       seen.dropped = 1'b0;
       if (ar_old_pending) begin
         ar_old_pending = 1'b0;
@@ -500,12 +510,22 @@ module tb_chan_fetch;
             m_axi_ch_araddr == ar_expected[0].address && int'(m_axi_ch_arlen) + 1 ==
               ar_expected[0].beats,
             $sformatf(
-            "burst %h/%0d, planned %h/%0d",
+            "burst %h/%0d, planned %s burst %h/%0d",
             m_axi_ch_araddr,
             int'(m_axi_ch_arlen) + 1,
+            ar_expected[0].noise ? "noise" : "H",
             ar_expected[0].address,
             ar_expected[0].beats
             ));
+        if (count_reads) begin
+          if ((int'(m_axi_ch_araddr[11:0]) + 32 * (int'(m_axi_ch_arlen) + 1)) % PAGE_BYTES == 0)
+            page_end_bursts[ar_expected[0].noise]++;
+          for (int beat = 0; beat <= int'(m_axi_ch_arlen); beat++) begin
+            logic [ADDR_W-1:0] address;
+            address = m_axi_ch_araddr + ADDR_W'(32 * beat);
+            beat_reads[address] = beat_reads.exists(address) ? beat_reads[address] + 1 : 1;
+          end
+        end
         void'(ar_expected.pop_front());
       end
       seen.error = 1'b0;
@@ -766,6 +786,67 @@ module tb_chan_fetch;
     u_mem.latency_max = 256;
   endtask
 
+  // Loads of 1,008 groups or more, whose first noise burst has 63 or 64 beats to read. Each
+  // count is fetched with its noise base on a 4 KB boundary, one beat below one and 40 beats
+  // below one, and its H base three groups below a boundary.
+  task automatic case_large_loads();
+    int counts[3] = '{1008, 1009, 1023};
+    int noise_room[3] = '{128, 1, 40};  // noise beats below the next 4 KB boundary
+    int load;
+    load = 0;
+    foreach (counts[count_index]) begin
+      foreach (noise_room[room_index]) begin
+        logic [ADDR_W-1:0] h_base;
+        logic [ADDR_W-1:0] noise_base;
+        int groups;
+        int bank;
+        int delivered;
+        int noise_beats;
+        groups = counts[count_index];
+        noise_beats = (groups + 15) / 16;
+        h_base = 32'h0040_0000 + ADDR_W'(32'h0002_0000 * load) + ADDR_W'(PAGE_BYTES - 3 * 128);
+        noise_base = 32'h0080_0000 + ADDR_W'(32'h0000_2000 * load) +
+            ADDR_W'(PAGE_BYTES - 32 * noise_room[room_index]);
+        beat_reads.delete();
+        page_end_bursts = '{0, 0};
+        count_reads = 1'b1;
+        delivered = groups_delivered;
+        push_and_wait(make_desc(100 + load, 0, h_base, noise_base, groups, 4, 8));
+        bank = active_bank;
+        check(bank >= 0, $sformatf("load of %0d groups fetching", groups));
+        request(load, 100 + load, 0);
+        wait_idle(100000);
+        count_reads = 1'b0;
+        finish_load(bank);
+        check(groups_delivered - delivered == groups, $sformatf(
+              "%0d groups sent to the QR for a load of %0d", groups_delivered - delivered, groups));
+
+        // Every H beat and noise beat of the load is read by exactly one burst
+        for (int group = 0; group < groups; group++) begin
+          for (int beat = 0; beat < 4; beat++) begin
+            logic [ADDR_W-1:0] address;
+            address = h_address(h_base, group) + ADDR_W'(32 * beat);
+            check(beat_reads.exists(address) && beat_reads[address] == 1, $sformatf(
+                  "H beat %0d of group %0d read once", beat, group));
+          end
+        end
+        for (int beat = 0; beat < noise_beats; beat++) begin
+          logic [ADDR_W-1:0] address;
+          address = noise_address(noise_base, 16 * beat);
+          check(beat_reads.exists(address) && beat_reads[address] == 1, $sformatf(
+                "noise beat %0d of %0d read once", beat, noise_beats));
+        end
+        check(beat_reads.num() == 4 * groups + noise_beats, $sformatf(
+              "%0d beat addresses read for %0d groups", beat_reads.num(), groups));
+        check(
+            page_end_bursts[0] != 0 && (noise_room[room_index] > noise_beats ||
+                                          page_end_bursts[1] != 0),
+            "H and noise bursts that meet a 4 KB boundary");
+        load++;
+      end
+    end
+  endtask
+
   // Sustained rate over a window of whole burst rounds, after the first round.
   task automatic measure_rate(input int latency, input int slot, output real rate);
     u_mem.latency_min = latency;
@@ -805,6 +886,7 @@ module tb_chan_fetch;
     last_beat_cycle = -1;
     rate_first_beat = 0;
     rate_beats = 0;
+    count_reads = 1'b0;
     u_mem.ready_percent = 70;
     u_mem.gap_percent = 10;
     model_reset();
@@ -822,6 +904,7 @@ module tb_chan_fetch;
     case_binding();
     case_double_discard();
     case_reset_under_traffic();
+    case_large_loads();
     measure_rate(MEM_LATENCY_MAX - 16, 140, rate_256_round_trip);
     measure_rate(MEM_LATENCY_MAX, 141, rate_256_first_beat);
 
