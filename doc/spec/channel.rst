@@ -80,9 +80,10 @@ eight bursts then carry 128/272 = 0.47 beat per cycle.
 QR stream
 ^^^^^^^^^
 
-Beats leave the buffer in order, at up to one per cycle. A noise beat is kept in a 16-beat noise
-store, and four H beats make a group. Each group goes to the QR as one
-``qr_in_t`` item on a valid/ready handshake, in group order:
+Beats leave the buffer in order, at up to one per cycle. A noise beat is
+kept in a 16-beat noise store, and four H beats make a group. Each group
+goes to the QR as one ``qr_in_t`` item on a valid/ready handshake, in group
+order:
 
 .. list-table:: ``qr_in_t`` fields for group g
    :header-rows: 1
@@ -103,7 +104,11 @@ store, and four H beats make a group. Each group goes to the QR as one
    * - ``h[row][col]``
      - element (row, col), or zero when row >= ports or col >= layers
 
-The valid signal stays high with stable data until ready. The QR must turn
+The valid signal stays high with stable data until ready. When every
+earlier group has been handed over by cycle b and the QR is idle, the
+handshake of a group whose last H beat arrives on cycle b falls on a cycle
+from b + 1 to b + 8. The exact cycle within that window is left free. The
+QR must turn
 every item into exactly one ``chan_group_t`` for the channel store, with the
 same bank and group, because the fetch unit counts the groups it has in
 flight per bank.
@@ -161,12 +166,12 @@ being fetched, its fetch stops, its beats in the buffer are dropped and its
 outstanding bursts are drained and dropped. A released load that was
 answered with a hit has served a live symbol, so its fetch runs to the end.
 
-A load that was answered with a hit is also discarded when the symbol table
-entry of the answered tag becomes valid with ``ignored`` set or with a live
-limit of 0 (an ignored strobe, an abort or a flush from k = 0), unless the
-timing unit holds that bank for a slot (``tim_hold_valid`` and
-``tim_hold_bank``). That exception keeps a per-slot load through an ignored
-strobe or an abort until the slot ends.
+A load that was answered with a hit is also discarded, without being
+counted, when the symbol table entry of the answered tag is valid with
+``ignored`` set or with a live limit of 0 (an ignored strobe, an abort or a
+flush from k = 0), unless the timing unit holds that bank for a slot
+(``tim_hold_valid`` and ``tim_hold_bank``). That exception keeps a per-slot
+load through an ignored strobe or an abort until the slot ends.
 
 Errors
 ^^^^^^
@@ -245,6 +250,12 @@ on cycle t - 1 or earlier. For a group that the QR starts on cycle s,
 when the rotation unit reads the same bank on s + 147. A group written on
 the cycle of its first read or later is missed by that read, so that RE
 leaves as a late-channel erasure and the next RE of the group reads again.
+
+For a group that meets the conditions of the handshake window (see QR
+stream), with b the cycle of its last H beat, the first read that can find
+it is on s_b + 148, where s_b is the first cycle at or after b + 5 on which
+the QR can start a group. Every read from b + 168 on finds it, and a read
+between the two may find the group or miss it.
 
 Bank release
 ^^^^^^^^^^^^

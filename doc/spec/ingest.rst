@@ -252,7 +252,9 @@ A written beat makes its entry hold (t, k) from cycle w + 1, whatever
 else would have cleared the entry's valid bit on cycle w. ``tready`` is
 low on a cycle exactly when one of these holds:
 
-- ``rst_n`` is low, or the cycle is the first one after the reset release;
+- the synchronized reset is asserted, or the cycle is r + 2 (``tim_now``
+  0), the first after the reset release, with the top-level ``rst_n`` high
+  from cycle r;
 - the holding register has a rule 5 beat whose entry holds an RE on that
   cycle.
 

@@ -29,8 +29,8 @@ accesses run at one access per two cycles. Address bits 1:0 are ignored and
 - While the synchronized reset is asserted ``pready`` is low. An access
   under way when reset is asserted is lost, and the master must start it
   again. If a master holds ``psel`` and ``penable`` through the release of
-  reset, ``pready`` rises on the first cycle after the synchronized reset is
-  released (cycle r + 3 with ``rst_n`` high from cycle r) and completes that
+  reset, ``pready`` rises on cycle r + 3 (with ``rst_n`` high from cycle r),
+  one cycle after the synchronized reset is released, and completes that
   access. An access whose setup cycle is r + 2 completes on r + 3 without a
   wait state. An access whose setup cycle is r + 1, the last cycle of the
   synchronized reset, has its access cycle on r + 2 with ``pready`` low and
@@ -342,7 +342,8 @@ it.
      - group_size (0 for 4, 1 for 6, 2 for 12)
    * - DESC_SHAPE
      - 25:16
-     - group_count
+     - group_count, 0 to 1,023. A load of more than MAX_GROUPS groups is
+       fetched whole, and the store drops its groups from MAX_GROUPS on.
    * - DESC_PUSH
      - 0
      - write 1 to push
@@ -363,58 +364,85 @@ IRQ_RAW holds one sticky bit per event, set by the event and cleared by
 writing 1. ``irq`` is high while any bit of IRQ_RAW AND IRQ_ENABLE is set,
 and IRQ_STATUS reads that AND.
 
+An IRQ_RAW bit and a counter take an event pulse on the edge that ends the
+pulse's cycle p, so a read with its setup phase on p + 1 or later sees it.
+``irq`` follows IRQ_RAW in the same cycle and rises on p + 1 when the bit is
+enabled. The interrupt and counter tables give p against the cause of the
+event at the ports, with T the strobe time (see the timing section), W the
+access cycle of the APB write, c the cycle on which a beat is accepted, b
+the cycle of the last beat of a burst, and R_k and O_k the rotation and
+output slots of RE k. Where the table gives a range, p may fall on any cycle
+in it, and a test must not depend on a read or a clear within the range.
+
 .. list-table:: Interrupt bits
    :header-rows: 1
 
    * - Bit
      - Name
      - Set by
+     - Pulse p
    * - 0
      - CFG_ERROR
      - a strobe ignored for an invalid configuration
+     - T + 49
    * - 1
      - STROBE_REFUSED
      - a strobe refused by the timing unit
+     - T + 1
    * - 2
      - DESC_MISS
      - a reload strobe without a matching descriptor
+     - T + 49
    * - 3
      - DESC_DISCARD
-     - an older descriptor discarded at a reload strobe
+     - a descriptor discarded unused (a stale head, or a load released
+       without a hit)
+     - d to d + 7, with d the bind request (T + 8) that releases the load,
+       or the pop of the stale head
    * - 4
      - DESC_FULL
      - a push to a full descriptor queue
+     - W of the push
    * - 5
      - LEAD_WRITE
      - a write to INPUT_LEAD while enabled
+     - W
    * - 6
      - ABORT
      - a software abort or a fatal error
+     - W + 2 of the CTRL write, or O_k - 6 after a read miss of RE k
    * - 7
      - FATAL
      - a reorder-buffer entry missing or stale at read
+     - O_k - 7
    * - 8
      - AXI_ERROR
      - an AXI error response on a channel read
+     - b + 1
    * - 9
      - OVERFLOW
      - an output word dropped at a full egress FIFO
+     - O_k - 1
    * - 10
      - FLUSH
      - an overlap flush
+     - T + 49 + j of the cutting strobe, with j the tag of the cut symbol
    * - 11
      - ERASURE
      - an erasure word written to the egress FIFO
+     - O_k - 1
    * - 12
      - DEADLINE_MISS
      - a search deadline miss
+     - R_k + 11 to O_k - 157
 
 Counters
 ~~~~~~~~
 
 Every counter is 32 bits wide, saturates at 0xFFFF_FFFF and is cleared by a
 write with any strobe bit set. NODES adds the node count of each result, the
-others add one per event.
+others add one per event. A counter takes its pulses as the interrupt bits
+do.
 
 .. list-table:: Counters
    :header-rows: 1
@@ -422,57 +450,76 @@ others add one per event.
    * - Offset
      - Name
      - Counts
+     - Pulse p
    * - 0x100
      - LATE_SAMPLE
      - beats accepted after their ingest deadline
+     - c + 1, or the write cycle for a drop at the write
    * - 0x104
      - LATE_CHANNEL
      - REs turned into erasures for a missing channel group
+     - R_k + 9
    * - 0x108
      - DESC_MISS
      - reload strobes without a matching descriptor
+     - T + 49
    * - 0x10C
      - DUPLICATE
      - duplicate beats
+     - c + 1, or the write cycle for a drop at the write
    * - 0x110
      - SEQUENCE
      - beats out of subcarrier order
+     - c + 1, or the write cycle for a drop at the write
    * - 0x114
      - PAST_LIMIT
      - beats dropped at or past their symbol's live limit
+     - c + 1, or the write cycle for a drop at the write
    * - 0x118
      - DEADLINE_MISS
      - REs without a context in time for a leaf
+     - R_k + 11 to O_k - 157
    * - 0x11C
      - ERASURES
      - erasure words written to the egress FIFO
+     - O_k - 1
    * - 0x120
      - FLUSHES
      - symbols cut by an overlap flush
+     - T + 49 + j, as FLUSH
    * - 0x124
      - EGRESS_DROPS
      - words dropped at a full egress FIFO
+     - O_k - 1
    * - 0x128
      - AXI_ERRORS
      - channel read bursts with an error response
+     - b + 1
    * - 0x12C
      - SYMBOLS
      - accepted symbols that were not ignored
+     - T + 49
    * - 0x130
      - RES_OUT
      - output words taken by the sink
+     - the cycle the word is taken on ``m_axis_llr``
    * - 0x134
      - NODES
      - node visits of finished searches
+     - R_k + 31 to O_k - 16
    * - 0x138
      - CFG_ERRORS
      - strobes ignored for an invalid configuration
+     - T + 49
    * - 0x13C
      - REFUSED
      - strobes refused by the timing unit
+     - T + 1
    * - 0x140
      - DESC_DISCARDS
-     - descriptors discarded at a reload strobe
+     - descriptors discarded unused (a stale head, or a load released
+       without a hit)
+     - d to d + 7, as DESC_DISCARD
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~

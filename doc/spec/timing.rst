@@ -480,8 +480,8 @@ Errors recorded by the timing unit
      - every in-flight symbol flushed
      - ``ABORT`` status, ``FATAL`` status for a fatal error
 
-Every accepted symbol that is not ignored increments the symbol counter on
-its decision cycle, whether or not it is flushed later.
+Every accepted symbol that is not ignored is counted in SYMBOLS, whether or
+not it is flushed later.
 
 Module ports
 ~~~~~~~~~~~~
