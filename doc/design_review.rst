@@ -1434,7 +1434,7 @@ reset from is cleared by the synchronized reset. A RAM word that takes
 garbage on the falling cycle is never read as valid, because every
 readable entry has a valid bit or tag in flops that the reset clears, and
 no RAM holds anything that must outlive a reset of the block alone. Rows
-110 to 112, 115 and 116 need a sentence in the specification, and rows
+110 to 112 and 114 to 116 need a sentence in the specification, and rows
 113 and 114 are gaps in the sign-off.
 
 .. list-table::
@@ -1501,40 +1501,40 @@ no RAM holds anything that must outlive a reset of the block alone. Rows
        ``top_reset_early_traffic`` hold accesses through the release only,
        and the reference model refuses a held write that meets the fall
    * - 113
-     - OpenSTA times no path through the clear arc of a flop unless
-       ``sta_preset_clear_arcs_enabled`` is set, and neither the flow nor
-       the layout checks set it. A check from ``rst_n`` to the output ports
-       then finds no path and reports no slack. On one ASAP7 flop with an
-       asynchronous reset (``DFFASRHQNx1``) between ``rst_n`` and an output
-       port, with 0.9 ns port delays, ``report_checks -from rst_n -to
-       q_out`` finds no path by default and 1,134 ps of slack with the
-       variable set.
-     - major
-     - The layout checks set the variable in a pass of their own, after
-       the corner figures, report the worst slack from ``rst_n`` to the
-       output ports at each corner, and fail when a port that the reset
-       clears has no such path. Set for the whole run, the variable would
-       also time every path from a clear into the flops and RAM pins, which
-       the rule leaves untimed, and an exception to remove them counts as a
-       constraint warning.
-     - none in the repository. The one-flop run was an ``sta`` session by
-       hand
+     - The layout check of the rule fails a run only when no block port at
+       all is reached from ``rst_n`` through a clear pin, and it counts
+       every output bit alike, also those that no clear reaches (the tied
+       fields of the read address). A handshake port whose flop has lost
+       its clear then passes beside one that is reached. The reset section
+       of ``syn/pnr_checks.tcl``, run in ``sta`` on two ASAP7 flops with
+       0.9 ns port delays, one with a clear driving ``m_axi_ch_rready`` and
+       one without driving ``m_axi_ch_arvalid``, writes ``reset_assertion
+       ports 2 reached 1``, and ``syn/pnr_report.py`` accepts it.
+     - minor
+     - The check names the ports that the reset clears (``s_apb_pready``,
+       ``irq``, ``s_axis_re_tready``, ``m_axi_ch_arvalid``,
+       ``m_axi_ch_rready`` and ``m_axis_llr_tvalid``) and fails a run that
+       has one of them as a port and does not reach it.
+     - ``a_quiet_in_reset`` in every top-level test for the RTL. None for
+       a layout, and the two-flop run was an ``sta`` session by hand
    * - 114
-     - No layout holds the block's ports. ``asd_top`` is only synthesized,
-       with its units as black boxes and ``rst_n`` false-pathed, and each
-       unit layout sees its own ``rst_n`` pin, which carries the
-       synchronized reset, with the 0.9 ns input delay of every other
-       input. The clear-to-output delay of the synchronizer's last flop and
-       the reset net between the units lie on the path of the rule and are
-       timed nowhere. ``asd_regs``, ``asd_re_ingest``, ``asd_chan_fetch``
-       and ``asd_egress``, which drive the ports that the reset clears,
-       would be given the whole 1.2 ns between the input and output delays.
+     - No layout holds the block's ports. The layout check starts from the
+       ``rst_n`` pin of a unit, which carries the synchronized reset, with
+       the 0.9 ns input delay of every other input, and ``asd_top`` is only
+       synthesized, with its units as black boxes and ``rst_n``
+       false-pathed. The clear-to-output delay of the synchronizer's last
+       flop and the reset net between the units lie on the path of the rule
+       and are timed nowhere. ``asd_regs``, ``asd_re_ingest``,
+       ``asd_chan_fetch`` and ``asd_egress``, which drive the ports that the
+       reset clears, are given the whole 1.2 ns between the input and output
+       delays.
      - major
-     - The rule states the share of the cycle left to the synchronizer and
-       the block's reset net. The layouts of those four units time
-       ``rst_n`` to their ports with that much more input delay on
-       ``rst_n``. The share itself can be checked only in a layout of
-       ``asd_top``, which is not made.
+     - The reset paragraph says that the layout checks time the path from
+       the ``rst_n`` pin of each unit and that the synchronizer and the
+       block's reset net are not timed. A budget for that part needs a
+       share of the cycle taken from the units' ``rst_n`` input delay,
+       which can be checked only in a layout of ``asd_top``, and none is
+       made.
      - none
    * - 115
      - A release that is not synchronous to ``clk``, which the rule
