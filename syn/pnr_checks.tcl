@@ -163,6 +163,23 @@ if {[llength $block_ports] > 0 && [llength $reset_ports] > 0 && [llength $clear_
 sta::set_preset_clr_arcs_enabled $arcs_enabled
 puts $checks_file [format "reset_assertion ports %d reached %d" [llength $block_ports] \
   [llength $reset_reached]]
+
+# Tied fields of the read address are never reached, so a handshake port whose flop lost its
+# clear would hide among them in the count above. Each handshake port is counted on its own.
+set handshakes 0
+set handshakes_reached 0
+foreach port $block_ports {
+  set name [get_full_name $port]
+  if {$name in {s_apb_pready irq s_axis_re_tready m_axi_ch_arvalid m_axi_ch_rready
+      m_axis_llr_tvalid}} {
+    incr handshakes
+    if {$name in $reset_reached} {
+      incr handshakes_reached
+    }
+  }
+}
+puts $checks_file [format "reset_assertion handshakes %d reached %d" $handshakes \
+  $handshakes_reached]
 foreach line $reset_lines {
   puts $checks_file $line
 }

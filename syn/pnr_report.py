@@ -129,7 +129,8 @@ def stale_sources(path, repo, run, fields):
 def read_checks(path):
     checks = {"slack": {}, "paths": [], "nets": None, "unrouted": None, "open": None, "clocks": {},
               "constraints": [], "constraint_warnings": None, "reset_ports": None,
-              "reset_reached": None, "reset_slack": {}, "reset_paths": []}
+              "reset_reached": None, "reset_handshakes": None, "reset_handshakes_reached": None,
+              "reset_slack": {}, "reset_paths": []}
     recovery_removal = None
     preset_clear = None
     corner = "|".join(CORNERS)
@@ -182,6 +183,13 @@ def read_checks(path):
                 raise ReportError(f"two reset assertion counts in {path.name}")
             checks["reset_ports"] = int(match.group(1))
             checks["reset_reached"] = int(match.group(2))
+            continue
+        match = re.fullmatch(r"reset_assertion handshakes ([0-9]+) reached ([0-9]+)", text)
+        if match:
+            if checks["reset_handshakes"] is not None:
+                raise ReportError(f"two reset assertion handshake counts in {path.name}")
+            checks["reset_handshakes"] = int(match.group(1))
+            checks["reset_handshakes_reached"] = int(match.group(2))
             continue
         match = re.fullmatch(rf"reset_assertion ({corner}) (setup|hold) worst ({NUMBER})", text)
         if match:
@@ -252,6 +260,15 @@ def read_reset_assertion(checks, path):
     if reached > ports:
         raise ReportError(f"{reached} of {ports} block output ports reached from rst_n in "
                           f"{path.name}")
+    handshakes, handshakes_reached = checks["reset_handshakes"], checks["reset_handshakes_reached"]
+    if handshakes is None:
+        raise ReportError(f"no reset assertion handshake count in {path.name}")
+    if handshakes > ports:
+        raise ReportError(f"{handshakes} handshake ports of {ports} block output ports in "
+                          f"{path.name}")
+    if handshakes_reached != handshakes:
+        raise ReportError(f"{handshakes_reached} of {handshakes} handshake ports reached from rst_n "
+                          f"in {path.name}")
     if ports == 0:
         if checks["reset_slack"] or checks["reset_paths"]:
             raise ReportError(f"reset assertion slack without block output ports in {path.name}")

@@ -60,6 +60,7 @@ corner WC hold worst 107.3 total 0.0
 corner BC setup worst 1617.9 total 0.0
 corner BC hold worst 52.7 total 0.0
 reset_assertion ports 35 reached 33
+reset_assertion handshakes 2 reached 2
 reset_assertion WC setup worst 335.1
 reset_assertion WC hold worst 266.1
 reset_assertion BC setup worst 754.8
@@ -132,7 +133,8 @@ EXPECTED_ROW = [RUN, "2,585", "2", "298", "40.3", "+1.016/+0.000", "+0.107/+0.00
 
 # A run without block output ports has no reset assertion paths
 NO_BLOCK_PORTS = re.sub(r"reset_assertion ports 35 reached 33\n(reset_assertion .*\n)+",
-                        "reset_assertion ports 0 reached 0\n", CHECKS)
+                        "reset_assertion ports 0 reached 0\n"
+                        "reset_assertion handshakes 0 reached 0\n", CHECKS)
 
 
 def complete_run():
@@ -605,6 +607,21 @@ def main():
     expect_fail(checks, "two reset assertion lines for one corner",
                 edit("checks", "nets 2724", "reset_assertion WC setup worst 335.1\nnets 2724"),
                 "two reset assertion lines for WC setup")
+    expect_fail(checks, "no reset assertion handshake count",
+                edit("checks", "reset_assertion handshakes 2 reached 2\n", ""),
+                "no reset assertion handshake count")
+    expect_fail(checks, "two reset assertion handshake counts",
+                edit("checks", "reset_assertion handshakes 2 reached 2",
+                     "reset_assertion handshakes 2 reached 2\nreset_assertion handshakes 2 reached 2"),
+                "two reset assertion handshake counts")
+    expect_fail(checks, "more handshake ports than block output ports",
+                replace("checks", NO_BLOCK_PORTS.replace("handshakes 0 reached 0",
+                                                         "handshakes 1 reached 0")),
+                "1 handshake ports of 0 block output ports")
+    # A handshake port whose flop lost its clear, beside other ports that are reached
+    expect_fail(checks, "handshake port not reached from rst_n",
+                edit("checks", "handshakes 2 reached 2", "handshakes 2 reached 1"),
+                "1 of 2 handshake ports reached from rst_n")
     expect_fail(checks, "more block output ports reached than there are",
                 edit("checks", "ports 35 reached 33", "ports 35 reached 36"),
                 "36 of 35 block output ports reached")
