@@ -31,6 +31,7 @@ QR_LATENCY = 150
 IRQ_RAW, IRQ_ENABLE, IRQ_STATUS = 0x010, 0x014, 0x018
 IRQ_ENABLE_ALL = 0x1FFF
 STRAY_SYMBOL = 15  # a symbol index that no definition strobes
+MAX_GROUPS = 819  # groups per bank of the channel store
 
 # Channel load timing bounds in cycles. The memory answers a burst within 256 cycles and may
 # leave gaps between beats. The slow bound allows 16 cycles per group after a first burst of
@@ -623,6 +624,23 @@ class TopModel:
         self.egress(rob)
         self.count_buffer_cases()
 
+    def read_bursts(self):
+        """Every burst of the run in issue order, when the order does not depend on memory latency.
+
+        Loads are fetched one at a time in claim order, and each load whole, unless it is discarded.
+        """
+        if len(self.epochs) > 1:
+            raise Unsupported("read bursts across a reset")
+        order = [held.load.index for held in self.control.loads_held]
+        if order != [held.load.index for held in self.fast_control.loads_held]:
+            raise Unsupported("the claim order of the loads depends on memory latency")
+        bursts = []
+        for slow, fast in zip(self.control.loads_held, self.fast_control.loads_held):
+            if slow.discarded is not None or fast.discarded is not None:
+                raise Unsupported(f"load {slow.load.index} is discarded, so its fetch may stop early")
+            bursts += [(address, beats - 1) for address, beats, _, _ in burst_walk(slow.load)]
+        return bursts
+
     def axi_errors(self):
         """Error bursts counted by the fetch unit.
 
@@ -678,7 +696,7 @@ class TopModel:
         if symbol.channel_miss or symbol.load is None:
             return False
         load = symbol.load
-        if load.group_error(group):
+        if load.group_error(group) or group >= MAX_GROUPS:
             return False
         if getattr(load, "exact_writes", None) is not None:
             return self.exact_group_valid(symbol, group, cycle)
@@ -1180,8 +1198,13 @@ class TopModel:
         memory = ["# written by dv/model/asd_model.py"]
         if self.memory_latency is not None:
             memory += [f"lat {self.memory_latency} {self.memory_latency}", "gap 0"]
+        if self.definition.get("read_bursts"):
+            memory += [f"ar {address:x} {length}" for address, length in self.read_bursts()]
+        owner = {}
         for load in self.loads:
             for address, data in sorted(load.memory_beats().items()):
+                if owner.setdefault(address, load.index) != load.index:
+                    raise Unsupported(f"loads {owner[address]} and {load.index} share the beat at {address:#x}")
                 memory.append(f"m {address:x} {data:x}")
             for first, last in load.error_ranges():
                 memory.append(f"err {first:x} {last:x} 2")

@@ -120,7 +120,8 @@ SAMPLES = Record({
 CHANNEL = Record({
     "model": Words("rayleigh", "fixed"), "snr_db": None, "h": None, "sigma2": None, "garbage": None,
     "sequence": Words("easy_then_hard", "hard_block_then_easy", "rank_deficient"), "hard_res": None,
-    "inv_noise": None, "regularize": None, "error_groups": None, "error_noise_beats": None,
+    "inv_noise": None, "regularize": None, "error_groups": None, "error_noise_beats": None, "groups": None,
+    "h_offset": None, "noise_offset": None,
 })
 
 STROBE = Either(Words("nr"), Record({
@@ -157,7 +158,9 @@ EVENTS = Events({
 DEFINITION = Record({
     "description": None, "num_pe": None, "seed": None, "mem_seed": None, "input_lead": None,
     "llr_stall": None, "counter_reads": None, "parity_burst": None, "arrival_offsets": None,
-    "tim_now_wrap": None, "compare_window": None, "queue_pops": None,
+    "tim_now_wrap": None, "compare_window": None, "queue_pops": None, "read_bursts": None,
+    "fetch_rate": Record({"from_beat": None, "target": None, "known_from_beat": None, "known_overall": None},
+                         required=("from_beat", "target", "known_from_beat", "known_overall")),
     "memory": Record({"latency": None}, required=("latency",)),
     "symbols": ListOf(SYMBOL), "events": EVENTS,
     "sink_ready": ListOf(Record({"symbol": None, "k": None, "level": None}, required=("symbol", "k", "level"))),

@@ -37,6 +37,7 @@ NOISE_REGION = 0x4000_0000
 LOAD_STRIDE = 0x20000
 NOISE_STRIDE = 0x1000
 SAMPLE_LEAD = 48  # paced beats arrive this many cycles before the rotation slot
+GROUP_COUNT_MAX = 1023  # DESC_SHAPE.group_count is 10 bits
 
 
 def logic_start(release):
@@ -111,10 +112,14 @@ class Load:
         self.layers = cfg["layers"]
         self.ports = cfg["ports"]
         self.group_size = cfg["group_size"]
-        self.groups = group_count(cfg)
+        self.groups = int(spec.get("groups", group_count(cfg)))
+        if not group_count(cfg) <= self.groups <= GROUP_COUNT_MAX:
+            raise Unsupported(f"a descriptor of {self.groups} groups for {group_count(cfg)} groups of REs")
         self.regularize = int(spec.get("regularize", 1))
-        self.h_base = H_REGION + index * LOAD_STRIDE
-        self.noise_base = NOISE_REGION + index * NOISE_STRIDE
+        self.h_base = H_REGION + index * LOAD_STRIDE + int(spec.get("h_offset", 0))
+        self.noise_base = NOISE_REGION + index * NOISE_STRIDE + int(spec.get("noise_offset", 0))
+        if self.h_base % 128 or self.noise_base % 32:
+            raise Unsupported(f"load {index} has a base that is not aligned")
         self.error_groups = set(spec.get("error_groups", []))
         self.error_noise_beats = set(spec.get("error_noise_beats", []))
         self.spec = spec

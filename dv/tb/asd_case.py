@@ -126,6 +126,7 @@ RECORDS = {
         "err": (HEX, HEX, "[23]"),
         "lat": (DEC, DEC),
         "gap": (DEC,),
+        "ar": (HEX, DEC),
     },
     "expected.txt": {
         "llr": (DEC, HEX, "[01]", HEX, HEX),

@@ -42,6 +42,11 @@ module asd_tb_axi_mem
     logic [1:0]  resp;
   } error_range_t;
 
+  typedef struct {
+    logic [31:0] addr;
+    logic [7:0]  len;
+  } read_t;
+
   logic [255:0] image[logic [31:0]];
   error_range_t error_ranges[$];
   int unsigned latency_min;
@@ -57,6 +62,16 @@ module asd_tb_axi_mem
   int unsigned reordered;
   int unsigned error_beats;
 
+  // Address handshakes against the ar records of the image, in order
+  read_t reads_expected[$];
+  bit reads_given;
+  int unsigned read_checks;
+  int unsigned read_errors;
+
+  // Bursts whose first beat went out after their latency, because the data channel was busy
+  int unsigned late_starts;
+  int unsigned late_cycles_max;
+
   // LOADING
   task automatic load(string path);
     int fd = open_or_die(path);
@@ -65,6 +80,11 @@ module asd_tb_axi_mem
     logic [31:0] addr;
     logic [255:0] data;
     error_range_t range;
+    read_t read;
+    int unsigned len;
+    reads_given = 1'b0;
+    read_checks = 0;
+    read_errors = 0;
     latency_min = 1;
     latency_max = 256;
     gap_record  = -1;
@@ -85,6 +105,12 @@ module asd_tb_axi_mem
       end else if (kind == "gap") begin
         if ($sscanf(line, "%s %d", kind, gap_record) != 2) bad_record(path, line);
         if (gap_record < 0 || gap_record > 100) bad_record(path, line);
+      end else if (kind == "ar") begin
+        if ($sscanf(line, "%s %h %d", kind, read.addr, len) != 3 || len > 255)
+          bad_record(path, line);
+        read.len = 8'(len);
+        reads_expected.push_back(read);
+        reads_given = 1'b1;
       end else begin
         bad_record(path, line);
       end
@@ -109,6 +135,41 @@ module asd_tb_axi_mem
         return error_ranges[i].resp;
     end
     return 2'b00;
+  endfunction
+
+  function automatic void check_read(logic [31:0] addr, logic [7:0] len);
+    read_t expected;
+    read_checks++;
+    if (reads_expected.size() == 0) begin
+      read_errors++;
+      if (read_errors <= 10)
+        $display(
+            "memory: read %0d at %h with arlen %0d on cycle %0d, past the last expected read",
+            read_checks,
+            addr,
+            len,
+            cycle
+        );
+      return;
+    end
+    expected = reads_expected.pop_front();
+    if (expected.addr != addr || expected.len != len) begin
+      read_errors++;
+      if (read_errors <= 10)
+        $display(
+            "memory: read %0d at %h with arlen %0d on cycle %0d, expected %h with arlen %0d",
+            read_checks,
+            addr,
+            len,
+            cycle,
+            expected.addr,
+            expected.len
+        );
+    end
+  endfunction
+
+  function automatic int unsigned reads_left();
+    return reads_expected.size();
   endfunction
 
   function automatic logic [31:0] beat_addr(burst_t burst, int unsigned beat);
@@ -137,6 +198,7 @@ module asd_tb_axi_mem
         latency = latency_min + random_state % (latency_max - latency_min + 1);
         burst.eligible = cycle + tb_cycle_t'(latency);
         pending.push_back(burst);
+        if (reads_given) check_read(araddr, arlen);
         if (pending.size() > max_pending) max_pending = pending.size();
       end
     end
@@ -171,6 +233,8 @@ module asd_tb_axi_mem
     beat = 0;
     reordered = 0;
     error_beats = 0;
+    late_starts = 0;
+    late_cycles_max = 0;
     arready = 1'b0;
     rvalid = 1'b0;
     rdata = '0;
@@ -232,6 +296,11 @@ module asd_tb_axi_mem
         rid = pending[0].id;
         rlast = (beat == int'(pending[0].len));
         rvalid = 1'b1;
+        if (beat == 0 && cycle > pending[0].eligible) begin
+          late_starts++;
+          if (int'(cycle - pending[0].eligible) > late_cycles_max)
+            late_cycles_max = int'(cycle - pending[0].eligible);
+        end
       end
 
       arready = pending.size() < MAX_OUTSTANDING;

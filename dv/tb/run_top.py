@@ -41,14 +41,18 @@ DESC_PUSH_OFFSET = 0x0D0
 FIFO_DEPTH = 64
 SEARCHES_IN_FLIGHT = 24
 PASSED = re.compile(r"^TEST PASSED \((\d+) checks\)$")
+RATE_LINE = re.compile(r"^- fetch rate: beats (\d+) handshake (\d+) from (\d+) beat (\d+) last (\d+) "
+                       r"late (\d+) by (\d+) stalls (\d+)$")
 ERROR_LINE = re.compile(r"%Error|%Fatal|%Warning|Assertion failed")
 
 
 # Exit status 1 is a missed check of the test's intent or of the simulation, which the test
-# runner may take for a known failure. Everything else that stops a run, such as a model or
-# build failure, a simulator crash or a time-out, exits with 2.
+# runner may take for a known failure. A measured figure below the one its test records for the
+# current design exits with 3, which the runner never takes for known. Everything else that stops
+# a run, such as a model or build failure, a simulator crash or a time-out, exits with 2.
 MISSED = 1
 NOT_RUN = 2
+LOSS = 3  # a figure below the one the test records for the current design
 
 
 def fail(test, reason):
@@ -399,6 +403,8 @@ def main():
 
     check_intent(test, definition, case)
     wrap = wrap_cycle(test, definition, case)
+    if definition.get("read_bursts") and not list(records(case / "memory.txt", "ar")):
+        fail(test, "the model wrote no read bursts to compare the address handshakes with")
 
     # SIMULATION
     binary = build(test, num_pe, args.top_files, args.jobs)
@@ -410,6 +416,9 @@ def main():
                f"+mem_seed={int(definition.get('mem_seed', 1))}"]
     if wrap is not None:
         command.append(f"+tim_wrap={wrap}")
+    rate = definition.get("fetch_rate")
+    if rate:
+        command.append(f"+fetch_rate={int(rate['from_beat'])}")
     if os.environ.get("COVERAGE_DIR"):
         command.append(f"+verilator+coverage+file+{os.environ['COVERAGE_DIR']}/{test}.dat")
     status = run_logged(command, work / "sim.log", args.timeout)
@@ -427,7 +436,31 @@ def main():
     match = PASSED.match(results[-1]) if results else None
     if not match or int(match.group(1)) == 0:
         fail(test, "no closing TEST PASSED line")
+    if rate:
+        check_rate(test, rate, log)
     print(f"{test}: PASS")
+
+
+# Read data rate at the block's ports, from the given beat to the last and from the first address
+# handshake to the last beat, each over the cycles of its span inclusive
+def check_rate(test, rate, log):
+    found = [RATE_LINE.match(line) for line in log if line.startswith("- fetch rate:")]
+    if len(found) != 1 or found[0] is None:
+        fail(test, "no read rate line in the simulation log")
+    beats, handshake, from_beat, beat_cycle, last, late, late_by, stalls = (int(field) for field in found[0].groups())
+    if stalls:
+        fail(test, f"arready was low on {stalls} cycles with arvalid high, so the rate is not the fetch unit's own")
+    if beats < from_beat:
+        missed(test, f"{beats} read beats, fewer than the {from_beat} the rate is measured from")
+    from_rate = (beats - from_beat + 1) / (last - beat_cycle + 1)
+    overall = beats / (last - handshake + 1)
+    print(f"{test}: {from_rate:.4f} beat per cycle from beat {from_beat} to beat {beats}, {overall:.4f} from "
+          f"the first address handshake, {late} bursts started up to {late_by} cycles after their latency")
+    if from_rate < float(rate["known_from_beat"]) or overall < float(rate["known_overall"]):
+        print(f"{test}: below the known figures {rate['known_from_beat']} and {rate['known_overall']} FAIL")
+        sys.exit(LOSS)
+    if from_rate < float(rate["target"]):
+        missed(test, f"{from_rate:.4f} beat per cycle from beat {from_beat}, below the target of {rate['target']}")
 
 
 if __name__ == "__main__":

@@ -203,6 +203,41 @@ module tb_asd_top
       .words_taken(words_taken)
   );
 
+  // READ RATE
+  // +fetch_rate=<beat> prints the cycles of the first address handshake, of that read beat and
+  // of the last one, for the runner to form the read data rate at the ports.
+  int unsigned rate_from_beat;
+  bit rate_requested;
+  bit handshake_seen;
+  int unsigned read_beats;
+  int unsigned address_stalls;
+  tb_cycle_t first_handshake;
+  tb_cycle_t from_beat_cycle;
+  tb_cycle_t last_beat_cycle;
+
+  initial begin
+    rate_requested = $value$plusargs("fetch_rate=%d", rate_from_beat);
+    handshake_seen = 1'b0;
+    read_beats = 0;
+    address_stalls = 0;
+    first_handshake = 0;
+    from_beat_cycle = 0;
+    last_beat_cycle = 0;
+    forever begin
+      @(posedge clk);
+      if (rst_n && m_axi_ch_arvalid && m_axi_ch_arready && !handshake_seen) begin
+        first_handshake = cycle;
+        handshake_seen  = 1'b1;
+      end
+      if (rst_n && m_axi_ch_arvalid && !m_axi_ch_arready) address_stalls++;
+      if (m_axi_ch_rvalid && m_axi_ch_rready) begin
+        read_beats++;
+        if (read_beats == rate_from_beat) from_beat_cycle = cycle;
+        last_beat_cycle = cycle;
+      end
+    end
+  end
+
   // STIMULUS FILE
   typedef struct {
     tb_cycle_t cycle;
@@ -368,8 +403,29 @@ module tb_asd_top
 
     if (wrap_requested && wrap_checks != 2)
       $fatal(1, "tim_now did not reach its wrap on cycle %0d", wrap_cycle);
+    if (u_mem.read_errors != 0 || u_mem.reads_left() != 0)
+      $fatal(
+          1,
+          "%0d of %0d read addresses differ from the model's, %0d expected reads never issued",
+          u_mem.read_errors,
+          u_mem.read_checks,
+          u_mem.reads_left()
+      );
 
-    checks = llr_checks + apb_checks + wrap_checks;
+    if (rate_requested)
+      $display(
+          "- fetch rate: beats %0d handshake %0d from %0d beat %0d last %0d late %0d by %0d stalls %0d",
+          read_beats,
+          first_handshake,
+          rate_from_beat,
+          from_beat_cycle,
+          last_beat_cycle,
+          u_mem.late_starts,
+          u_mem.late_cycles_max,
+          address_stalls
+      );
+
+    checks = llr_checks + apb_checks + wrap_checks + u_mem.read_checks;
     if (llr_errors != 0 || apb_errors != 0 || checks == 0)
       $fatal(1, "%0d LLR and %0d register errors, %0d checks", llr_errors, apb_errors, checks);
     $display("TEST PASSED (%0d checks)", checks);
