@@ -13,7 +13,9 @@ Missed targets
 
 - ``accuracy``: 0.937 of the default-budget LLR bits are within 2 LSB of clipped max-log, pooled over 15 to 35 dB, below the required 0.95 (the cause is given below). The test exits with status 1 for this miss only while both hard-decision gaps meet their targets and the LLR figure, to three places, stays at or above this recorded 0.937. Any other missed figure exits with status 3.
 - The LLR accuracy figure, measured with ``make accuracy`` on the model's leaf-set search, is 0.937 of bits (0.9366 before rounding) within 2 LSB of clipped max-log, pooled over 15 to 35 dB at 4 layers, 8 ports and 256-QAM with the default registers, below the requirement's 0.95. It is 0.785 at 15 dB, 0.904 at 20 dB, 0.995 at 25 dB, 0.999 at 30 dB and 1.000 at 35 dB with the budget window at its default N of 255 (0.996 at 25 dB with the former capped surplus). At 15 and 20 dB every RE uses its whole allowance of 84 visits (mean and 99th percentile), so the figure there is set by the budget. The mean falls to 33.6 visits per RE at 30 dB and 33.0 at 35 dB. The hard-decision gaps are -0.008 dB (4x4 16-QAM) and 0.000 dB (4-layer 256-QAM), and no RE of these runs missed its deadline. The search in the design is the second scheme measured against this target. Variants of its completion step (completion in decreasing bit order, completion of levels 2 and up only, two greedy branches below each flip, and combinations of these) were then tried in a copy of the model on the same symbols, and none of them reached 0.95. The loss is mostly at 15 dB, where completion already takes a large share of the 84 visits of every RE, so closing the gap needs more visits per RE at low SNR or a cheaper depth-first walk, not a different completion.
-- The channel fetch unit carries 0.5 beat per cycle only while each burst is outstanding for at most 256 cycles. With 256 cycles from the address handshake to the first beat, the largest latency of the testbench memory, eight 16-beat bursts carry 0.469 beat per cycle (printed by ``make unit-chan_fetch``). That is below the QR's rate of one group per 8 cycles but above the 0.28 beat per cycle that a per-symbol reload of 819 groups needs.
+- ``top_fetch_rate``: the read data rate at the block's ports is 0.4597 beat per cycle from the 500th beat of a load of 819 groups to its last, below the required 0.5, and 0.4463 from the first address handshake to the last beat, with 256 cycles from every address handshake to the first beat (``python3 dv/tb/run_top.py top_fetch_rate``)
+- ``top_fetch_rate_one_pe``: the figures of ``top_fetch_rate`` on the one-PE build, 0.4597 and 0.4463 beat per cycle against the required 0.5 (``python3 dv/tb/run_top.py top_fetch_rate_one_pe``)
+- The channel fetch unit carries 0.5 beat per cycle only while each burst is outstanding for at most 256 cycles. A memory that returns the first beat of every burst 256 cycles after its address handshake, the largest latency of the testbench memory, with the beats of a burst back to back and ``arready`` high, gives a read data rate at the block's ports of 0.4597 beat per cycle from the 500th beat of a load of 819 groups (3,328 beats) to its last, and 0.4463 from the first address handshake to the last beat, on both builds (``python3 dv/tb/run_top.py top_fetch_rate``). The first eight bursts are issued together, so seven of them find the data channel busy and start up to 105 cycles late, which lowers the second figure. Both are below the QR's rate of one group per 8 cycles but above the 0.28 beat per cycle that a per-symbol reload of 819 groups needs. The test exits with status 3 when either rate falls below these figures.
 - ``asd_pe`` synthesizes to 169,819 cells and 4 RAM macros with +0.197 ns of setup slack (``make synth-unit UNIT=asd_pe``), above its cell budget of 160,000 (the unit synthesis table of the README). The first version of the leaf set gave 191,576 cells and +0.232 ns (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``). Its arithmetic (``asd_pe_leafset``) was then redesigned, down to 54,034 cells, with +0.872 ns for the leaf set, the merge and the soft-output state together (``make syn-unit UNIT=asd_pe_leaf FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1``, 119,401 cells). What is left in the leaf set is mostly its pipeline registers (about 3,400 flops), the two products R_00 b and the two squares b^2, the multiples of c and eleven 54-bit sums. Further cuts need a binary search for the best point and one subtraction per flip point that gives both the choice and the cost. Without the leaf set the PE was 118,908 cells (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``) against the earlier budget of 80,000. With its loop split into the stage modules ``asd_pe_s1`` to ``asd_pe_s4`` the flat PE comes to 174,154 cells and 4 RAM macros with +0.164 ns (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``), against 169,819 and +0.197 ns for the same target on the RTL before the split. The elaborated designs have the same 11,878 flop bits and differ by twelve 4-bit multiplexers before mapping, so the growth comes from the mapping of a netlist in another order. With its leaf side split into modules as well, the same target gives 172,536 cells and +0.290 ns.
 - The layout of ``asd_egress`` missed after two attempts (``make pnr-unit UNIT=asd_egress``). With the port delays on the ideal edge and a 0 ns minimum input delay, the hold repair after clock tree synthesis reached its buffer limit and left -0.394 ns at the write data inputs of the RAM macros. With a 0.40 ns minimum input delay the run passed clock tree synthesis and global route, where the flow's own report gave +0.594 ns of setup and +0.019 ns of hold slack over both corners, but its first iteration of detailed route took 58 minutes and left 15,291 violations at a peak of 15.4 GB, and the run was stopped 126 minutes in. On its floorplan (``syn/floorplan/asd_egress.mk``), with the port delays referred to the clock tree, the first run stopped in detailed placement (``DPL-0036``, 3 buffers in a pin channel with 1 um of rows), and with 10 um channels the second was killed by the out-of-memory handler in detailed route, when a gate-level build took the memory. The third passed detailed placement, clock tree synthesis and global route (+0.571 ns of setup slack, no negative hold slack, no overflow in the flow's report) and was stopped 106 minutes in, during the first iteration of detailed route with no violation at its 10% mark and 13.1 GB in use, to leave memory to the test suite. Its layout has not been finished.
 - The layout of ``asd_re_ingest`` missed after two attempts (``make pnr-unit UNIT=asd_re_ingest``). With the port delays on the ideal edge it left -0.262 ns of hold slack at ``abort_q`` after the hold repair of clock tree synthesis. With the delays referred to the tree it stopped in detailed placement (``DPL-0036``), where 181 of its 26,891 instances, glue cells between its 48 RAM macros, found no legal site in the 203 um die. On its floorplan (``syn/floorplan/asd_re_ingest.mk``, 10 um pin channels) it passed detailed placement, clock tree synthesis and global route, where the flow's report gave -0.6 ps of setup slack after its repair, on the recovery check of ``rst_n`` at ``entry_valid_q[971]``, because the reset reached about 1,000 flops of the entry valid bits behind 0.9 ns of input delay. The run was stopped at the end of the work, 60% through the first iteration of detailed route with 5,137 violations and 14.1 GB in use, 123 minutes in. Since then the entry valid bits, the sequence state, the occupant flag and the read answer take their reset from a flop that releases one cycle after ``rst_n``, which leaves 71 async reset pins on the port in place of 1,404 (``make syn-unit UNIT=asd_re_ingest FILES=rtl/asd_re_ingest.f``). Its layout has not been run on that RTL and has not been finished.

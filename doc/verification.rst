@@ -952,6 +952,30 @@ tag.
        (three symbols, one flush)
      -
      - passes
+   * - ``top_groups_past_max``
+     - per-symbol descriptors of 1,008, 1,009 and 1,023 groups for symbols
+       of 3,276 REs in groups of four, every address handshake in the
+       model's burst order, groups 0 to 818 kept by the store
+     -
+     - passes
+   * - ``top_groups_past_max_slot``
+     - per-slot descriptors of 1,023, 1,009 and 1,008 groups, each bound by
+       two symbols of 1,024 REs, with H and noise bases placed so that
+       bursts of both kinds are cut at a 4 KB boundary
+     -
+     - passes
+   * - ``top_groups_past_max_one_pe``
+     - ``NUM_PE`` = 1, per-symbol descriptors of 1,008, 1,009 and 1,023
+       groups with the bases of ``top_groups_past_max_slot`` and symbols of
+       256 REs of 16-QAM at P = 46.0
+     -
+     - passes
+   * - ``top_fetch_rate``, ``top_fetch_rate_one_pe``
+     - one per-slot load of 819 groups from a memory with 256 cycles from
+       each address handshake to the first beat and no gap, read data rate
+       at the ports at least 0.5 beat per cycle from the 500th beat
+     -
+     - fails, known issue (0.4597 beat per cycle)
 
 Finding 11 (the PE loop timing) is checked only by synthesis and timing
 of one PE at the floorplan stage, with 0.9 ns of delay on every input
@@ -1692,6 +1716,14 @@ three case files, and the testbench reads only those.
        that the model places on the same cycle under both fetch bounds, at
        level 1 on that cycle and level 0 on the cycles around it that no
        bound pops on
+   * - ``read_bursts``
+     - ``true`` adds an ``ar`` record to the memory image for every burst of
+       the run in the order of the fetch unit's walk, load by load in claim
+       order. The model refuses it for a run with a reset or a discarded
+       load.
+   * - ``fetch_rate``
+     - ``from_beat``, ``target``, ``known_from_beat`` and ``known_overall``
+       for the read data rate at the ports (below)
 
 .. list-table:: Symbol keys
    :header-rows: 1
@@ -1720,7 +1752,9 @@ three case files, and the testbench reads only those.
        ``snr_db``, and optionally ``garbage``, ``sequence`` (``easy_then_hard``,
        ``hard_block_then_easy`` with ``hard_res``, ``rank_deficient``),
        ``inv_noise`` (``max`` or ``min``), ``error_groups`` and
-       ``error_noise_beats`` (memory error ranges)
+       ``error_noise_beats`` (memory error ranges), ``groups`` (the
+       descriptor's group count, from the RE count up to 1,023) and
+       ``h_offset`` and ``noise_offset`` (bytes added to the load's bases)
    * - ``descriptor``
      - ``"ahead"`` (default, pushed before the strobe), ``"reuse"`` (no
        descriptor, the slot's load serves the symbol), ``"none"``, or
@@ -1763,6 +1797,13 @@ offset of ``arrival_offsets`` does not occur, when the run of
 times than intended, when a case of ``model_counts_zero`` occurs or is not
 reported, or when a beat named in ``at`` is not both offered and taken on
 its cycle.
+
+With ``fetch_rate`` the testbench counts the read beats at the ports and
+the runner forms two rates, from beat ``from_beat`` to the last beat and
+from the first address handshake to the last beat, each over the cycles of
+its span inclusive. A rate below ``known_from_beat`` or ``known_overall``
+(the figures of the current design) exits with status 3, and a rate from
+``from_beat`` below ``target`` exits with status 1.
 
 The model counts these cases, per run, in ``model_counts`` of its summary.
 Most of them describe entry histories of the RE buffer (entries of 1,024 by
@@ -2017,6 +2058,11 @@ Memory image
    * - ``gap``
      - percent
      - share of cycles on which a ready beat is held back (default 10)
+   * - ``ar``
+     - address, arlen
+     - the next address handshake expected, in order. With any ``ar``
+       record every handshake is compared, and the run fails on a
+       difference, an extra handshake or one never made.
 
 A beat that the image does not list reads as a fixed pattern derived from
 its address, so a read outside the loaded data is never silently zero.
