@@ -1434,8 +1434,10 @@ reset from is cleared by the synchronized reset. A RAM word that takes
 garbage on the falling cycle is never read as valid, because every
 readable entry has a valid bit or tag in flops that the reset clears, and
 no RAM holds anything that must outlive a reset of the block alone. Rows
-110 to 112 and 114 to 116 need a sentence in the specification, and rows
-113 and 114 are gaps in the sign-off.
+110, 111, 115 and 116 are settled in the reset paragraph of the interface.
+Row 112 still needs a sentence in the register section. Rows 113 and 114
+are open gaps in the sign-off, and the reset paragraph states what the
+layout checks leave untimed.
 
 .. list-table::
    :header-rows: 1
@@ -1455,8 +1457,8 @@ no RAM holds anything that must outlive a reset of the block alone. Rows
        ``a_ar_valid_held`` while the ports are in reset.
      - major
      - No design change, because the same flop must be cleared at
-       power-on. A sentence in the reset paragraph. Such a reset can
-       withdraw ``arvalid``, and the memory port must take a cycle with
+       power-on. The reset paragraph says that such a reset can withdraw
+       ``arvalid`` and that the memory port must take a cycle with
        ``arvalid`` low as no transfer, as a slave or register slice does
        that acts only on ``arvalid`` and ``arready`` both high. Bursts
        taken before the fall are drained as the channel section says.
@@ -1471,10 +1473,10 @@ no RAM holds anything that must outlive a reset of the block alone. Rows
        end without ``tlast``. A sink that frames symbols by ``tlast`` joins
        the cut symbol to the first one after the reset.
      - major
-     - No design change. A sentence in the reset paragraph. The sink must
-       take a cycle with ``tvalid`` low as no transfer, the words of a cut
-       symbol end without ``tlast``, and the first word after the reset
-       starts a new symbol, as its ``tuser`` shows.
+     - No design change. The reset paragraph says that the sink must take
+       a cycle with ``tvalid`` low as no transfer, that the words of a cut
+       symbol end without ``tlast``, and that the first word after the
+       reset starts a new symbol, as its ``tuser`` shows.
      - ``top_reset_egress_full`` (the waiting word is marked lost and
        never taken, ``a_lost_word_not_taken``). No test checks the framing
        across the reset.
@@ -1489,13 +1491,13 @@ no RAM holds anything that must outlive a reset of the block alone. Rows
        counts. The register section calls such an access lost and has the
        master start it again, which performs it a second time.
      - major
-     - A sentence in the register section. An access under way when
-       ``rst_n`` falls is held by a master that keeps running and completes
-       on r + 3, so a read returns the reset value and a write takes effect
-       once, on the registers after the reset. Only a master that is reset
-       with the block loses the access. Software that resets the block
-       alone must let such a write complete before it programs the block
-       again.
+     - Open. The register section is to say that an access under way
+       when ``rst_n`` falls is held by a master that keeps running and
+       completes on r + 3, so a read returns the reset value and a write
+       takes effect once, on the registers after the reset, and that only
+       a master reset with the block loses the access. Software that resets
+       the block alone lets such a write complete before it programs the
+       block again.
      - none. ``top_reset_apb`` drops the access, as a master reset with
        the block does, ``top_reset_apb_last_cycle`` and
        ``top_reset_early_traffic`` hold accesses through the release only,
@@ -1511,10 +1513,11 @@ no RAM holds anything that must outlive a reset of the block alone. Rows
        one without driving ``m_axi_ch_arvalid``, writes ``reset_assertion
        ports 2 reached 1``, and ``syn/pnr_report.py`` accepts it.
      - minor
-     - The check names the ports that the reset clears (``s_apb_pready``,
-       ``irq``, ``s_axis_re_tready``, ``m_axi_ch_arvalid``,
-       ``m_axi_ch_rready`` and ``m_axis_llr_tvalid``) and fails a run that
-       has one of them as a port and does not reach it.
+     - Open. The check is to name the ports that the reset clears
+       (``s_apb_pready``, ``irq``, ``s_axis_re_tready``,
+       ``m_axi_ch_arvalid``, ``m_axi_ch_rready`` and
+       ``m_axis_llr_tvalid``) and fail a run that has one of them as a port
+       and does not reach it.
      - ``a_quiet_in_reset`` in every top-level test for the RTL. None for
        a layout, and the two-flop run was an ``sta`` session by hand
    * - 114
@@ -1531,10 +1534,10 @@ no RAM holds anything that must outlive a reset of the block alone. Rows
      - major
      - The reset paragraph says that the layout checks time the path from
        the ``rst_n`` pin of each unit and that the synchronizer and the
-       block's reset net are not timed. A budget for that part needs a
-       share of the cycle taken from the units' ``rst_n`` input delay,
-       which can be checked only in a layout of ``asd_top``, and none is
-       made.
+       block's reset net are not timed. A budget for that part is open. It
+       needs a share of the cycle taken from the units' ``rst_n`` input
+       delay, which can be checked only in a layout of ``asd_top``, and
+       none is made.
      - none
    * - 115
      - A release that is not synchronous to ``clk``, which the rule
@@ -1544,10 +1547,9 @@ no RAM holds anything that must outlive a reset of the block alone. Rows
        window of the synchronizer's first flop, that flop can take it on
        either edge, so the rise alone does not fix r.
      - minor
-     - A sentence in the reset paragraph. For a release that is not
-       synchronous to ``clk``, r is the cycle that starts with the first
-       edge at which the synchronizer takes ``rst_n`` as high, which can be
-       one cycle after the edge that follows the rise.
+     - The reset paragraph says that for such a release r starts with the
+       first edge at which the synchronizer takes ``rst_n`` as high, which
+       can be one edge after the one that follows the rise.
      - ``top_reset_apb_last_cycle`` and ``top_reset_early_traffic`` for a
        release half a cycle before an edge, as the testbench gives every
        reset. A zero-delay simulation cannot release inside the window
@@ -1558,6 +1560,6 @@ no RAM holds anything that must outlive a reset of the block alone. Rows
        the ASAP7 flops). A shorter pulse can leave the synchronizer's
        output with a runt pulse, which clears some flops and not others.
      - minor
-     - A sentence in the reset paragraph. ``rst_n`` must stay low across
-       at least one rising edge of ``clk``.
+     - The reset paragraph says that ``rst_n`` must stay low across at
+       least one rising edge of ``clk``.
      - none. Every reset of the top-level tests lasts several cycles

@@ -36,9 +36,22 @@ the RE source and the LLR sink keep running, ``rst_n`` must fall within
 0.9 ns after a rising edge of ``clk``, the input delay of the other inputs.
 An asynchronous assertion is allowed only together with the resets of every
 interface attached to the block (at power-on, for example), and the release
-can come at any time. The layout checks (``make pnr-unit``) time the
-assertion from ``rst_n`` through the clear pins to the block's output ports
-at both corners.
+can come at any time. ``rst_n`` must stay low across at least one rising
+edge of ``clk``. For a release that is not synchronous to ``clk``, the
+cycle r from which the sections below count (``rst_n`` high from cycle r)
+starts with the first edge at which the synchronizer takes ``rst_n`` as
+high, which can be one edge after the one that follows the rise. The layout
+checks (``make pnr-unit``) time the assertion at both corners from the
+``rst_n`` pin of each unit, which carries the synchronized reset, through
+the clear pins to the block's output ports. The synchronizer and the reset
+net between the units are not timed.
+
+A reset of the block alone can withdraw ``m_axi_ch_arvalid`` and
+``m_axis_llr_tvalid`` before their handshakes. The memory port and the LLR
+sink must take a cycle with the valid low as no transfer, whatever was
+offered before it. The words of a symbol cut by the reset end without
+``tlast``, and the first word after the reset starts a new symbol, as its
+``tuser`` shows.
 
 .. list-table:: Build parameters
    :header-rows: 1
