@@ -1434,10 +1434,10 @@ reset from is cleared by the synchronized reset. A RAM word that takes
 garbage on the falling cycle is never read as valid, because every
 readable entry has a valid bit or tag in flops that the reset clears, and
 no RAM holds anything that must outlive a reset of the block alone. Rows
-110, 111, 115 and 116 are settled in the reset paragraph of the interface.
-Row 112 still needs a sentence in the register section. Rows 113 and 114
-are open gaps in the sign-off, and the reset paragraph states what the
-layout checks leave untimed.
+110, 111, 115 and 116 are settled in the reset paragraph of the interface
+and row 112 in the register section. Row 113 is fixed in the layout
+checks. Row 114 is an open gap in the sign-off, and the reset paragraph
+states what the layout checks leave untimed.
 
 .. list-table::
    :header-rows: 1
@@ -1491,13 +1491,13 @@ layout checks leave untimed.
        counts. The register section calls such an access lost and has the
        master start it again, which performs it a second time.
      - major
-     - Open. The register section is to say that an access under way
-       when ``rst_n`` falls is held by a master that keeps running and
-       completes on r + 3, so a read returns the reset value and a write
-       takes effect once, on the registers after the reset, and that only
-       a master reset with the block loses the access. Software that resets
-       the block alone lets such a write complete before it programs the
-       block again.
+     - The register section now says that an access under way when
+       ``rst_n`` falls is held by a master that keeps running and completes
+       on r + 3, so a read returns the reset value and a write takes effect
+       once, on the registers after the reset, and that only a master reset
+       with the block loses the access. Software that resets the block
+       alone lets such a write complete before it programs the block
+       again.
      - none. ``top_reset_apb`` drops the access, as a master reset with
        the block does, ``top_reset_apb_last_cycle`` and
        ``top_reset_early_traffic`` hold accesses through the release only,
@@ -1513,13 +1513,15 @@ layout checks leave untimed.
        one without driving ``m_axi_ch_arvalid``, writes ``reset_assertion
        ports 2 reached 1``, and ``syn/pnr_report.py`` accepts it.
      - minor
-     - Open. The check is to name the ports that the reset clears
+     - The check counts the six handshake ports that the reset clears
        (``s_apb_pready``, ``irq``, ``s_axis_re_tready``,
        ``m_axi_ch_arvalid``, ``m_axi_ch_rready`` and
-       ``m_axis_llr_tvalid``) and fail a run that has one of them as a port
-       and does not reach it.
-     - ``a_quiet_in_reset`` in every top-level test for the RTL. None for
-       a layout, and the two-flop run was an ``sta`` session by hand
+       ``m_axis_llr_tvalid``) on their own, and the report fails a run
+       that has one of them as a port and does not reach it.
+     - ``syn-pnr-report`` (a run with one of two handshake ports reached
+       fails), the layouts of ``asd_regs`` and ``asd_chan_fetch`` (2 of 2
+       each), and ``a_quiet_in_reset`` in every top-level test for the
+       RTL
    * - 114
      - No layout holds the block's ports. The layout check starts from the
        ``rst_n`` pin of a unit, which carries the synchronized reset, with

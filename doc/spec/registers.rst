@@ -27,7 +27,11 @@ accesses run at one access per two cycles. Address bits 1:0 are ignored and
   cycle, a read of 0 and no write. Writes to read-only registers are ignored
   without an error.
 - While the synchronized reset is asserted ``pready`` is low. An access
-  under way when reset is asserted is lost, and the master must start it
+  under way when ``rst_n`` falls is lost only to a master that is reset
+  with the block. A master that keeps running holds it, and it completes on
+  r + 3 as below, so a read returns the reset value and a write takes
+  effect once, on the registers after the reset. Software that resets the
+  block alone must let such a write complete before it programs the block
   again. If a master holds ``psel`` and ``penable`` through the release of
   reset, ``pready`` rises on cycle r + 3 (with ``rst_n`` high from cycle r),
   one cycle after the synchronized reset is released, and completes that
