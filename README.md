@@ -97,7 +97,7 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | Figure | Target | Measured | How |
 |---|---|---|---|
 | Default-budget LLRs within 2 LSB of clipped max-log, 15 to 35 dB pooled | at least 95% of bits | 93.7% (78.5% at 15 dB, 90.4% at 20 dB) | `make accuracy` |
-| Channel fetch rate with 256 cycles of memory latency to the first beat | 0.5 beat per cycle | 0.469 | `make unit-chan_fetch` |
+| Channel fetch rate at the block's ports with 256 cycles from each address handshake to the first beat | 0.5 beat per cycle | 0.460 from the 500th beat of a load of 819 groups, 0.446 from the first address handshake, on both builds | `python3 dv/tb/run_top.py top_fetch_rate` |
 | One PE with K-best and the leaf set | at most 160,000 cells | 172,536 cells | `make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f` |
 | `.ci/run` on a clean clone | about half an hour | 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check, 46 minutes (2,756 s) at commit 0f5bca0 beside two to four layouts, 45 minutes (2,710 s) at commit 97dd619 beside three layouts and a gate-level check | `.ci/run` |
 | Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 24 of 46 lines pass `make pnr-report` on this release, 5 more passed in earlier layouts that it no longer counts, and the other 17 are not finished | `make pnr-unit UNIT=<run>` |
@@ -149,7 +149,11 @@ timed on two cores since.
   cycle and its `tuser` with the bit-exact model in `dv/model/`. Tests
   listed in `doc/known_issues.rst` are run, and their failure is reported as
   known only when they exit with status 1 (a missed figure), never on a
-  crash, a Python traceback or a time-out. A time-out stops the test's whole
+  crash, a Python traceback or a time-out. A test that measures a missed
+  figure (`accuracy`, `top_fetch_rate`) exits with status 1 only while the
+  figure stays at or above the one recorded in the known issues, and
+  `accuracy` only while both hard-decision gaps meet their targets. Any
+  other miss exits with status 3 and fails the suite. A time-out stops the test's whole
   process group.
   Exclusions from the measure are in `dv/coverage_exclude.txt`.
 - `make elab` reads the design into Yosys and checks for latches, loops,
@@ -184,7 +188,8 @@ as does `make pnr` (place and route, described below).
 | 4x4 16-QAM hard decision, gap to exhaustive ML at VER 1e-2 | <= 0.5 dB | -0.008 dB | `make accuracy` |
 | 4-layer 256-QAM hard decision, gap to a floating-point sphere decoder | <= 1.0 dB | 0.000 dB | `make accuracy` |
 | Default-budget LLRs within 2 LSB of clipped max-log, 15 to 35 dB pooled | >= 95% of bits | 93.7% (missed) | `make accuracy` |
-| Channel fetch rate with eight 16-beat bursts covering 256 cycles of memory latency | 0.5 beat per cycle | 0.469 with 256 cycles from the address handshake to the first beat (missed), 0.500 with each burst outstanding 256 cycles | `make unit-chan_fetch` |
+| Channel fetch rate at the block's ports, one load of 819 groups, 256 cycles from each address handshake to the first beat, with the block's own QR | 0.5 beat per cycle | 0.460 from the 500th beat and 0.446 from the first address handshake, on both builds (missed) | `python3 dv/tb/run_top.py top_fetch_rate` and `top_fetch_rate_one_pe` |
+| Channel fetch unit alone, with each burst outstanding 256 cycles and a QR side that takes every group at once | 0.5 beat per cycle | 0.500 | `make unit-chan_fetch` |
 | Line and branch coverage of `rtl/` over the whole suite | 90% each | 95.9% of 2,290 lines, 97.3% of 1,114 branches | `make coverage` |
 | Cover points of the test plan | every one hit | 8 of 8 | `make coverage` |
 | Dispatcher and egress proofs | every property | all pass, to 16 (dispatcher, 12 for its five budget window properties) and 20 (egress) cycles from reset, three properties of the dispatcher and four of the egress without a bound | `make formal` |
@@ -210,7 +215,7 @@ release but `asd_dispatch` (`make synth-unit`).
 | `asd_regs` (before the reset value of the window field changed) | +1.43 ns | 7,645 | |
 | `asd_timing` | +0.68 ns | 38,866 | |
 | `asd_re_ingest` | +0.14 ns | 22,187 and 35 RAM macros | 40,000 |
-| `asd_chan_fetch` | +0.54 ns | 33,164 and 4 RAM macros | |
+| `asd_chan_fetch` | +0.45 ns | 33,374 and 4 RAM macros | |
 | `asd_chan_store` | +0.96 ns | 35,623 and 48 RAM macros | |
 | `asd_qr_diag` (diagonal cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.70 ns | 21,236 | |
 | `asd_qr_rot` (24-bit R rotation cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.64 ns | 28,364 | |
@@ -397,7 +402,18 @@ and the flow's final report:
   the clock period, the warnings of `check_setup`, the setup and hold slack
   of each corner, the failing paths, the count of unrouted signal nets and
   the count of open nets to `6_checks.rpt`, because the flow's own report
-  gives the worst slack over both corners together. A net is open when the
+  gives the worst slack over both corners together. After those figures it
+  enables OpenSTA's preset and clear arcs, times every path from `rst_n`
+  through a clear pin to the block's own output ports for setup and hold at
+  both corners, and turns the arcs off again. It writes how many block
+  output ports the run has, how many the reset reaches, how many of the six
+  handshake ports (`s_apb_pready`, `irq`, `s_axis_re_tready`,
+  `m_axi_ch_arvalid`, `m_axi_ch_rready`, `m_axis_llr_tvalid`) it has and
+  reaches, and the worst slack of these paths per corner. A run that has a
+  handshake port the reset does not reach fails, and so does a negative
+  slack. The path starts at the unit's own `rst_n` pin with the input delay
+  of every other input, so the block's reset synchronizer and the reset
+  net between the units are not on it. A net is open when the
   parasitics extracted from its wires miss one of its pins, which
   `report_parasitic_annotation` shows as a driver without a network or with
   a network that misses some of its loads (`syn/pnr_open_nets.tcl`). A
@@ -913,7 +929,7 @@ layout and 23.5 minutes beside three).
 | `asd_regs` | current | defaults | 7,645 | 0.7 min | 0.18 GB | pass | 6 |
 | `asd_timing` | current | `NUM_PE` = 1 | 39,772 | 4.2 min | 0.30 GB | pass | 14 |
 | `asd_re_ingest` | current | defaults | 22,187 | 3.6 min | 0.29 GB | pass | 5 |
-| `asd_chan_fetch` | current | defaults | 33,349 | 2.0 min | 0.23 GB | pass | 8 |
+| `asd_chan_fetch` | current | defaults | 33,374 | 1.8 min | 0.22 GB | pass | 8 |
 | `asd_chan_store` | current | defaults | 35,623 | 1.2 min | 0.26 GB | pass | 3 |
 | `asd_rotate` | current | defaults | 79,551 | 12.1 min | 0.39 GB | pass | 6 |
 | `asd_dispatch` | current | `NUM_PE` = 1 | 35,488 | 2.4 min | 0.24 GB | pass | 3 |
@@ -975,3 +991,12 @@ RTL (1,063 checks, 4.2 minutes with the case and the build). The top test
 runs in Verilator, which has no X, so that run shows only that the store
 words of the budget window never written at N = 0 do not reach an
 output.
+
+The channel fetch unit changed after those runs, when its count of noise
+beats became one bit wider than a group count. `make gate
+GATE_ONLY=asd_chan_fetch BUILD_JOBS=2` then synthesized its netlist again
+(33,374 cells), passed its reset check from X on 8 control outputs, and
+`top_one_pe` passed with that netlist in place of its RTL (1,063 checks).
+The target took 4.7 minutes and reported the other ten units as not run,
+so the run with all eleven netlists at once is of the RTL before that
+change.
