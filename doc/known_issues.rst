@@ -93,3 +93,6 @@ Weaknesses
 - The open net count of the twenty-two layouts that were started before it joined ``6_checks.rpt`` was written afterwards by ``make pnr-retime`` from their routed databases, not by the layouts themselves. Each gave no open net, and their slack figures did not change.
 - Seven of the passing layouts (``asd_qr_fifo_l2``, ``asd_qr_out``, ``asd_qr_fifo_meta``, ``asd_pe_context``, ``asd_pe_result``, ``asd_pe_s2`` and ``asd_pe_kbest``) were started before ``make pnr-unit`` wrote ``run.txt``. Their ``run.txt`` was written afterwards from the repository at the commit on which each started in a clean clone, as the layout queue logged it, and each was timed again with ``make pnr-retime`` for the clock and constraint checks. Their provenance thus rests on that log and not on the layout itself. The five earlier passes that the report no longer counts are listed in the README with their figures.
 - The port delays of a layout are referred to the unit's own clock pins after clock tree synthesis (``syn/pnr_port_delays.tcl``). The clock pins of the RAM macros count among them, so a macro with a late clock sets the output reference, and a feedthrough from an input to an output must hold for the whole skew of the unit (about 90 ps of BC hold repair on the ``m_axis_llr_tready`` to ``egr_regs_word`` path of ``asd_egress`` after global route).
+- The layout checks time the assertion of ``rst_n`` from the ``rst_n`` pin of each unit, which carries the synchronized reset, with the 0.9 ns input delay of every other input. The clear-to-output delay of the synchronizer's last flop and the reset net between the units lie on the path of the interface's reset rule and are timed nowhere, because no layout holds ``asd_top`` (design review row 114). The units that drive the block's ports keep +0.294 ns (``asd_regs``) and +0.548 ns (``asd_chan_fetch``) of setup slack on that path at the slow corner (``make pnr-unit``), which that part would have to fit in.
+- No test withdraws ``m_axi_ch_arvalid`` by a reset of the block alone while ``m_axi_ch_arready`` is low, because the testbench memory raises ``arready`` whenever fewer than eight of its bursts are pending, and the port checker does not judge ``a_ar_valid_held`` in reset (design review row 110). No test checks the framing of the LLR stream across such a reset (row 111), and none holds an APB access through the fall of ``rst_n`` with the master running, which the reference model refuses (row 112).
+- ``rtl/asd_pkg.sv`` still gives 1 to 819 in the comment of the ``group_count`` field, where the register section allows 0 to 1,023. The comment was left because every layout of this release hashes the package.
