@@ -148,11 +148,13 @@ if {[llength $block_ports] > 0 && [llength $reset_ports] > 0 && [llength $clear_
         if {$slack >= 0} {
           continue
         }
-        # The last clear pin on the path belongs to the flop that drives the port
+        # The path lists its pins from the port back, so the first clear pin found is the last
+        # one on the path, of the flop that drives the port
         set clear "-"
         foreach pin [[$path_end path] pins] {
           if {[info exists is_clear_pin([get_full_name $pin])]} {
             set clear [get_full_name $pin]
+            break
           }
         }
         lappend reset_lines [format "reset_path %s %s %.1f %s %s" $corner $check $slack $clear $port]
