@@ -100,15 +100,15 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | Channel fetch rate at the block's ports with 256 cycles from each address handshake to the first beat | 0.5 beat per cycle | 0.460 from the 500th beat of a load of 819 groups, 0.446 from the first address handshake, on both builds | `python3 dv/tb/run_top.py top_fetch_rate` |
 | One PE with K-best and the leaf set | at most 160,000 cells | 172,536 cells | `make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f` |
 | `.ci/run` on a clean clone | about half an hour | 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check, 46 minutes (2,756 s) at commit 0f5bca0 beside two to four layouts, 45 minutes (2,710 s) at commit 97dd619 beside three layouts and a gate-level check | `.ci/run` |
-| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 24 of 46 lines pass `make pnr-report` on this release, 5 more passed in earlier layouts that it no longer counts, and the other 17 are not finished | `make pnr-unit UNIT=<run>` |
+| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 25 of 46 lines have passed `make pnr-report` on this release, `asd_re_ingest` fails it, 5 more passed in earlier layouts that it no longer counts, and the other 15 are not finished | `make pnr-unit UNIT=<run>` |
 | Place and route of `asd_egress` | as above | on its floorplan, +0.571 ns of setup slack and no overflow after global route, then stopped in the first iteration of detailed route (no violation at 10%) | `make pnr-unit UNIT=asd_egress` |
-| Place and route of `asd_re_ingest` | as above | on its floorplan of 35 macros with the record RAMs and the delayed reset, no overflow and +6 ps of setup slack after global route, then stopped at the start of detailed route for time (on its earlier floorplan of 48 macros, -0.6 ps of setup slack on a reset recovery check after global route) | `make pnr-unit UNIT=asd_re_ingest` |
+| Place and route of `asd_re_ingest` | as above | on its floorplan, every net routed and no DRC violation, +0.252 ns of setup slack, but -0.004 ns (WC) and -0.059 ns (BC) of hold slack from input ports into the read addresses of its RAM macros, and -1.074 ns (WC) and -0.031 ns (BC) of setup slack from `rst_n` through the clear pins of the entry valid bits to `s_axis_re_tready` | `make pnr-unit UNIT=asd_re_ingest` |
 
 These runs were not made on the present RTL, or not at all:
 
-- Place and route of 22 of the 46 lines of `syn/pnr.list` on this
-  release, among them every unit with RAM macros on its floorplan (see
-  place and route).
+- Place and route of 15 of the 46 lines of `syn/pnr.list` on this
+  release, among them `asd_egress`, `asd_chan_store` and `asd_dispatch` on
+  their floorplans (see place and route).
 - `make synth`, whose figures are of release 1.0.
 - The accuracy figures in RTL. `make accuracy` runs the bit-exact model,
   which matches the RTL word for word in the top-level tests.
@@ -549,6 +549,41 @@ macros.
 | `asd_pe_result` | 5,679 | 0 | 734 | 35.6% | +0.712 ns | +0.046 ns | +0.973 ns | +0.016 ns | 0 | 0 | PASS |
 | `asd_pe_leafset_shared` | 8,406 | 0 | 1,148 | 47.4% | +1.644 ns | +0.056 ns | +1.865 ns | +0.024 ns | 0 | 0 | PASS |
 | `asd_pe_top` | 20,927 | 0 | 3,024 | 50.0% | +1.252 ns | +0.044 ns | +1.697 ns | +0.016 ns | 0 | 0 | PASS |
+| `asd_chan_fetch` | 36,257 | 4 | 5,213 | 46.7% | +0.187 ns | +0.081 ns | +0.697 ns | +0.021 ns | 0 | 0 | PASS |
+
+The reset assertion check joined `6_checks.rpt` on this release, after
+every run of the table but `asd_regs` and `asd_chan_fetch` had been laid
+out. None of those other runs has a port of the block, so the check writes
+a count of 0 for them. The runs that drive ports of the block gave these
+figures (slack from `rst_n` through the clear pins to those ports, setup
+and hold):
+
+| Run | Block output ports reached | Handshake ports reached | WC setup | WC hold | BC setup | BC hold | Result |
+|---|---|---|---|---|---|---|---|
+| `asd_regs` | 35 of 35 | 2 of 2 | +0.294 ns | +0.275 ns | +0.730 ns | +0.134 ns | PASS |
+| `asd_chan_fetch` | 41 of 57 | 2 of 2 | +0.548 ns | +0.289 ns | +0.836 ns | +0.102 ns | PASS |
+| `asd_re_ingest` | 1 of 1 | 1 of 1 | -1.074 ns | +0.475 ns | -0.031 ns | +0.168 ns | FAIL |
+
+The 16 ports of `asd_chan_fetch` that the reset does not reach are the
+tied fields of the read address (`arsize`, `arburst`, `arid`, `arcache`
+and `arprot`). `asd_regs` was laid out again on this release with the same
+figures as its earlier layout, and `make pnr-retime` wrote its reset
+assertion figures.
+
+`asd_re_ingest` was laid out on its floorplan of 35 macros with the sparse
+rail cuts: 32,637 cells, every net routed, no DRC violation after three
+iterations of detailed route, +0.252 ns (WC) and +0.657 ns (BC) of setup
+slack. It fails on two counts. The hold slack from the input ports
+`rot_ing_rd_k` and `s_axis_re_tuser` into the read addresses of the RAM
+macros is -0.004 ns at WC and -0.059 ns at BC (total -0.399 ns), although
+the repair after global route had left every hold path at +0.020 ns or
+more. The reset assertion path runs from `rst_n` through the delayed reset
+flop and its tree of about 1,300 clear pins to an entry valid bit, and
+from there through the select of the held entry's valid bit
+(`hold_current`) to `s_axis_re_tready`, 2.2 ns in all against the 1.2 ns
+between the port delays. That path needs the hold decision behind
+`tready` to come from flops that the reset clears directly, which is an
+RTL change still to be made.
 
 Seven of these layouts were started before `make pnr-unit` wrote `run.txt`:
 `asd_qr_fifo_l2`, `asd_qr_out`, `asd_qr_fifo_meta`, `asd_pe_context`,
@@ -576,7 +611,7 @@ other layouts, tests and gate-level checks, on one to three cores each
 
 | Run | Whole run | Detailed route | Peak memory |
 |---|---|---|---|
-| `asd_regs` | 52.6 min | 39.6 min | 6.7 GB |
+| `asd_regs` | 24.6 min | 19.7 min | 6.7 GB |
 | `asd_qr_noise` | 16.5 min | 11.6 min | 1.9 GB |
 | `asd_qr_rank` | 9.5 min | 5.2 min | 1.3 GB |
 | `asd_qr_norm` | 40.8 min | 29.6 min | 3.9 GB |
@@ -600,6 +635,8 @@ other layouts, tests and gate-level checks, on one to three cores each
 | `asd_pe_result` | 57.5 min | 47.9 min | 6.8 GB |
 | `asd_pe_leafset_shared` | 44.0 min | 35.1 min | 3.2 GB |
 | `asd_pe_top` | 132.8 min | 87.3 min | 6.7 GB |
+| `asd_chan_fetch` | 57.3 min | 39.8 min | 9.0 GB |
+| `asd_re_ingest` (fails) | 74.5 min | 46.3 min | 10.8 GB |
 
 These lines passed in earlier layouts that the report no longer counts,
 because their folders are gone from the build machine or their sources have
@@ -682,15 +719,13 @@ checked through tap cells with `make pnr-floorplan`. On them:
   The RE buffer now keeps its records in three RAMs of one macro each, 128
   rows of four or eight records, so the unit has 32 sample tiles and 3
   record macros. Its floorplan of 35 macros was checked with
-  `make pnr-floorplan`. A layout on it, with the sparse rail cuts described
-  below, was started on four cores 37 minutes before the end of the work
-  and stopped at the start of detailed route (pin access) without a failed
-  check. Clock tree synthesis inserted 799 hold buffers on 1,159
-  endpoints, and global route had no overflow. Its repair took the setup
-  slack from -0.205 ns to +0.008 ns (on the output `ing_regs_duplicate`)
-  and the hold slack of 581 endpoints to +0.020 ns with 329 buffers, and
-  the flow's report after global route gave +6 ps of setup slack. No step
-  so far took more than 1.4 GB (`make pnr-unit UNIT=asd_re_ingest`).
+  `make pnr-floorplan`. Its layout on it, with the sparse rail cuts described
+  below, ran to the end on this release. Clock tree synthesis inserted 799
+  hold buffers on 1,159 endpoints, global route had no overflow, and the
+  repair after it fixed the hold slack of 581 endpoints with 329 buffers.
+  Detailed route took 46 minutes on four cores at a peak of 10.8 GB and
+  left no violation, and the run fails on hold and on the reset assertion
+  check, as given under the results (`make pnr-unit UNIT=asd_re_ingest`).
 - `asd_chan_store` and `asd_dispatch` have not been run on theirs.
 
 Detailed route of these units takes its time and memory from their net count
@@ -735,23 +770,19 @@ grid, at 6.9 cuts per um2 of rows (183,029 in `asd_egress`).
 `asd_chan_store`, whose cells take 4.3% of its rows, gets 666,264 cuts on
 96,741 um2 of rows, where the platform's grid would put about ten million.
 With the cuts removed from the fit above, we expect about 8 GB for
-`asd_re_ingest` and 9 GB for `asd_egress` in detailed route. The time of the
+`asd_re_ingest` and 9 GB for `asd_egress` in detailed route. The layouts of
+this release then took 10.8 GB in detailed route for `asd_re_ingest` and
+9.0 GB for `asd_chan_fetch`, and `asd_egress` reached 12.4 GB at the end of
+its first iteration. The time of the
 first iteration also follows nets and area (about 75 ms of CPU per net and
 90 ms per um2 of die), and the sparse cuts took only 9% off it on
 `asd_pe_nodes`, so these units still take an hour or more of detailed route
 on two cores.
 
-Two runs were started on release 1.0 and stopped in detailed route, to
-leave the machine's memory and cores to the tests at the end of the work.
-Neither had failed a check when it was stopped:
+One run was started on release 1.0 and stopped in detailed route, to
+leave the machine's memory and cores to the tests at the end of the work,
+without a failed check:
 
-- `asd_chan_fetch` (33,164 cells and 4 RAM macros after synthesis). The
-  hold repair after clock tree synthesis fixed 522 endpoints with 1,884
-  buffers, and global route gave +0.160 ns of setup slack (the flow's own
-  report, worst over both corners) and no overflow. The first iteration of
-  detailed route took about an hour and left 8,144 violations, at 11.2 GB
-  and rising, and the run was stopped 123 minutes in
-  (`make pnr-unit UNIT=asd_chan_fetch`).
 - `asd_pe_array_pe4` (30,551 cells after synthesis). The hold repair fixed
   3,575 endpoints with 1,343 buffers, global route gave +1.147 ns of setup
   slack, and the run was stopped 58 minutes in, a fifth of the way through
@@ -802,8 +833,9 @@ placement needed 1,884 hold buffers (see above). The die is as wide as its
 the rows. Every clock pin of the tiles faces the rows, 2 um from the
 nearest site, with about 15 um2 of free sites in a 6 by 4 um window beside
 it. The floorplan was checked through tap cells with `make pnr-floorplan`,
-and the pin placer fitted every port on a copy of it. The unit has not been
-laid out on it.
+and the pin placer fitted every port on a copy of it. The unit passed its
+layout on it on this release, where the hold repair after clock tree
+synthesis inserted 2,742 buffers on 705 endpoints.
 
 `asd_pe_s4` stopped after clock tree synthesis on its first attempt,
 because it holds no register and the port delays had no clock pin to be
@@ -828,15 +860,13 @@ after layout, of which 2,756 are the buffers that the hold repair after
 clock tree synthesis inserted on 1,075 endpoints.
 
 These lines of `syn/pnr.list` have not been laid out on this release, or
-not at all (cells and macros after synthesis, `make syn-unit` with the file
+not at all, or not to the end (cells and macros after synthesis, `make syn-unit` with the file
 list of the line):
 
 | Run | Part of | Cells | RAM macros |
 |---|---|---|---|
 | `asd_egress` | | 32,057 | 33 |
-| `asd_re_ingest` | | 22,187 | 35 |
 | `asd_chan_store` | | 35,623 | 48 |
-| `asd_chan_fetch` | | 33,349 | 4 |
 | `asd_dispatch` | | 36,576 | 14 |
 | `asd_timing` | | 38,866 | 0 |
 | `asd_rotate_mac_row` | `asd_rotate` (one of two rows) | 26,243 | 0 |
