@@ -82,13 +82,14 @@ layout and gate-level scripts of this repository, with every feature listed
 above. No line of `doc/known_issues.rst` describes a wrong word or a lost
 RE in operation within the interface rules of the specification, or a hang.
 
-In the last run of `.ci/run` on a clean clone (commit 97dd619, with later
-commits changing documents only), 123 of its 126 tests passed, and
-`accuracy`, `top_pool_15db` and `top_pool_20db` were reported as known
-failures. Coverage, the cover points, the proofs and the mutants met their
-targets, with the figures given under measured results. That run shared
-the machine with three layouts and a gate-level check, so its time is not
-a figure of the suite.
+In the last run of `.ci/run` on a clean clone (commit 64ec3ef, with later
+commits changing documents only), 127 of its 132 tests passed, and
+`accuracy`, `top_pool_15db`, `top_pool_20db`, `top_fetch_rate` and
+`top_fetch_rate_one_pe` were reported as known failures. Coverage, the
+cover points, the proofs and the mutants met their targets, with the
+figures given under measured results. That run was limited to five of the
+eight cores and shared the machine with one layout, so its time is only a
+guide.
 
 ### What 1.0 does not meet
 
@@ -99,7 +100,7 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | Default-budget LLRs within 2 LSB of clipped max-log, 15 to 35 dB pooled | at least 95% of bits | 93.7% (78.5% at 15 dB, 90.4% at 20 dB) | `make accuracy` |
 | Channel fetch rate at the block's ports with 256 cycles from each address handshake to the first beat | 0.5 beat per cycle | 0.460 from the 500th beat of a load of 819 groups, 0.446 from the first address handshake, on both builds | `python3 dv/tb/run_top.py top_fetch_rate` |
 | One PE with K-best and the leaf set | at most 160,000 cells | 172,536 cells | `make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f` |
-| `.ci/run` on a clean clone | about half an hour | 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check, 46 minutes (2,756 s) at commit 0f5bca0 beside two to four layouts, 45 minutes (2,710 s) at commit 97dd619 beside three layouts and a gate-level check | `.ci/run` |
+| `.ci/run` on a clean clone | about half an hour | 18.5 minutes (1,109 s) on five cores beside one layout at commit 64ec3ef, 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check, 46 minutes (2,756 s) at commit 0f5bca0 beside two to four layouts, 45 minutes (2,710 s) at commit 97dd619 beside three layouts and a gate-level check | `.ci/run` |
 | Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 25 of 46 lines have passed `make pnr-report` on this release, `asd_re_ingest` fails it, 5 more passed in earlier layouts that it no longer counts, and the other 15 are not finished | `make pnr-unit UNIT=<run>` |
 | Place and route of `asd_egress` | as above | on its floorplan, +0.571 ns of setup slack and no overflow after global route, then stopped in the first iteration of detailed route (no violation at 10%) | `make pnr-unit UNIT=asd_egress` |
 | Place and route of `asd_re_ingest` | as above | on its floorplan, every net routed and no DRC violation, +0.252 ns of setup slack, but -0.004 ns (WC) and -0.059 ns (BC) of hold slack from input ports into the read addresses of its RAM macros, and -1.074 ns (WC) and -0.031 ns (BC) of setup slack from `rst_n` through the clear pins of the entry valid bits to `s_axis_re_tready` | `make pnr-unit UNIT=asd_re_ingest` |
@@ -137,8 +138,9 @@ with 66 top-level tests and 107 tests in all, took 33 minutes (1,951 s) on
 eight cores, and one at commit 32e33ac, with two layouts on the machine for
 its first 26 minutes, took 29 minutes (1,714 s). The last run, at commit
 cdda15f with 68 top-level tests and 110 tests in all, took 44 minutes
-(2,660 s) with two layouts on the machine throughout. The suite has not been
-timed on two cores since.
+(2,660 s) with two layouts on the machine throughout. The run at commit
+64ec3ef, with 132 tests, took 18.5 minutes (1,109 s) on five cores beside
+one layout. The suite has not been timed on two cores since.
 
 - `make lint` runs Verilator `-Wall` and slang on each shipped build.
 - `make coverage` runs every line of `dv/tests.list` once with coverage
@@ -190,7 +192,7 @@ as does `make pnr` (place and route, described below).
 | Default-budget LLRs within 2 LSB of clipped max-log, 15 to 35 dB pooled | >= 95% of bits | 93.7% (missed) | `make accuracy` |
 | Channel fetch rate at the block's ports, one load of 819 groups, 256 cycles from each address handshake to the first beat, with the block's own QR | 0.5 beat per cycle | 0.460 from the 500th beat and 0.446 from the first address handshake, on both builds (missed) | `python3 dv/tb/run_top.py top_fetch_rate` and `top_fetch_rate_one_pe` |
 | Channel fetch unit alone, with each burst outstanding 256 cycles and a QR side that takes every group at once | 0.5 beat per cycle | 0.500 | `make unit-chan_fetch` |
-| Line and branch coverage of `rtl/` over the whole suite | 90% each | 95.9% of 2,290 lines, 97.3% of 1,114 branches | `make coverage` |
+| Line and branch coverage of `rtl/` over the whole suite | 90% each | 95.9% of 2,291 lines, 97.3% of 1,114 branches | `make coverage` |
 | Cover points of the test plan | every one hit | 8 of 8 | `make coverage` |
 | Dispatcher and egress proofs | every property | all pass, to 16 (dispatcher, 12 for its five budget window properties) and 20 (egress) cycles from reset, three properties of the dispatcher and four of the egress without a bound | `make formal` |
 | Whole QR engine at 3.0 ns, ASAP7 slow corner, floorplan stage | at most 1,000,000 cells, positive setup slack | 949,973 cells, no RAM macro, +1.05 ns | `make synth-unit UNIT=asd_qr` |
