@@ -711,7 +711,8 @@ checked through tap cells with `make pnr-floorplan`. On them:
   and no overflow. It was stopped 106 minutes in, during the first
   iteration of detailed route with no violation at its 10% mark and 13.1 GB
   in use, to leave memory to the test suite
-  (`make pnr-unit UNIT=asd_egress`).
+  (`make pnr-unit UNIT=asd_egress`). With the sparse rail cuts the run on
+  this release went to the end, and fails as given under the results.
 - `asd_re_ingest`, on its earlier floorplan of 48 macros and 225 by 195 um,
   passed detailed placement, clock tree synthesis (4,340
   hold buffers on 776 endpoints) and global route, where the flow's report
