@@ -24,6 +24,7 @@ module asd_egress_fifo #(
   // HEAD AND POINTERS
   logic head_reg_valid_q;
   logic head_from_ram_q;
+  logic head_select_q;  // copy of head_from_ram_q without reset
   logic [WIDTH-1:0] head_reg_q;
   logic [PTR_W-1:0] read_ptr_q;
   logic [PTR_W-1:0] write_ptr_q;
@@ -38,7 +39,7 @@ module asd_egress_fifo #(
   logic ram_write;
 
   assign out_valid = head_reg_valid_q || head_from_ram_q;
-  assign out_data  = head_from_ram_q ? ram_rdata : head_reg_q;
+  assign out_data  = head_select_q ? ram_rdata : head_reg_q;
   assign count     = ram_count_q + COUNT_W'(out_valid);
 
   assign pop       = out_valid && out_ready;
@@ -60,6 +61,12 @@ module asd_egress_fifo #(
       head_reg_valid_q <= head_keep || bypass;
       head_from_ram_q  <= ram_read;
     end
+  end
+
+  // The data select has a flop of its own without reset, so the fall of rst_n reaches the
+  // data ports through no clear pin. The data is read only with out_valid.
+  always_ff @(posedge clk) begin
+    head_select_q <= ram_read;
   end
 
   always_ff @(posedge clk) begin

@@ -10,3 +10,6 @@ export FLOORPLAN_ROW_DEPTH = 1
 # A cut every 0.54 um between the M1 and M2 rails, which keeps detailed route within memory on
 # a die of this size
 export PDN_TCL = $(SYN_DIR)/pdn_sparse_rail_vias.tcl
+# Detailed route took 33 ps of removal slack off the reset tree after it was repaired with the
+# default 20 ps margin
+export HOLD_SLACK_MARGIN = 80
