@@ -30,21 +30,23 @@ transfer: ``s_axis_re_tready`` and ``s_apb_pready`` are low,
 never reset, and every RAM entry that can be read has a valid bit or a
 generation tag held in reset flops.
 
-The flops clear as soon as ``rst_n`` falls, so the output ports change within
-the cycle. When the block is reset alone while the memory, the APB master,
-the RE source and the LLR sink keep running, ``rst_n`` must fall within
-0.9 ns after a rising edge of ``clk``, the input delay of the other inputs.
-An asynchronous assertion is allowed only together with the resets of every
-interface attached to the block (at power-on, for example), and the release
-can come at any time. ``rst_n`` must stay low across at least one rising
-edge of ``clk``. For a release that is not synchronous to ``clk``, the
-cycle r from which the sections below count (``rst_n`` high from cycle r)
-starts with the first edge at which the synchronizer takes ``rst_n`` as
-high, which can be one edge after the one that follows the rise. The layout
+The flops behind the handshake ports clear as soon as ``rst_n`` falls, so
+those ports change within the cycle. Some state inside the units is cleared on
+the rising edges of ``clk`` while the reset is low, and the data ports can
+keep their last value until the next edge. When the block is reset alone while
+the memory, the APB master, the RE source and the LLR sink keep running,
+``rst_n`` must fall within 0.9 ns after a rising edge of ``clk``, the input
+delay of the other inputs. An asynchronous assertion is allowed only together
+with the resets of every interface attached to the block (at power-on, for
+example), and the release can come at any time. ``rst_n`` must stay low across
+at least one rising edge of ``clk``. For a release that is not synchronous to
+``clk``, the cycle r from which the sections below count (``rst_n`` high from
+cycle r) starts with the first edge at which the synchronizer takes ``rst_n``
+as high, which can be one edge after the one that follows the rise. The layout
 checks (``make pnr-unit``) time the assertion at both corners from the
-``rst_n`` pin of each unit, which carries the synchronized reset, through
-the clear pins to the block's output ports. The synchronizer and the reset
-net between the units are not timed.
+``rst_n`` pin of each unit, which carries the synchronized reset, through the
+clear pins to the block's output ports. The synchronizer and the reset net
+between the units are not timed.
 
 A reset of the block alone can withdraw ``m_axi_ch_arvalid`` and
 ``m_axis_llr_tvalid`` before their handshakes. The memory port and the LLR

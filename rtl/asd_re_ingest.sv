@@ -73,24 +73,29 @@ module asd_re_ingest
     re_index_t   k;
   } hold_t;
 
-  // RESET RELEASE
-  // The entry valid bits, the sequence state, the occupant flag and the read answer take their
-  // reset from delayed_rst_n_q, which releases one cycle after rst_n, to keep the reset port off
-  // the recovery checks of the buffer. None of them can change on that cycle, because tready is
-  // still low and no rotation read is pending.
+  // RESET
+  // tready is decided from flops that take their reset on the clock edge, from sync_rst_n_q,
+  // and live_q alone is cleared at once, so the fall of rst_n reaches the port through a single
+  // clear pin. The sequence state, the records and the read answer are cleared at once by
+  // delayed_rst_n_q. Both release one cycle after rst_n, which keeps the reset port off the
+  // recovery checks of the buffer. None of their flops can change on that cycle, because tready
+  // is still low and no rotation read or table entry can come so soon after the reset.
   logic live_q;
   logic delayed_rst_n_q;
+  logic sync_rst_n_q;
 
-  // Both flops are kept, because synthesis would merge the two and put tready behind the reset
-  // tree.
+  // The three flops are kept, because synthesis would merge them and put tready behind the
+  // reset tree.
   (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q <= 1'b0;
       delayed_rst_n_q <= 1'b0;
+      sync_rst_n_q <= 1'b0;
     end else begin
       live_q <= 1'b1;
       delayed_rst_n_q <= 1'b1;
+      sync_rst_n_q <= 1'b1;
     end
   end
 
@@ -143,12 +148,18 @@ module asd_re_ingest
 
   assign mapped = |match;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk) begin
+    if (!sync_rst_n_q) begin
       table_valid_q <= '0;
-      newer_q <= '0;
     end else begin
       table_valid_q <= table_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newer_q <= '0;
+    end else begin
       for (int tag = 0; tag < NUM_SYM_TAGS; tag++) begin
         if (fresh[tag]) begin
           for (int other = 0; other < NUM_SYM_TAGS; other++) begin
@@ -230,8 +241,8 @@ module asd_re_ingest
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk) begin
+    if (!sync_rst_n_q) begin
       era_q <= '0;
     end else begin
       for (int tag = 0; tag < NUM_SYM_TAGS; tag++) begin
@@ -304,8 +315,8 @@ module asd_re_ingest
       .read_data(hold_copy_data)
   );
 
-  always_ff @(posedge clk or negedge delayed_rst_n_q) begin
-    if (!delayed_rst_n_q) begin
+  always_ff @(posedge clk) begin
+    if (!sync_rst_n_q) begin
       occupant_fresh_q <= 1'b0;
     end else begin
       occupant_fresh_q <= accept;
@@ -345,7 +356,9 @@ module asd_re_ingest
 
   assign hold_candidate = hold_q.valid && (hold_q.kind == BEAT_WRITE);
   assign hold_blocked = hold_candidate && hold_current;
-  assign hold_leave = hold_q.valid && !hold_blocked;
+  // The holding register is cleared on the next edge only, so a beat left in it when rst_n
+  // falls is neither written nor counted.
+  assign hold_leave = live_q && hold_q.valid && !hold_blocked;
 
   assign hold_past_limit = hold_q.released || !tim_sym_table[hold_q.tag].valid ||
       ({1'b0, hold_q.k} >= tim_sym_table[hold_q.tag].live_limit);
@@ -360,8 +373,8 @@ module asd_re_ingest
 
   assign s_axis_re_tready = live_q && !hold_blocked;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk) begin
+    if (!sync_rst_n_q) begin
       hold_q <= '0;
     end else if (accept) begin
       hold_q.valid <= 1'b1;
@@ -411,8 +424,8 @@ module asd_re_ingest
       tim_sym_table[rot_ing_rd_tag].valid &&
       ({1'b0, rot_ing_rd_k} < tim_sym_table[rot_ing_rd_tag].live_limit);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk) begin
+    if (!sync_rst_n_q) begin
       read_valid_q <= 1'b0;
     end else begin
       read_valid_q <= rot_ing_rd_valid;
@@ -530,8 +543,8 @@ module asd_re_ingest
     entry_set[hold_entry] = write_fire;
   end
 
-  always_ff @(posedge clk or negedge delayed_rst_n_q) begin
-    if (!delayed_rst_n_q) begin
+  always_ff @(posedge clk) begin
+    if (!sync_rst_n_q) begin
       entry_valid_q <= '0;
     end else begin
       entry_valid_q <= entry_set | (entry_valid_q & ~entry_clear);
