@@ -1,4 +1,4 @@
-// Unit test of asd_fifo at several depths with random traffic and resets.
+// Unit test of asd_fifo at several depths and of asd_egress_fifo, with random traffic and resets.
 module tb_fifo;
 
   localparam int CYCLES = 20000;
@@ -9,6 +9,10 @@ module tb_fifo;
   int   checks_deep;
   int   checks_odd;
   int   checks_single;
+  int   checks_egress;
+  int   egress_resets;
+  int   egress_resets_ram_head;
+  int   egress_resets_one_edge;
   int   cycle;
 
   fifo_traffic #(
@@ -38,6 +42,18 @@ module tb_fifo;
       .checks(checks_single)
   );
 
+  // The egress FIFO takes a reset of its own, more often and timed to its head
+  egress_fifo_traffic #(
+      .WIDTH(40),
+      .DEPTH(8)
+  ) u_egress (
+      .clk(clk),
+      .checks(checks_egress),
+      .resets(egress_resets),
+      .resets_ram_head(egress_resets_ram_head),
+      .resets_one_edge(egress_resets_one_edge)
+  );
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -64,8 +80,13 @@ module tb_fifo;
         rst_n = 1'b1;
       end
     end
-    if (checks_deep == 0 || checks_odd == 0 || checks_single == 0) $fatal(1, "no checks ran");
-    $display("TEST PASSED (%0d checks)", checks_deep + checks_odd + checks_single);
+    if (checks_deep == 0 || checks_odd == 0 || checks_single == 0 || checks_egress == 0)
+      $fatal(1, "no checks ran");
+    $display("egress fifo: %0d resets, %0d with the head from the RAM, %0d one edge wide",
+             egress_resets, egress_resets_ram_head, egress_resets_one_edge);
+    if (egress_resets_ram_head < 20 || egress_resets_one_edge < 20)
+      $fatal(1, "egress fifo: too few resets of the wanted kinds");
+    $display("TEST PASSED (%0d checks)", checks_deep + checks_odd + checks_single + checks_egress);
     $finish;
   end
 

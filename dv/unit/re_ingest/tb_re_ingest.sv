@@ -162,6 +162,13 @@ module tb_re_ingest;
   model_entry_t model_entry[];
   bit model_abort_pending;
 
+  // Model state on the cycle rst_n last fell, taken before the model forgets it
+  longint fall_cycle = -1;
+  bit fall_ready;
+  bit fall_hold_waiting;
+  longint fall_answer_due;
+  model_entry_t fall_entry[];
+
   // Refused strobe, held on one symbol index for a window of cycles
   logic [SYMIDX_W-1:0] refused_symbol = '0;
   longint refused_from = -1;
@@ -384,6 +391,29 @@ module tb_re_ingest;
         end
       end
 
+      // RESET FALL
+      // tready is compared once more just before rst_n falls, with the state of the last edge
+      // and the table of the last cycle, so that a scenario can show it fall within the cycle.
+      if (rst_n && reset_cycles_left > 0) begin
+        entry = model_hold.k % BUFFER_ENTRIES;
+        candidate = model_hold.valid && model_hold.kind == KIND_WRITE;
+        blocked = candidate && model_holds(entry);
+        fall_ready = model_live && !blocked;
+        if (s_axis_re_tready !== fall_ready)
+          $fatal(
+              1,
+              "[%0d] tready %b before rst_n falls, expected %b",
+              cycle,
+              s_axis_re_tready,
+              fall_ready
+          );
+        checks++;
+        fall_cycle = cycle;
+        fall_hold_waiting = candidate;
+        fall_answer_due = (answers.size() > 0) ? answers[0].due : -1;
+        fall_entry = model_entry;
+      end
+
       // RESET
       // The timing unit is reset with the block, so its table empties too.
       if (reset_cycles_left > 0) begin
@@ -502,8 +532,8 @@ module tb_re_ingest;
         read_map[answers[0].id][answers[0].k] = 1'b1;
         void'(answers.pop_front());
         checks++;
-      end else if (rst_n && ing_rot_rd_hit !== 1'b0) begin
-        $fatal(1, "[%0d] read hit without a request", cycle);
+      end else if (ing_rot_rd_hit !== 1'b0) begin
+        $fatal(1, "[%0d] read hit without a request or in reset", cycle);
       end
 
       // MODEL EDGE
@@ -882,6 +912,65 @@ module tb_re_ingest;
     expect_hits(id_second, 0, 1499, -1, -1);
     expect_count("past limit", seen_past_limit, 1);
     release_all();
+
+    // ONE-EDGE RESET IN MID-TRAFFIC
+    // rst_n falls between two edges and is low across one edge only, while the source keeps
+    // offering beats. In round 0 it falls with tready high and a beat just taken, in round 1
+    // with a beat waiting for a held entry, and a rotation answer is due on the cycle of the
+    // fall or the next one. Each round starts from a reset, so the next use of tag 1 after the
+    // short reset has the same era as the use before it. That use omits REs 300 to 500, whose
+    // entries held the same REs when rst_n fell, and their reads must miss.
+    for (int round = 0; round < 2; round++) begin
+      longint fall;
+      start_scenario($sformatf("one-edge reset in mid-traffic, round %0d", round));
+      add_command(cycle, CMD_RESET, 0, 3);
+      run_until(cycle + 6);
+      base = cycle + 2;
+      id_first = add_symbol(1, 9, base, (round == 0) ? 600 : 1200, P_2, 3000, 1'b0);
+      for (int k = 0; k < 3000; k++) add_beat(base + STROBE_TO_VISIBLE, 9, k);
+
+      // Wait for a beat in the holding register in the wanted state and an answer still due
+      forever begin
+        bit blocked_now;
+        @(posedge clk);
+        blocked_now = model_hold.valid && model_hold.kind == KIND_WRITE &&
+            model_holds(model_hold.k % BUFFER_ENTRIES);
+        if (model_hold.valid && model_hold.kind == KIND_WRITE && answers.size() > 0 &&
+            blocked_now == (round == 1))
+          break;
+        if (cycle > base + 3000) $fatal(1, "one-edge reset: wanted state never reached");
+      end
+      fall = cycle;
+      add_command(fall, CMD_RESET, 0, 1);
+      run_until(fall + 3);
+      if (fall_cycle != fall) $fatal(1, "one-edge reset: no fall recorded on cycle %0d", fall);
+      if (!fall_hold_waiting) $fatal(1, "one-edge reset: no beat in the holding register");
+      if (fall_ready != (round == 0))
+        $fatal(1, "one-edge reset: tready %b at the fall", fall_ready);
+      if (fall_answer_due != ((round == 0) ? fall + 1 : fall))
+        $fatal(1, "one-edge reset: answer due on %0d, fall on %0d", fall_answer_due, fall);
+      for (int index = 300; index <= 500; index++) begin
+        if (!fall_entry[index].valid || fall_entry[index].id != id_first ||
+            fall_entry[index].k != index)
+          $fatal(1, "one-edge reset: entry %0d did not hold RE %0d at the fall", index, index);
+      end
+      checks += 4;
+      $display("[%0d] rst_n fell on %0d with tready %b, answer due on %0d", cycle, fall,
+               fall_ready, fall_answer_due);
+
+      // The source goes on to the next symbol on tag 1 after the reset
+      beats.delete();
+      id_second = add_symbol(1, 9, cycle, 600, P_2, 1500, 1'b0);
+      for (int k = 0; k < 1500; k++) begin
+        if (k < 300 || k > 500) add_beat(symbols[1].visible, 9, k);
+      end
+      run_until(slot_of(1, 1499) + 8);
+      expect_hits(id_second, 0, 1499, 300, 500);
+      expect_count("late", seen_late, 0);
+      expect_count("duplicate", seen_duplicate, 0);
+      expect_count("sequence", seen_sequence, 0);
+      release_all();
+    end
 
     // SKIPPED SUBCARRIERS
     // Only even REs arrive, one per cycle, so bank 0 takes a write on every cycle and a read
