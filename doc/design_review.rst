@@ -1565,3 +1565,141 @@ states what the layout checks leave untimed.
      - The reset paragraph says that ``rst_n`` must stay low across at
        least one rising edge of ``clk``.
      - none. Every reset of the top-level tests lasts several cycles
+   * - 117
+     - A reset of the RE ingest that falls between two edges in mid-traffic
+       and is low across a single edge. Most flops behind
+       ``s_axis_re_tready`` are now cleared on the edge from
+       ``sync_rst_n_q``, so until that edge the holding register, the entry
+       valid bits and the read request keep their state, while the table
+       empties and the source keeps offering beats.
+     - none
+     - Holds. ``tready`` falls within the cycle through ``live_q``, no
+       counter pulse or read answer comes from before the fall, and a later
+       use of the same tag with the same era finds none of the entries
+       written before it. The beat offered on the first cycle after the
+       release is taken and dropped as past-limit, because the table is
+       empty. Copies of the RTL without the clear of ``entry_valid_q``,
+       without the clear of ``hold_q``, without ``live_q`` in ``hold_leave``
+       or without the clear of the read answer each fail the scenario.
+     - ``unit-re_ingest`` (one-edge reset in mid-traffic, rounds 0 and 1)
+   * - 118
+     - A beat in the holding register when ``rst_n`` falls. The register is
+       cleared on the next edge only and the table empties at once, so the
+       beat would leave on the cycle of the fall as a past-limit beat.
+     - none
+     - Holds. ``hold_leave`` is gated by ``live_q``, so the beat is neither
+       written nor counted. A copy of the RTL without that term pulses
+       ``ing_regs_past_limit`` on the cycle of the fall.
+     - ``unit-re_ingest`` (reset in mid-traffic, and both rounds of the
+       one-edge reset, with the beat just taken and with the beat waiting
+       for a held entry)
+   * - 119
+     - A rotation read whose answer is due on the cycle of the fall or on
+       the release cycle of a one-edge reset. ``read_valid_q`` is cleared
+       on the edge, while the record of the request may still match.
+     - none
+     - Holds. The answer flop is cleared at once through
+       ``delayed_rst_n_q`` and stays clear across the release edge, and
+       ``read_valid_q`` is cleared on the edge before that, so no hit comes
+       out. The unit test also requires the answer to stay low while
+       ``rst_n`` is low.
+     - ``unit-re_ingest`` (answer due on the cycle of the fall in round 1
+       and on the release cycle in round 0). A copy without the clear of
+       the answer fails on the release cycle
+   * - 120
+     - An assertion late in the cycle, or asynchronous at power-on. The fall
+       reaches the D pins of the edge-cleared flops through the clear arc
+       of ``sync_rst_n_q`` and a fanout of about 1,100 flops, which no check
+       times, so some of them can miss the first edge.
+     - none
+     - Holds. ``sync_rst_n_q`` is low at every edge up to and including
+       the one after the release, so each of these flops is cleared again
+       by an edge at which the clear is an ordinary timed path. Until then
+       ``live_q`` keeps ``tready``, the writes and the counter pulses low
+       and ``delayed_rst_n_q`` holds the read answer. A late fall can leave
+       at most a RAM word or record written on the first edge, whose valid
+       bit the next edge clears.
+     - none. A zero-delay simulation clears every flop on the first edge
+   * - 121
+     - A release of ``rst_n`` that is not synchronous to ``clk``, now that
+       the ingest leaves reset from three flops.
+     - none
+     - Holds. The ``rst_n`` of the units is the last stage of the
+       synchronizer, which rises just after an edge, so ``live_q``,
+       ``delayed_rst_n_q`` and ``sync_rst_n_q`` leave reset on the same
+       edge. The release at the block's port is row 115.
+     - none. No unit sees an asynchronous release
+   * - 122
+     - A table entry that becomes valid on the release cycle.
+       ``table_valid_q`` and ``era_q`` are cleared on that edge while
+       ``newer_q`` is not, so the entry counts as fresh on two cycles, and
+       an entry that becomes valid on the second of them is ordered by tag
+       number instead of by age.
+     - none
+     - Not reachable. The timing unit is reset with the ingest, and a table
+       entry becomes valid only after an accepted strobe, which needs
+       ``ENABLE`` set by an APB write that completes on r + 3 at the
+       earliest. The reset comment of the RTL rests on this.
+     - none, for that reason
+   * - 123
+     - Power-on from an unknown state. The edge-cleared flops are unknown
+       until the first edge with ``sync_rst_n_q`` low, and ``occupant_q``
+       has no reset.
+     - none
+     - Holds. ``live_q`` keeps ``tready`` and the counter pulses low until
+       then. The reset check of ``dv/gate/run_gate.py`` passes on a
+       synthesized netlist of this RTL, with 1,075 checks of five control
+       outputs.
+     - the reset check of ``make gate``
+   * - 124
+     - A flop in the cone of ``s_axis_re_tready`` that still has a clear
+       pin. The record RAMs take their reset from ``delayed_rst_n_q``, and
+       ``newer_q``, the scrub state and ``abort_q`` are still cleared by
+       ``rst_n``.
+     - none
+     - Holds. In the synthesized netlist the combinational cone of
+       ``s_axis_re_tready`` holds 1,120 flops, the three record macros and
+       ``tim_sym_table``, and ``live_q`` is the only one of the flops with a
+       clear pin. The pending row flag of a record RAM reaches its read data
+       only through ``forward_q``, and the other flops cleared by ``rst_n``
+       feed D pins and macro inputs alone.
+     - reading of the netlist. The layout check (``make pnr-unit``) times
+       the path
+   * - 125
+     - Synthesis could merge ``live_q``, ``delayed_rst_n_q`` and
+       ``sync_rst_n_q``, which have the same D input and clear.
+     - none
+     - Holds. The synthesized netlist keeps the three as separate flops,
+       each with the keep attribute. A merge of ``sync_rst_n_q`` with
+       either of the others would add no clear pin to the port path,
+       because it drives only D pins, so only a merge of ``live_q`` with
+       ``delayed_rst_n_q`` would matter.
+     - reading of the netlist
+   * - 126
+     - ``head_select_q`` of the egress FIFO has no reset and copies
+       ``head_from_ram_q``, which has one. The two could differ while an
+       LLR word is offered.
+     - none
+     - Holds. Both take ``ram_read`` on every edge with ``rst_n`` high.
+       While ``rst_n`` is low, ``head_from_ram_q`` is cleared and
+       ``head_select_q`` takes ``ram_read``, which is low because
+       ``ram_count_q`` is cleared too, so the two agree after the first
+       edge of any reset. Between the fall and that edge they can differ,
+       but ``head_reg_valid_q`` is cleared as well and ``tvalid`` is low. A
+       copy whose select holds through the reset also passes, because the
+       first edge after the release sets it before a word can be offered.
+     - ``unit-fifo`` (164 resets of the egress FIFO, 150 of them with the
+       head read from the RAM and 145 one edge wide, with the select
+       compared with the head flag whenever a word is offered). Copies with
+       a select that holds while the head is kept, or lags by a cycle, fail
+   * - 127
+     - Copies of the RTL without the edge clear of ``read_valid_q``,
+       ``table_valid_q``, ``occupant_fresh_q`` or ``era_q`` still pass
+       ``unit-re_ingest``.
+     - none
+     - Not changed. The first three take a low D input on every edge in
+       reset, because the rotation reads stop, the table empties and no
+       beat is accepted, and an era that goes on counting across a reset
+       only leaves the older records stale sooner. The clears set the
+       power-on state, which a two-state simulation does not show.
+     - none, for that reason
