@@ -32,7 +32,7 @@ Not built or not run
 - ``asd_pe`` is not laid out whole (``make pnr``), because it is past 40,000 cells. The four stages of its loop (``asd_pe_s1`` to ``asd_pe_s4``, 4,362 to 11,182 cells) and the six modules of its leaf side are each under 40,000 cells in ``make syn-unit`` and have lines in ``syn/pnr.list``. The merge (``asd_pe_leaf_merge``) holds no register, so its own run times a path from input port to output port, which kept +0.053 ns of setup slack in synthesis. The split costs 8,988 cells in the hierarchical run of ``asd_pe_leaf`` (128,389 against 119,401), 7,707 of them in the leaf set, because logic no longer folds across the ports between its modules.
 - ``asd_pe_array`` is not laid out at ``NUM_PE`` = 24, because with port shells for the PEs it is past the 40,000 cells of a layout here. ``syn/pnr.list`` runs it at ``NUM_PE`` = 4 instead (``asd_pe_array_pe4``).
 - The hierarchical synthesis of ``asd_qr`` (``make synth-unit UNIT=asd_qr``) has not been run since its top level and column sort were split into modules, so its setup slack is of the run before the split. Its gate-level netlist has been built on the split RTL with the same synthesis set-up (947,586 cells), and its reset check and ``top_one_pe`` with the netlists of all eleven units in place pass (``make gate``).
-- The full design has 5,431,951 cells and 283 RAM macros (``make synth``), 4.08 million of them in the 24 PEs and 0.95 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` lays out units and cells of up to about 40,000 cells instead.
+- The full design has 5,433,753 cells and 270 RAM macros (``make synth``), 4.08 million of them in the 24 PEs and 0.95 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` lays out units and cells of up to about 40,000 cells instead.
 
 Weaknesses
 ----------
@@ -94,5 +94,5 @@ Weaknesses
 - Seven of the passing layouts (``asd_qr_fifo_l2``, ``asd_qr_out``, ``asd_qr_fifo_meta``, ``asd_pe_context``, ``asd_pe_result``, ``asd_pe_s2`` and ``asd_pe_kbest``) were started before ``make pnr-unit`` wrote ``run.txt``. Their ``run.txt`` was written afterwards from the repository at the commit on which each started in a clean clone, as the layout queue logged it, and each was timed again with ``make pnr-retime`` for the clock and constraint checks. Their provenance thus rests on that log and not on the layout itself. The five earlier passes that the report no longer counts are listed in the README with their figures.
 - The port delays of a layout are referred to the unit's own clock pins after clock tree synthesis (``syn/pnr_port_delays.tcl``). The clock pins of the RAM macros count among them, so a macro with a late clock sets the output reference, and a feedthrough from an input to an output must hold for the whole skew of the unit (about 90 ps of BC hold repair on the ``m_axis_llr_tready`` to ``egr_regs_word`` path of ``asd_egress`` after global route).
 - The layout checks time the assertion of ``rst_n`` from the ``rst_n`` pin of each unit, which carries the synchronized reset, with the 0.9 ns input delay of every other input. The clear-to-output delay of the synchronizer's last flop and the reset net between the units lie on the path of the interface's reset rule and are timed nowhere, because no layout holds ``asd_top`` (design review row 114). The units that drive the block's ports keep +0.294 ns (``asd_regs``) and +0.548 ns (``asd_chan_fetch``) of setup slack on that path at the slow corner (``make pnr-unit``), which that part would have to fit in.
-- No test withdraws ``m_axi_ch_arvalid`` by a reset of the block alone while ``m_axi_ch_arready`` is low, because the testbench memory raises ``arready`` whenever fewer than eight of its bursts are pending, and the port checker does not judge ``a_ar_valid_held`` in reset (design review row 110). No test checks the framing of the LLR stream across such a reset (row 111), and none holds an APB access through the fall of ``rst_n`` with the master running, which the reference model refuses (row 112).
+- No test holds a write of DESC_PUSH through the fall of ``rst_n`` with the master running (design review row 112). ``top_reset_apb_held`` holds a write of CTRL.ENABLE, and the reference model does not predict the descriptor of reset values that a held push would queue.
 - ``rtl/asd_pkg.sv`` still gives 1 to 819 in the comment of the ``group_count`` field, where the register section allows 0 to 1,023. The comment was left because every layout of this release hashes the package.

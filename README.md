@@ -198,7 +198,7 @@ as does `make pnr` (place and route, described below).
 | Whole QR engine at 3.0 ns, ASAP7 slow corner, floorplan stage | at most 1,000,000 cells, positive setup slack | 949,973 cells, no RAM macro, +1.05 ns | `make synth-unit UNIT=asd_qr` |
 | One-line RTL faults killed by their tests | every one, at most two waived | 28 of 30 killed, 2 waived | `make mutants` |
 | Full design at `NUM_PE` = 24, worst setup slack at 3.0 ns, slow corner, floorplan stage | no negative slack | +0.197 ns (in `asd_pe`, from its start port), +0.906 ns on the worst path between units | `make synth` |
-| Full design at `NUM_PE` = 24, size | | 5,431,951 cells and 283 RAM macros | `make synth` |
+| Full design at `NUM_PE` = 24, size | | 5,433,753 cells and 270 RAM macros | `make synth` |
 
 The accuracy figures are computed on the bit-exact reference model with the
 default registers (LLR scale 4.0, search clip 8.0). The model matches the
@@ -216,7 +216,7 @@ release but `asd_dispatch` (`make synth-unit`).
 |---|---|---|---|
 | `asd_regs` (before the reset value of the window field changed) | +1.43 ns | 7,645 | |
 | `asd_timing` | +0.68 ns | 38,866 | |
-| `asd_re_ingest` | +0.14 ns | 22,187 and 35 RAM macros | 40,000 |
+| `asd_re_ingest` | +0.61 ns | 21,910 and 35 RAM macros | 40,000 |
 | `asd_chan_fetch` | +0.45 ns | 33,374 and 4 RAM macros | |
 | `asd_chan_store` | +0.96 ns | 35,623 and 48 RAM macros | |
 | `asd_qr_diag` (diagonal cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.70 ns | 21,236 | |
@@ -232,7 +232,7 @@ release but `asd_dispatch` (`make synth-unit`).
 | `asd_pe_s4` (loop stage S4, `FILES=syn/sub/asd_pe_s4.f`) | +0.30 ns | 4,362 | |
 | `asd_pe_array` at `NUM_PE` = 24 with port shells for the PEs (`syn/shell/asd_pe_array.f`) | +1.72 ns | 121,423 | |
 | `asd_llr` | +1.01 ns | 79,410 | 80,000 |
-| `asd_egress` (before the last change to its RTL) | +1.18 ns | 32,057 and 33 RAM macros | 40,000 |
+| `asd_egress` | +1.18 ns | 31,638 and 33 RAM macros | 40,000 |
 
 The whole QR engine (`asd_qr`) is synthesized hierarchically with
 `make synth-unit UNIT=asd_qr` (see below). It comes to 949,973 cells with
@@ -317,20 +317,24 @@ The whole-design row adds up every unit times its instance count.
 | `asd_regs` | 1 | 7,645 | 1,046 | 0 | +1.428 ns | 0.8 | 0.3 | 0.2 | 0.24 GB |
 | `asd_timing` (before the delayed reset of its state) | 1 | 39,018 | 5,208 | 0 | +0.703 ns | 10.6 | 7.1 | 1.3 | 0.37 GB |
 | `asd_dispatch` (before the fix of its abort credit) | 1 | 31,441 | 4,077 | 48 | +0.335 ns | 13.7 | 1.9 | 14.6 | 0.36 GB |
-| `asd_chan_fetch` | 1 | 33,160 | 4,818 | 4 | +0.538 ns | 1.9 | 0.6 | 2.9 | 0.35 GB |
+| `asd_chan_fetch` | 1 | 33,370 | 4,837 | 4 | +0.448 ns | 1.1 | 0.2 | 1.4 | 0.35 GB |
 | `asd_chan_store` | 1 | 27,556 | 3,491 | 54 | +0.382 ns | 1.5 | 0.7 | 0.3 | 0.35 GB |
-| `asd_re_ingest` | 1 | 20,477 | 2,436 | 48 | +0.419 ns | 4.6 | 0.5 | 1.0 | 0.31 GB |
-| `asd_egress` | 1 | 31,411 | 4,122 | 33 | +1.177 ns | 2.7 | 0.9 | 1.4 | 0.36 GB |
+| `asd_re_ingest` | 1 | 21,875 | 2,580 | 35 | +0.610 ns | 2.0 | 0.2 | 0.3 | 0.30 GB |
+| `asd_egress` | 1 | 31,605 | 4,123 | 33 | +1.177 ns | 1.0 | 0.3 | 0.4 | 0.36 GB |
 | `asd_llr` | 1 | 77,206 | 9,128 | 0 | +0.677 ns | 10.3 | 1.3 | 0.4 | 0.51 GB |
 | `asd_rotate` | 1 | 79,665 | 10,918 | 0 | +0.832 ns | 24.5 | 2.4 | 0.8 | 0.51 GB |
 | `asd_pe` | 24 | 169,819 | 21,768 | 4 | +0.197 ns | 26.5 | 4.3 | 2.0 | 1.09 GB |
 | `asd_pe_array` (PEs as black boxes) | 1 | 58,737 | 8,671 | 0 | +0.197 ns | 3.7 | 2.4 | 0.5 | 0.53 GB |
 | `asd_qr` | 1 | 949,973 | 119,897 | 0 | +1.045 ns | 87.1 | 20.5 | 2.6 | 4.35 GB |
 | `asd_top` (units as black boxes) | 1 | 6 | 1 | 0 | +0.906 ns | 0.3 | 0.2 | 0.0 | 0.30 GB |
-| Whole design | | 5,431,951 | 696,237 | 283 | +0.197 ns | 188.2 | 43.0 | 28.1 | 4.35 GB |
+| Whole design | | 5,433,753 | 696,401 | 270 | +0.197 ns | 183.1 | 41.7 | 24.9 | 4.35 GB |
 
 This table was measured on the RTL of this release, with `JOBS=2` on a
 machine shared with tests and layouts, so the times are only a guide. The
+rows of `asd_chan_fetch`, `asd_re_ingest` and `asd_egress` were measured
+again after their last RTL changes, each with `make synth-unit` alone, and
+the whole-design row adds them in. The `asd_top` run, which reads their
+timing models, was not repeated on those models. The
 synthesized `asd_pe_leafset` differs from the released one only in the name
 of one function variable. The worst path of the design is inside `asd_pe`,
 from its start port (0.9 ns of input delay) into the job store, and the
@@ -975,13 +979,13 @@ layout and 23.5 minutes beside three).
 |---|---|---|---|---|---|---|---|
 | `asd_regs` | current | defaults | 7,645 | 0.7 min | 0.18 GB | pass | 6 |
 | `asd_timing` | current | `NUM_PE` = 1 | 39,772 | 4.2 min | 0.30 GB | pass | 14 |
-| `asd_re_ingest` | current | defaults | 22,187 | 3.6 min | 0.29 GB | pass | 5 |
+| `asd_re_ingest` | current | defaults | 21,910 | 2.1 min | 0.29 GB | pass | 5 |
 | `asd_chan_fetch` | current | defaults | 33,374 | 1.8 min | 0.22 GB | pass | 8 |
 | `asd_chan_store` | current | defaults | 35,623 | 1.2 min | 0.26 GB | pass | 3 |
 | `asd_rotate` | current | defaults | 79,551 | 12.1 min | 0.39 GB | pass | 6 |
 | `asd_dispatch` | current | `NUM_PE` = 1 | 35,488 | 2.4 min | 0.24 GB | pass | 3 |
 | `asd_llr` | current | defaults | 79,410 | 23.5 min | 0.35 GB | pass | 3 |
-| `asd_egress` | current | defaults | 31,403 | 4.1 min | 0.23 GB | pass | 6 |
+| `asd_egress` | current | defaults | 31,638 | 1.0 min | 0.24 GB | pass | 6 |
 | `asd_pe_array` | current | `NUM_PE` = 1, with its PE | 186,106 | 15.8 min | 1.18 GB | pass | 2 |
 | `asd_qr` | current (unchanged since the run below) | hierarchical | 947,586 | 23.2 min | 1.18 GB | pass | 2 |
 
@@ -1047,3 +1051,11 @@ GATE_ONLY=asd_chan_fetch BUILD_JOBS=2` then synthesized its netlist again
 The target took 4.7 minutes and reported the other ten units as not run,
 so the run with all eleven netlists at once is of the RTL before that
 change.
+
+The RE ingest and the egress changed after that, when the flops behind
+`s_axis_re_tready` but one took their reset on the clock edge and the
+egress FIFO's data select got a flop without reset. `make gate
+GATE_ONLY="asd_re_ingest asd_egress" BUILD_JOBS=2` synthesized both
+netlists again (2.1 and 1.0 minutes), passed their reset checks from X on 5
+and 6 control outputs, and `top_one_pe` passed with the two netlists in
+place of their RTL (1,063 checks, 0.9 minutes with the case and the build).
