@@ -1462,9 +1462,9 @@ states what the layout checks leave untimed.
        ``arvalid`` low as no transfer, as a slave or register slice does
        that acts only on ``arvalid`` and ``arready`` both high. Bursts
        taken before the fall are drained as the channel section says.
-     - none. The memory model raises ``arready`` whenever fewer than eight
-       of its bursts are pending, so no test meets the case. The drain is
-       covered by ``c_reset_with_bursts_outstanding``
+     - ``top_reset_ar_withdrawn`` (the memory holds ``arready`` low across
+       the fall, the waiting address is withdrawn without a handshake and
+       the bursts outstanding at the fall drain)
    * - 111
      - A reset of the block alone while an LLR word waits, with
        ``m_axis_llr_tvalid`` high and ``m_axis_llr_tready`` low.
@@ -1477,9 +1477,9 @@ states what the layout checks leave untimed.
        a cycle with ``tvalid`` low as no transfer, that the words of a cut
        symbol end without ``tlast``, and that the first word after the
        reset starts a new symbol, as its ``tuser`` shows.
-     - ``top_reset_egress_full`` (the waiting word is marked lost and
-       never taken, ``a_lost_word_not_taken``). No test checks the framing
-       across the reset.
+     - ``top_reset_llr_withdrawn`` (framing across the reset),
+       ``top_reset_egress_full`` (the waiting word is marked lost and
+       never taken, ``a_lost_word_not_taken``)
    * - 112
      - An APB write in its access phase when ``rst_n`` falls, with the
        master running. ``pready`` is low on the next edge, and APB4 gives
@@ -1498,10 +1498,8 @@ states what the layout checks leave untimed.
        with the block loses the access. Software that resets the block
        alone lets such a write complete before it programs the block
        again.
-     - none. ``top_reset_apb`` drops the access, as a master reset with
-       the block does, ``top_reset_apb_last_cycle`` and
-       ``top_reset_early_traffic`` hold accesses through the release only,
-       and the reference model refuses a held write that meets the fall
+     - ``top_reset_apb_held`` for a write of CTRL.ENABLE. No test holds a
+       write of DESC_PUSH through the fall
    * - 113
      - The layout check of the rule fails a run only when no block port at
        all is reached from ``rst_n`` through a clear pin, and it counts

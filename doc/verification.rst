@@ -35,7 +35,8 @@ own self-test.
        1 to 256 cycles or a fixed latency, up to eight bursts outstanding,
        bursts of different IDs returned out of order, random gaps between
        beats unless the image turns them off, error responses per address
-       range, own reset
+       range, ``arready`` held low on the cycles of a ``hold`` record, own
+       reset
    * - ``asd_tb_apb_master``
      - ``s_apb``
      - write, read and read-check tasks, and the register accesses of the
@@ -46,8 +47,10 @@ own self-test.
      - single strobes and strobe trains at NR symbol spacing
    * - ``asd_tb_llr_sink``
      - ``m_axis_llr``
-     - compares every word and its cycle with the expected file, optional
-       random backpressure, optional log of every word taken
+     - compares every word and its cycle with the expected file, requires
+       ``tvalid`` low on the first cycle of a reset and the first word taken
+       after it to start a symbol, optional random backpressure, optional
+       log of every word taken
    * - ``asd_tb_top_chk``
      - all ports
      - handshake rules, reset behaviour and the output invariant as
@@ -73,7 +76,9 @@ from 0 at the first rising edge of the run. A signal is "on cycle n" when it
 has that value at edge n. The testbench applies the inputs of cycle n at the
 falling edge before edge n. The strobe accepted at edge T is therefore T in
 the timeline of the interface specification, and ``tvalid`` of RE k must be
-high at edge O_k for the first time.
+high at edge O_k for the first time. A fall of ``rst_n`` on cycle n is
+driven 0.5 ns after edge n - 1 instead, within the input delay that the
+interface allows for a reset of the block alone.
 
 Cycle counter wrap
 ~~~~~~~~~~~~~~~~~~
@@ -705,6 +710,27 @@ tag.
      - a read of CFG_LAYOUT with its setup phase on R + 1 after power-on,
        and after a reset the write of CTRL.ENABLE on R + 1, both completing
        on R + 3, with strobes on R + 3 (no effect) and R + 4
+     -
+     - passes
+   * - ``top_reset_ar_withdrawn``
+     - as ``top_reset_fetch``, with ``arready`` held low from 60 cycles
+       before the fall of ``rst_n`` to 10 cycles after it, so that a read
+       address waits when it falls. The address must be the model's next
+       burst and be withdrawn without a handshake, bursts must be
+       outstanding and drain, and the handshakes on both sides of the
+       reset follow the model's bursts
+     -
+     - passes
+   * - ``top_reset_llr_withdrawn``
+     - a reset while the sink holds ``tready`` low and a word of a symbol
+       with earlier words taken waits, then a short symbol whose first word
+       must start a new symbol
+     -
+     - passes
+   * - ``top_reset_apb_held``
+     - as the reset of ``top_reset_apb_last_cycle``, with the write of
+       CTRL.ENABLE in its access phase when ``rst_n`` falls, held by the
+       master and completing on R + 3
      -
      - passes
    * - ``top_channel_arrival``
@@ -1675,9 +1701,11 @@ three case files, and the testbench reads only those.
        ``read_after_power_on`` (``access``) reads CFG_LAYOUT as the first
        access after the power-on reset (below). A ``reset`` may name
        what it must fall ``during``
-       (``fetch``, ``search``, ``egress_full``), and ``"apb": "abandon"``
-       starts a register write whose access phase meets the reset and
-       writes it again after the reset
+       (``fetch``, ``search``, ``egress_full``, ``llr_cut``),
+       ``"apb": "abandon"`` starts a register write whose access phase
+       meets the reset and writes it again after the reset, and
+       ``hold_arready`` (cycles before and after the fall) holds
+       ``arready`` low across the fall (below)
    * - ``sink_ready``
      - ``tready`` levels from O_k of a symbol's RE on (``symbol``, ``k``,
        ``level``)
@@ -1719,8 +1747,9 @@ three case files, and the testbench reads only those.
    * - ``read_bursts``
      - ``true`` adds an ``ar`` record to the memory image for every burst of
        the run in the order of the fetch unit's walk, load by load in claim
-       order. The model refuses it for a run with a reset or a discarded
-       load.
+       order, and a ``cut`` record at the fall of a reset between the
+       bursts before and after it. The model refuses it for a run with a
+       discarded load.
    * - ``fetch_rate``
      - ``from_beat``, ``target``, ``known_from_beat`` and ``known_overall``
        for the read data rate at the ports (below)
@@ -1791,7 +1820,10 @@ stimulus, or if a sample named in ``on_deadline``, ``one_cycle_late``,
 ``omit`` or ``late_run`` is not offered as the key says, measured against
 R_k - X_ING. It also fails the test when the model's summary shows that a
 reset does not fall where its ``during`` says (a load being fetched, at
-least 24 searches running, or 64 words in the egress FIFO), when an
+least 24 searches running, 64 words in the egress FIFO, or a waiting LLR
+word of a symbol with earlier words taken and none with ``tlast``), when
+``hold_arready`` has no ``hold`` record across the fall or no ``cut``
+record on it, when an
 offset of ``arrival_offsets`` does not occur, when the run of
 ``parity_burst`` is shorter, when a case of ``model_counts`` occurs fewer
 times than intended, when a case of ``model_counts_zero`` occurs or is not
@@ -1909,8 +1941,10 @@ release of ``rst_n`` (cycle R) is a write of CTRL with ENABLE set. With
 ``"access": "setup"`` its setup phase is on R + 2, the first cycle out of
 reset, and the port checker requires it to complete without a wait state.
 With ``"held"`` it starts on R and is held through the release, and with
-``"last_reset_cycle"`` it starts on R + 1 and has one wait state. In every
-case ``pready`` comes on R + 3, and strobes are sampled from R + 4. The
+``"last_reset_cycle"`` it starts on R + 1 and has one wait state. With
+``"fall"`` it starts on the last cycle before ``rst_n`` falls, so that its
+access phase meets the fall, and the master holds it through the reset.
+In every case ``pready`` comes on R + 3, and strobes are sampled from R + 4. The
 model completes every access that starts before R + 2 on R + 3 and places
 the next one after it. The case strobes the epoch's first symbol on R + 3,
 where the strobe must have no effect, and again where its own rule places
@@ -2058,6 +2092,13 @@ Memory image
    * - ``gap``
      - percent
      - share of cycles on which a ready beat is held back (default 10)
+   * - ``hold``
+     - first, last
+     - ``arready`` is low on every cycle from first to last
+   * - ``cut``
+     - cycle
+     - ``rst_n`` of the block falls on the cycle. The ``ar`` records after
+       it are the reads expected after the reset.
    * - ``ar``
      - address, arlen
      - the next address handshake expected, in order. With any ``ar``
@@ -2066,6 +2107,14 @@ Memory image
 
 A beat that the image does not list reads as a fixed pattern derived from
 its address, so a read outside the loaded data is never silently zero.
+
+The handshakes before a ``cut`` must be the first of the ``ar`` records
+before it, and the rest of those records are dropped, because the reset
+stops the fetch. When a ``hold`` covers the cycle before the fall, the
+memory also requires a read address to wait on that cycle and to equal the
+next expected read, ``arvalid`` low on the cycle of the fall, at least one
+burst outstanding then, no later handshake of the withdrawn address, and
+every burst returned by the end of the run.
 
 Expected output
 ~~~~~~~~~~~~~~~

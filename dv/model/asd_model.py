@@ -17,7 +17,7 @@ import schedule
 import search
 import timing
 import top_plan as plan
-from top_definition import SETUP_AFTER_RELEASE, DefinitionError, check_definition
+from top_definition import SETUP_AFTER_RELEASE, SETUP_BEFORE_FALL, DefinitionError, check_definition
 from top_plan import Unsupported
 
 X_ING = 8
@@ -155,6 +155,7 @@ class TopModel:
         self.arrival_offsets = {}
         self.reset_state = {}
         self.all_symbols = []
+        self.epoch_controls = []
         for event in definition.get("events", []):
             if event["action"] not in ("abort", "reset", "push_descriptor_after_reset", "access_after_reset",
                                        "enable_after_reset", "read_after_power_on"):
@@ -168,12 +169,17 @@ class TopModel:
         """Cycle on which pready completes an access whose setup phase is on the given cycle.
 
         pready comes from a flop that leaves reset with the rest of the logic, so an access that
-        starts before the first cycle out of reset (R + 2) is held until R + 3.
+        starts before the first cycle out of reset (R + 2) is held until R + 3. That includes an
+        access whose setup cycle is the last one before rst_n falls.
         """
         end = setup + 1
         for cycle, level in self.resets:
             if level == 1 and cycle - 2 <= setup <= cycle + 1:
                 end = cycle + 3
+        # An access in its access phase when rst_n falls is held by the master until R + 3
+        for (fall, low), (release, high) in zip(self.resets, self.resets[1:]):
+            if low == 0 and high == 1 and fall - 1 <= setup <= release + 1:
+                end = release + 3
         return end
 
     def place_writes(self, earliest, accesses, latest=None, reads=False):
@@ -385,15 +391,21 @@ class TopModel:
     def plan_enable_after_reset(self, enable, members, config_accesses, epoch_loads):
         """CTRL.ENABLE written at the first moment out of reset, and the writes of the epoch after it.
 
-        The write has its setup phase on the first cycle out of reset, or on the first cycle with
-        rst_n high and held through the release. Either way pready comes on R + 3 and strobes are
-        sampled from R + 4. A strobe on R + 3 must still have no effect.
+        The write has its setup phase on the first cycle out of reset, on the first cycle with
+        rst_n high and held through the release, or on the last cycle before rst_n falls and held
+        through the whole reset. In every case pready comes on R + 3 and strobes are sampled from
+        R + 4. A strobe on R + 3 must still have no effect.
         """
         epoch_start = self.epoch_bounds[-1][0]
         release = epoch_start - 2
         if any(event.get("apb") == "abandon" for event in self.definition["events"]):
             raise Unsupported("an abandoned register write and ENABLE written after the reset")
-        setup = release + SETUP_AFTER_RELEASE[enable["access"]]
+        if enable["access"] == "fall":
+            if len(self.epochs) < 2:
+                raise Unsupported("a write held from the fall of rst_n without a directed reset")
+            setup = self.epoch_bounds[-2][1] - SETUP_BEFORE_FALL
+        else:
+            setup = release + SETUP_AFTER_RELEASE[enable["access"]]
         placed = self.place_writes(setup, [(plan.CTRL, 1)])
         if placed[0][0] != setup:
             raise Unsupported(f"the write of CTRL.ENABLE cannot start on cycle {setup}")
@@ -570,7 +582,7 @@ class TopModel:
         members = set(self.epochs[number])
         epoch_start, epoch_end = self.epoch_bounds[number]
         end = epoch_end if epoch_end is not None else max(self.strobe_cycles) + 40000
-        writes = [write for write in self.writes if epoch_start - 2 <= write[0] < end]
+        writes = [write for write in self.writes if epoch_start - 2 <= self.access_end(write[0]) < end]
         strobes = [(cycle, index) for index, cycle in enumerate(self.strobe_cycles) if index in members]
         strobes += [(cycle, None) for cycle, _, _ in self.extra_strobes if epoch_start - 2 <= cycle < end]
         pushes = [(cycle, load) for cycle, load, epoch in self.pushes if epoch == number]
@@ -606,6 +618,7 @@ class TopModel:
         self.epoch_beats = [beat for beat in self.beats if beat["spec_index"] in self.epochs[number]]
         self.control = slow
         self.fast_control = fast
+        self.epoch_controls.append((slow, fast))
         self.fetch_end = max([self.fetch_end] + [held.pop + fetch_slow(held.load.groups) for held in slow.loads_held])
         self.symbols = slow.symbols
         self.all_symbols += slow.symbols
@@ -625,21 +638,31 @@ class TopModel:
         self.count_buffer_cases()
 
     def read_bursts(self):
-        """Every burst of the run in issue order, when the order does not depend on memory latency.
+        """The bursts of each epoch in issue order, when the order does not depend on memory latency.
 
         Loads are fetched one at a time in claim order, and each load whole, unless it is discarded.
+        An epoch that a reset ends issues only a prefix of its list, and the bounds may claim a
+        different number of loads before the reset as long as one order extends the other.
         """
-        if len(self.epochs) > 1:
-            raise Unsupported("read bursts across a reset")
-        order = [held.load.index for held in self.control.loads_held]
-        if order != [held.load.index for held in self.fast_control.loads_held]:
-            raise Unsupported("the claim order of the loads depends on memory latency")
-        bursts = []
-        for slow, fast in zip(self.control.loads_held, self.fast_control.loads_held):
-            if slow.discarded is not None or fast.discarded is not None:
-                raise Unsupported(f"load {slow.load.index} is discarded, so its fetch may stop early")
-            bursts += [(address, beats - 1) for address, beats, _, _ in burst_walk(slow.load)]
-        return bursts
+        epochs = []
+        for number, (slow_run, fast_run) in enumerate(self.epoch_controls):
+            cut = self.epoch_bounds[number][1] is not None
+            slow_loads, fast_loads = slow_run.loads_held, fast_run.loads_held
+            if cut:
+                longer, shorter = sorted((slow_loads, fast_loads), key=len, reverse=True)
+            else:
+                longer, shorter = slow_loads, fast_loads
+            order = [held.load.index for held in longer]
+            if (order[:len(shorter)] if cut else order) != [held.load.index for held in shorter]:
+                raise Unsupported("the claim order of the loads depends on memory latency")
+            bursts = []
+            for held in slow_loads + fast_loads:
+                if held.discarded is not None:
+                    raise Unsupported(f"load {held.load.index} is discarded, so its fetch may stop early")
+            for held in longer:
+                bursts += [(address, beats - 1) for address, beats, _, _ in burst_walk(held.load)]
+            epochs.append(bursts)
+        return epochs
 
     def axi_errors(self):
         """Error bursts counted by the fetch unit.
@@ -1002,6 +1025,10 @@ class TopModel:
                 # The word at the head of the FIFO is valid at the port until the reset
                 if present < self.epoch_end and (taken_last is None or taken_last < self.epoch_end):
                     self.expected.append((slot, tuser, last, keep, data, present, "lost"))
+                    # A symbol cut by the reset has words taken before the waiting one, none with tlast
+                    before = [item for item in self.expected[:-1] if item[6] == "llr" and item[0] >= self.epoch_start]
+                    self.reset_state["llr_cut"] = bool(before) and not before[-1][2] and (
+                        (before[-1][1] >> 12) & 0xF == (tuser >> 12) & 0xF)
                 taken_last = taken
                 continue
             taken_last = taken
@@ -1198,8 +1225,18 @@ class TopModel:
         memory = ["# written by dv/model/asd_model.py"]
         if self.memory_latency is not None:
             memory += [f"lat {self.memory_latency} {self.memory_latency}", "gap 0"]
+        reset = next((event for event in self.definition.get("events", []) if event["action"] == "reset"), None)
+        fall = self.epoch_bounds[0][1] if reset is not None else None
+        if reset is not None and "hold_arready" in reset:
+            before, after = (int(value) for value in reset["hold_arready"])
+            memory.append(f"hold {fall - before} {fall + after}")
         if self.definition.get("read_bursts"):
-            memory += [f"ar {address:x} {length}" for address, length in self.read_bursts()]
+            for number, bursts in enumerate(self.read_bursts()):
+                if number > 0:
+                    memory.append(f"cut {self.epoch_bounds[number - 1][1]}")
+                memory += [f"ar {address:x} {length}" for address, length in bursts]
+        elif reset is not None and "hold_arready" in reset:
+            memory.append(f"cut {fall}")
         owner = {}
         for load in self.loads:
             for address, data in sorted(load.memory_beats().items()):

@@ -137,18 +137,22 @@ SYMBOL = Record({
     "channel": CHANNEL, "samples": SAMPLES,
 }, required=("slot", "symbol"))
 
-# Setup cycle of an access made at a release of rst_n, counted from the release
+# Setup cycle of an access made at a release of rst_n, counted from the release. An access made
+# at the fall has its setup cycle on the last cycle before rst_n falls and is held through the reset.
 SETUP_AFTER_RELEASE = {"held": 0, "last_reset_cycle": 1, "setup": 2}
+SETUP_BEFORE_FALL = 1
 RELEASE_ACCESS = Words(*SETUP_AFTER_RELEASE)
+HELD_ACCESS = Words(*SETUP_AFTER_RELEASE, "fall")
 
 EVENTS = Events({
     "abort": Record({"action": None, "symbol": None, "k": None}, required=("symbol", "k")),
     "reset": Record({"action": None, "symbol": None, "k": None, "cycles": None,
-                     "during": ListOf(Words("fetch", "search", "egress_full")), "apb": Words("abandon")},
+                     "during": ListOf(Words("fetch", "search", "egress_full", "llr_cut")), "apb": Words("abandon"),
+                     "hold_arready": None},
                     required=("symbol", "k", "cycles")),
     "push_descriptor_after_reset": Record({"action": None, "symbol": None}, required=("symbol",)),
     "access_after_reset": Record({"action": None}),
-    "enable_after_reset": Record({"action": None, "access": RELEASE_ACCESS}, required=("access",)),
+    "enable_after_reset": Record({"action": None, "access": HELD_ACCESS}, required=("access",)),
     "read_after_power_on": Record({"action": None, "access": RELEASE_ACCESS}, required=("access",)),
 })
 

@@ -127,6 +127,8 @@ RECORDS = {
         "lat": (DEC, DEC),
         "gap": (DEC,),
         "ar": (HEX, DEC),
+        "hold": (DEC, DEC),
+        "cut": (DEC,),
     },
     "expected.txt": {
         "llr": (DEC, HEX, "[01]", HEX, HEX),

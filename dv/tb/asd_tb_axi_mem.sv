@@ -72,6 +72,19 @@ module asd_tb_axi_mem
   int unsigned late_starts;
   int unsigned late_cycles_max;
 
+  // Reset of the block alone, from the hold and cut records
+  tb_cycle_t hold_first;
+  tb_cycle_t hold_last;
+  bit hold_given;
+  tb_cycle_t cut_cycle;  // first cycle with the block's rst_n low
+  bit cut_given;
+  read_t reads_after_cut[$];
+  read_t withdrawn;
+  bit withdrawn_seen;
+  int unsigned stale_bursts;
+  int unsigned reset_checks;
+  int unsigned reset_errors;
+
   // LOADING
   task automatic load(string path);
     int fd = open_or_die(path);
@@ -85,6 +98,8 @@ module asd_tb_axi_mem
     reads_given = 1'b0;
     read_checks = 0;
     read_errors = 0;
+    hold_given  = 1'b0;
+    cut_given   = 1'b0;
     latency_min = 1;
     latency_max = 256;
     gap_record  = -1;
@@ -109,8 +124,16 @@ module asd_tb_axi_mem
         if ($sscanf(line, "%s %h %d", kind, read.addr, len) != 3 || len > 255)
           bad_record(path, line);
         read.len = 8'(len);
-        reads_expected.push_back(read);
+        if (cut_given) reads_after_cut.push_back(read);
+        else reads_expected.push_back(read);
         reads_given = 1'b1;
+      end else if (kind == "hold") begin
+        if ($sscanf(line, "%s %d %d", kind, hold_first, hold_last) != 3 || hold_last < hold_first)
+          bad_record(path, line);
+        hold_given = 1'b1;
+      end else if (kind == "cut") begin
+        if ($sscanf(line, "%s %d", kind, cut_cycle) != 2 || cut_given) bad_record(path, line);
+        cut_given = 1'b1;
       end else begin
         bad_record(path, line);
       end
@@ -172,6 +195,45 @@ module asd_tb_axi_mem
     return reads_expected.size();
   endfunction
 
+  function automatic int unsigned bursts_left();
+    return pending.size();
+  endfunction
+
+  function automatic bit held_low(tb_cycle_t at);
+    return hold_given && at >= hold_first && at <= hold_last;
+  endfunction
+
+  function automatic void reset_error(string text);
+    reset_errors++;
+    if (reset_errors <= 10) $display("memory: %s", text);
+  endfunction
+
+  // RESET OF THE BLOCK ALONE
+  // The bursts expected after the fall of rst_n replace those still expected before it. With
+  // arready held low on the cycle before the fall, an address must wait there and be withdrawn
+  // by the reset without a handshake, and bursts must be outstanding to be drained.
+  function automatic void cut_reads(logic waited, logic [31:0] waited_addr, logic [7:0] waited_len);
+    reset_checks++;
+    if (held_low(cut_cycle - 1)) begin
+      stale_bursts = pending.size();
+      if (!waited) reset_error($sformatf("no read address waits when rst_n falls on %0d", cycle));
+      else if (reads_given && (reads_expected.size() == 0 ||
+                               reads_expected[0].addr != waited_addr ||
+                               reads_expected[0].len != waited_len))
+        reset_error($sformatf(
+                    "the address waiting when rst_n falls is %h with arlen %0d, not the next expected read",
+                    waited_addr,
+                    waited_len
+                    ));
+      if (arvalid) reset_error($sformatf("arvalid high on cycle %0d with rst_n low", cycle));
+      if (stale_bursts == 0) reset_error("no burst outstanding when rst_n falls");
+      withdrawn.addr = waited_addr;
+      withdrawn.len  = waited_len;
+      withdrawn_seen = waited;
+    end
+    reads_expected = reads_after_cut;
+  endfunction
+
   function automatic logic [31:0] beat_addr(burst_t burst, int unsigned beat);
     logic [31:0] addr = burst.fixed ? burst.addr : burst.addr + (beat << burst.size);
     return addr & ~32'(BEAT_BYTES - 1);
@@ -180,11 +242,27 @@ module asd_tb_axi_mem
   // ADDRESS CHANNEL
   // +mem_seed=<n> overrides the latency seed.
   initial begin
+    logic waited;
+    logic [31:0] waited_addr;
+    logic [7:0] waited_len;
     random_state = SEED;
     void'($value$plusargs("mem_seed=%d", random_state));
     max_pending = 0;
+    waited = 1'b0;
+    waited_addr = '0;
+    waited_len = '0;
+    withdrawn_seen = 1'b0;
+    stale_bursts = 0;
+    reset_checks = 0;
+    reset_errors = 0;
     forever begin
       @(posedge clk);
+      if (cut_given && cycle == cut_cycle) cut_reads(waited, waited_addr, waited_len);
+      if (withdrawn_seen && arvalid && arready && araddr == withdrawn.addr)
+        reset_error($sformatf("the withdrawn address %h is taken on cycle %0d", araddr, cycle));
+      waited = rst_n && arvalid && !arready;
+      waited_addr = araddr;
+      waited_len = arlen;
       if (rst_n && arvalid && arready) begin
         burst_t burst;
         int unsigned latency;
@@ -303,7 +381,7 @@ module asd_tb_axi_mem
         end
       end
 
-      arready = pending.size() < MAX_OUTSTANDING;
+      arready = pending.size() < MAX_OUTSTANDING && !held_low(cycle);
     end
   end
 

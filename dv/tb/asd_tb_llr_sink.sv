@@ -36,6 +36,7 @@ module asd_tb_llr_sink
 
   word_t expected[$];
   level_t ready_levels[$];
+  tb_cycle_t falls[$];  // cycles on which rst_n falls after a release
   string expected_path;
 
   // LOADING
@@ -71,12 +72,16 @@ module asd_tb_llr_sink
     string line;
     string kind;
     level_t entry;
+    bit released;
+    released = 1'b0;
     while (next_record(
         fd, line, kind
     )) begin
-      if (kind != "ready") continue;
+      if (!(kind inside {"ready", "rst"})) continue;
       if ($sscanf(line, "%s %d %d", kind, entry.cycle, entry.level) != 3) bad_record(path, line);
-      ready_levels.push_back(entry);
+      if (kind == "ready") ready_levels.push_back(entry);
+      else if (entry.level) released = 1'b1;
+      else if (released) falls.push_back(entry.cycle);
     end
     $fclose(fd);
   endtask
@@ -204,6 +209,37 @@ module asd_tb_llr_sink
         any_taken = 1'b1;
         started = 1'b0;
         late_reported = 1'b0;
+      end
+    end
+  end
+
+  // FRAMING ACROSS A RESET
+  // A reset of the block alone withdraws tvalid on the first edge with rst_n low and ends the
+  // symbol in flight without tlast, so the first word taken after it must start a symbol.
+  initial begin
+    int unsigned next_fall;
+    bit after_fall;
+    tb_cycle_t fall;
+    next_fall = 0;
+    after_fall = 1'b0;
+    fall = 0;
+    forever begin
+      @(posedge clk);
+      if (next_fall < falls.size() && cycle == falls[next_fall]) begin
+        fall = falls[next_fall];
+        next_fall++;
+        after_fall = 1'b1;
+        check_count++;
+        if (tvalid) report($sformatf("tvalid high on cycle %0d, the first with rst_n low", cycle));
+      end else if (after_fall && tvalid && tready) begin
+        after_fall = 1'b0;
+        check_count++;
+        if (tuser[11:0] != '0)
+          report($sformatf(
+                 "the first word after the fall of rst_n on cycle %0d has subcarrier %0d, not 0",
+                 fall,
+                 tuser[11:0]
+                 ));
       end
     end
   end

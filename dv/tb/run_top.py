@@ -14,13 +14,14 @@ from asd_case import CASE_FILES, check_case, nr_train
 
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
-from top_definition import SETUP_AFTER_RELEASE, definition_errors  # noqa: E402
+from top_definition import SETUP_AFTER_RELEASE, SETUP_BEFORE_FALL, definition_errors  # noqa: E402
 
 DEFINITIONS = ROOT / "dv" / "tests" / "cases" / "top"
 CASE_WRITER = ROOT / "dv" / "model" / "top_case.py"
 TOP_FILES = ROOT / "rtl" / "asd_top.f"
 TB_FILES = ROOT / "dv" / "tb" / "files.f"
-BUILD = ROOT / "build" / "top"
+# TOP_BUILD moves the builds and case folders, so that a run can keep clear of a shared tree
+BUILD = ROOT / os.environ.get("TOP_BUILD", "build/top")
 COUNTER_OFFSETS = {
     "LATE_SAMPLE": 0x100, "LATE_CHANNEL": 0x104, "DESC_MISS": 0x108, "DUPLICATE": 0x10C,
     "SEQUENCE": 0x110, "PAST_LIMIT": 0x114, "DEADLINE_MISS": 0x118, "ERASURES": 0x11C,
@@ -143,10 +144,13 @@ def check_intent(test, definition, case):
     for event in definition.get("events", []):
         if event["action"] == "reset":
             check_reset_state(test, event.get("during", []), state)
+            if "hold_arready" in event:
+                check_arready_hold(test, case, directed[0] if directed else None, event["hold_arready"])
         if event["action"] == "access_after_reset":
             check_access_after_reset(test, case, release)
         if event["action"] == "enable_after_reset":
-            check_enable_after_reset(test, case, last_release, event["access"])
+            check_enable_after_reset(test, case, last_release, event["access"],
+                                     directed[0] if directed else None)
         if event["action"] == "read_after_power_on":
             check_read_after_power_on(test, case, first_release, event["access"])
     if definition.get("sink_ready") and not list(records(case / "stimulus.txt", "ready")):
@@ -244,6 +248,21 @@ def check_reset_state(test, during, state):
     if "egress_full" in during and state.get("fifo", 0) != FIFO_DEPTH:
         missed(test, f"the egress FIFO holds {state.get('fifo', 0)} words when the reset falls, "
              f"the test intends {FIFO_DEPTH}")
+    if "llr_cut" in during and not state.get("llr_cut"):
+        missed(test, "no LLR word of a symbol with earlier words taken waits when the reset falls")
+
+
+# arready is held low across the fall, and the memory is told the cycle of the fall
+def check_arready_hold(test, case, fall, hold):
+    if fall is None:
+        missed(test, "the case holds no directed reset to hold arready across")
+    memory = case / "memory.txt"
+    holds = [(int(fields[1]), int(fields[2])) for fields in records(memory, "hold")]
+    cuts = [int(fields[1]) for fields in records(memory, "cut")]
+    if holds != [(fall - int(hold[0]), fall + int(hold[1]))] or not holds[0][0] < fall - 1 < holds[0][1]:
+        missed(test, f"the memory does not hold arready low across the fall of rst_n on cycle {fall}")
+    if cuts != [fall]:
+        missed(test, f"the memory is not told of the fall of rst_n on cycle {fall}")
 
 
 # Every port sees a transfer on the first cycle with rst_n high again
@@ -269,16 +288,23 @@ def check_access_after_reset(test, case, release):
 
 
 # CTRL.ENABLE is written at the first moment out of reset, so strobes are sampled from R + 4 and
-# a strobe on R + 3 must have no effect.
-def check_enable_after_reset(test, case, release, access):
+# a strobe on R + 3 must have no effect. A write made at the fall has its access cycle on the
+# first cycle with rst_n low.
+def check_enable_after_reset(test, case, release, access, fall):
     if release is None:
         missed(test, "the case holds no release of rst_n")
     stimulus = case / "stimulus.txt"
-    setup = release + SETUP_AFTER_RELEASE[access]
+    if access == "fall":
+        if fall is None or fall > release:
+            missed(test, "the case holds no fall of rst_n before the release")
+        setup = fall - SETUP_BEFORE_FALL
+    else:
+        setup = release + SETUP_AFTER_RELEASE[access]
+    first = min(setup, release)
     accesses = sorted((int(fields[1]), int(fields[2], 16) & 0xFFC, int(fields[3], 16))
-                      for kind in ("wr", "rd") for fields in records(stimulus, kind) if int(fields[1]) >= release)
+                      for kind in ("wr", "rd") for fields in records(stimulus, kind) if int(fields[1]) >= first)
     if not accesses or accesses[0] != (setup, CTRL_OFFSET, CTRL_ENABLE):
-        missed(test, f"the first register access after the release on cycle {release} is not the write "
+        missed(test, f"the first register access from cycle {first} is not the write "
                f"of CTRL.ENABLE on cycle {setup}")
     check_completion(test, stimulus, release + READY_FIRST, CTRL_OFFSET)
     strobes = {int(fields[1]) for fields in records(stimulus, "strobe")}

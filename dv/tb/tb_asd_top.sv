@@ -5,6 +5,7 @@ module tb_asd_top
 );
 
   localparam int HALF_PERIOD = 1500;  // ps at the default time unit
+  localparam int FALL_DELAY = 500;
   localparam tb_cycle_t MEM_RESET_CYCLES = 4;
 
   // CLOCK AND CYCLE COUNT
@@ -290,6 +291,16 @@ module tb_asd_top
     mem_rst_n = 1'b0;
     wait (loaded);
     forever begin
+      // A fall is driven 0.5 ns after the rising edge before its cycle, inside the input delay
+      // that a reset of the block alone must meet. A release is driven on the falling edge.
+      @(posedge clk);
+      #(FALL_DELAY);
+      while (next < reset_events.size() && !reset_events[next].level &&
+             reset_events[next].cycle <= cycle + 1) begin
+        rst_n = 1'b0;
+        next++;
+      end
+
       @(negedge clk);
       if (cycle >= MEM_RESET_CYCLES) mem_rst_n = 1'b1;
       while (next < reset_events.size() && reset_events[next].cycle <= cycle) begin
@@ -412,6 +423,28 @@ module tb_asd_top
           u_mem.reads_left()
       );
 
+    if (u_mem.reset_errors != 0)
+      $fatal(
+          1,
+          "%0d of %0d checks of the read address channel across the reset failed",
+          u_mem.reset_errors,
+          u_mem.reset_checks
+      );
+    if (u_mem.cut_given && (u_mem.reset_checks != 1 || u_mem.bursts_left() != 0))
+      $fatal(
+          1,
+          "the fall of rst_n on cycle %0d was met %0d times, %0d bursts never returned",
+          u_mem.cut_cycle,
+          u_mem.reset_checks,
+          u_mem.bursts_left()
+      );
+    if (u_mem.cut_given)
+      $display(
+          "- reset: %0d bursts outstanding when rst_n fell, address %h withdrawn",
+          u_mem.stale_bursts,
+          u_mem.withdrawn.addr
+      );
+
     if (rate_requested)
       $display(
           "- fetch rate: beats %0d handshake %0d from %0d beat %0d last %0d late %0d by %0d stalls %0d",
@@ -425,7 +458,7 @@ module tb_asd_top
           address_stalls
       );
 
-    checks = llr_checks + apb_checks + wrap_checks + u_mem.read_checks;
+    checks = llr_checks + apb_checks + wrap_checks + u_mem.read_checks + u_mem.reset_checks;
     if (llr_errors != 0 || apb_errors != 0 || checks == 0)
       $fatal(1, "%0d LLR and %0d register errors, %0d checks", llr_errors, apb_errors, checks);
     $display("TEST PASSED (%0d checks)", checks);
