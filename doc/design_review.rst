@@ -1498,8 +1498,10 @@ states what the layout checks leave untimed.
        with the block loses the access. Software that resets the block
        alone lets such a write complete before it programs the block
        again.
-     - ``top_reset_apb_held`` for a write of CTRL.ENABLE. No test holds a
-       write of DESC_PUSH through the fall
+     - ``top_reset_apb_held`` for a write of CTRL.ENABLE,
+       ``top_reset_desc_push_held`` for a write of DESC_PUSH, whose
+       descriptor of reset values is claimed without a read and binds a
+       strobe of slot 0, symbol 0 that is then ignored for its bank counts
    * - 113
      - The layout check of the rule fails a run only when no block port at
        all is reached from ``rst_n`` through a clear pin, and it counts

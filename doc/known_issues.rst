@@ -95,5 +95,4 @@ Weaknesses
 - The port delays of a layout are referred to the unit's own clock pins after clock tree synthesis (``syn/pnr_port_delays.tcl``). The clock pins of the RAM macros count among them, so a macro with a late clock sets the output reference, and a feedthrough from an input to an output must hold for the whole skew of the unit (about 90 ps of BC hold repair on the ``m_axis_llr_tready`` to ``egr_regs_word`` path of ``asd_egress`` after global route).
 - The layout checks time the assertion of ``rst_n`` from the ``rst_n`` pin of each unit, which carries the synchronized reset, with the 0.9 ns input delay of every other input. The clear-to-output delay of the synchronizer's last flop and the reset net between the units lie on the path of the interface's reset rule and are timed nowhere, because no layout holds ``asd_top`` (design review row 114). The units that drive the block's ports keep +0.294 ns (``asd_regs``) and +0.548 ns (``asd_chan_fetch``) of setup slack on that path at the slow corner (``make pnr-unit``), which that part would have to fit in.
 - The edge clears of ``read_valid_q``, ``table_valid_q``, ``occupant_fresh_q`` and ``era_q`` in the RE ingest can each be removed from a copy of the RTL without ``unit-re_ingest`` failing (design review row 127). Their inputs are low on every edge in reset, so the clears only set the power-on state, which the two-state unit simulation does not show. The gate-level reset check from X covers the ingest's control outputs only.
-- No test holds a write of DESC_PUSH through the fall of ``rst_n`` with the master running (design review row 112). ``top_reset_apb_held`` holds a write of CTRL.ENABLE, and the reference model does not predict the descriptor of reset values that a held push would queue.
 - ``rtl/asd_pkg.sv`` still gives 1 to 819 in the comment of the ``group_count`` field, where the register section allows 0 to 1,023. The comment was left because every layout of this release hashes the package.

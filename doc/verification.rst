@@ -733,6 +733,15 @@ tag.
        master and completing on R + 3
      -
      - passes
+   * - ``top_reset_desc_push_held``
+     - a write of DESC_PUSH in its access phase when ``rst_n`` falls, held
+       by the master and completing on R + 3, which queues the descriptor of
+       the registers' reset values. The queue count reads 1 on R + 4 and 2
+       after the next push, the fetch unit issues no read for the
+       descriptor, a strobe of slot 0, symbol 0 binds to it and is ignored
+       for its bank counts, and two symbols with their own channels follow
+     -
+     - passes
    * - ``top_channel_arrival``
      - fixed-latency memory, groups of four REs reach the store from 11
        cycles after their first rotation read to 13 cycles before it,
@@ -1695,6 +1704,8 @@ three case files, and the testbench reads only those.
        ``k``, ``cycles``) pulls ``rst_n`` low on R_k for that many cycles,
        ``push_descriptor_after_reset`` (``symbol``) pushes that symbol's
        descriptor with its setup phase on the first cycle after reset,
+       ``push_descriptor_at_fall`` writes DESC_PUSH in its access phase
+       when the reset falls (below),
        ``access_after_reset`` offers a transfer on every port on that cycle
        (below), ``enable_after_reset`` (``access``) writes CTRL.ENABLE at
        the first moment out of the last reset (below),
@@ -1749,7 +1760,7 @@ three case files, and the testbench reads only those.
        the run in the order of the fetch unit's walk, load by load in claim
        order, and a ``cut`` record at the fall of a reset between the
        bursts before and after it. The model refuses it for a run with a
-       discarded load.
+       discarded load of one or more groups.
    * - ``fetch_rate``
      - ``from_beat``, ``target``, ``known_from_beat`` and ``known_overall``
        for the read data rate at the ports (below)
@@ -1955,6 +1966,22 @@ quiet time has passed. The runner checks that the write and the strobe on
 R + 3 are on their cycles, that the case requires the write to complete on
 R + 3 (a ``pready`` record), and that every strobe with an ``after_reset``
 rule is on its cycle.
+
+With ``push_descriptor_at_fall`` the write of DESC_PUSH starts on the last
+cycle before the directed reset falls, and the master holds it through the
+reset until ``pready`` on R + 3. It acts on the descriptor registers as the
+reset left them, so the model queues a descriptor of slot 0, symbol 0 with no
+layers, ports or groups from R + 4. After its quiet time the fetch unit
+claims a bank for it and reads nothing. Software then pushes one descriptor
+ahead of the epoch's first strobe instead of two, because the queue holds
+two entries. The case reads DESC_PUSH on R + 4, after that push, and 64
+cycles after the first strobe. The model gives each count from both fetch
+bounds and refuses a read that they disagree on or that falls within four
+cycles of a pop. The runner checks that the write is the only access from
+its setup cycle to R + 3, that the case requires it to complete on R + 3,
+that a descriptor register was written with a value other than its reset
+value before the fall, and that the first access after the write reads
+DESC_PUSH on R + 4 and expects one entry.
 
 With ``read_after_power_on`` the first register access of the run is a
 read of CFG_LAYOUT, with its setup phase placed by ``access`` as above from

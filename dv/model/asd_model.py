@@ -32,6 +32,7 @@ IRQ_RAW, IRQ_ENABLE, IRQ_STATUS = 0x010, 0x014, 0x018
 IRQ_ENABLE_ALL = 0x1FFF
 STRAY_SYMBOL = 15  # a symbol index that no definition strobes
 MAX_GROUPS = 819  # groups per bank of the channel store
+QUEUE_READ_MARGIN = 4  # cycles kept between a read of the queue count and a pop under either fetch bound
 
 # Channel load timing bounds in cycles. The memory answers a burst within 256 cycles and may
 # leave gaps between beats. The slow bound allows 16 cycles per group after a first burst of
@@ -156,9 +157,10 @@ class TopModel:
         self.reset_state = {}
         self.all_symbols = []
         self.epoch_controls = []
+        self.queue_reads = []
         for event in definition.get("events", []):
-            if event["action"] not in ("abort", "reset", "push_descriptor_after_reset", "access_after_reset",
-                                       "enable_after_reset", "read_after_power_on"):
+            if event["action"] not in ("abort", "reset", "push_descriptor_after_reset", "push_descriptor_at_fall",
+                                       "access_after_reset", "enable_after_reset", "read_after_power_on"):
                 raise Unsupported(f"event {event['action']}")
         if len([event for event in definition.get("events", []) if event["action"] == "reset"]) > 1:
             raise Unsupported("more than one reset")
@@ -234,6 +236,10 @@ class TopModel:
                 raise Unsupported("access after a reset without a symbol after it")
             late_push.add(split)
         enable = next((event for event in events if event["action"] == "enable_after_reset"), None)
+        held_push = any(event["action"] == "push_descriptor_at_fall" for event in events)
+        if held_push and (split == len(symbols) or enable is not None or reset.get("apb") == "abandon"):
+            raise Unsupported("a DESC_PUSH held through the fall needs a reset with symbols after it, "
+                              "and no other access made at the reset")
 
         # Staged sets, commits and loads; a reset returns the staged set to its defaults
         self.planned_cfg = []
@@ -326,8 +332,9 @@ class TopModel:
             epoch_start, epoch_end = self.epoch_bounds[number]
             release = epoch_start - 2
             epoch_loads = [self.load_of[index] for index in members if self.load_of[index] is not None]
+            held = [self.plan_push_at_fall(number)] if held_push and number > 0 else []
             early = [load for load in epoch_loads if load.push_rule == "after_reset"]
-            ahead = [load for load in epoch_loads if load.push_rule == "ahead"][:2 - len(
+            ahead = [load for load in epoch_loads if load.push_rule == "ahead"][:2 - len(held) - len(
                 [load for load in epoch_loads if load.push_rule == "placed"])]
             if enable is not None and number == len(self.epochs) - 1:
                 self.plan_enable_after_reset(enable, members, config_accesses, epoch_loads)
@@ -352,6 +359,10 @@ class TopModel:
             for position in range(1, len(members)):
                 index = members[position]
                 self.place_writes(cycles[index - 1] + 60, list(config_accesses[index]), cycles[index] - 2)
+            if held:
+                # The queue count with the software push behind the held one, and after the first decision
+                self.place_queue_read(self.access_end(placed[-1][0]) + 1, number)
+                self.place_queue_read(cycles[members[0]] + CHECK_CYCLES + 16, number)
             for load in epoch_loads:
                 if load in ahead or load in early or load.push_rule == "placed":
                     continue
@@ -431,6 +442,58 @@ class TopModel:
             earliest = self.strobe_cycles[index - 1] + 60 if index > members[1] else epoch_start + 2
             placed = self.place_writes(earliest, load.descriptor_writes(), self.strobe_cycles[index] - 2)
             self.pushes.append((placed[-1][0], load, len(self.epochs) - 1))
+
+    def plan_push_at_fall(self, number):
+        """A write of DESC_PUSH in its access phase when rst_n falls, held by the master until R + 3.
+
+        It takes effect once, on the edge that ends R + 3, on the descriptor registers as the reset
+        left them. The queue therefore holds the descriptor of their reset values from R + 4, ahead
+        of every push that software makes after the reset, and a read of the count with its setup
+        cycle on R + 4 finds it there, because the fetch unit pops nothing in its quiet time.
+        """
+        setup = self.epoch_bounds[number - 1][1] - SETUP_BEFORE_FALL
+        placed = self.place_writes(setup, [(plan.DESC_PUSH, 1)])
+        if placed[0][0] != setup:
+            raise Unsupported(f"the write of DESC_PUSH cannot start on cycle {setup}")
+        self.completions.append((self.access_end(setup), plan.DESC_PUSH))
+        descriptor = plan.RegisterDescriptor(len(self.loads), plan.DESC_RESET)
+        self.pushes.append((setup, descriptor, number))
+        first = self.epoch_bounds[number][0] + 2
+        if self.place_queue_read(first, number) != first:
+            raise Unsupported(f"the read of the queue count cannot start on cycle {first}")
+        return descriptor
+
+    def place_queue_read(self, earliest, number):
+        """A read of DESC_PUSH, whose value the fetch bounds give once the epoch has run."""
+        busy = set()
+        for cycle, _, _ in self.writes + self.reads + self.register_reads:
+            busy |= set(range(cycle, self.access_end(cycle) + 1))
+        cycle = earliest
+        while busy & set(range(cycle, self.access_end(cycle) + 1)):
+            cycle += 1
+        self.register_reads.append((cycle, plan.DESC_PUSH, None))
+        self.queue_reads.append((cycle, number))
+        return cycle
+
+    def queue_counts(self, number, runs):
+        """Entries in the descriptor queue on the setup cycle of each read of the epoch.
+
+        A push acts from the cycle after its access phase and a pop from the cycle after its
+        pulse. A read is predicted only when both fetch bounds give the same count and no pop of
+        either falls near it.
+        """
+        for cycle, epoch in self.queue_reads:
+            if epoch != number:
+                continue
+            counts = set()
+            for run in runs:
+                counts.add(sum(push <= cycle for push in run.push_cycles) - sum(pop < cycle for pop in run.pops))
+                if any(abs(pop - cycle) <= QUEUE_READ_MARGIN for pop in run.pops):
+                    raise Unsupported(f"the read of the queue count on cycle {cycle} is near a pop")
+            if len(counts) != 1:
+                raise Unsupported(f"the queue count on cycle {cycle} depends on memory latency ({sorted(counts)})")
+            index = self.register_reads.index((cycle, plan.DESC_PUSH, None))
+            self.register_reads[index] = (cycle, plan.DESC_PUSH, counts.pop())
 
     def plan_read_after_power_on(self, event):
         """A read of CFG_LAYOUT from the release of the power-on reset, which returns its reset value.
@@ -619,6 +682,7 @@ class TopModel:
         self.control = slow
         self.fast_control = fast
         self.epoch_controls.append((slow, fast))
+        self.queue_counts(number, (slow, fast))
         self.fetch_end = max([self.fetch_end] + [held.pop + fetch_slow(held.load.groups) for held in slow.loads_held])
         self.symbols = slow.symbols
         self.all_symbols += slow.symbols
@@ -656,8 +720,9 @@ class TopModel:
             if (order[:len(shorter)] if cut else order) != [held.load.index for held in shorter]:
                 raise Unsupported("the claim order of the loads depends on memory latency")
             bursts = []
+            # A load of no groups has no burst for its discard to stop
             for held in slow_loads + fast_loads:
-                if held.discarded is not None:
+                if held.discarded is not None and held.load.groups:
                     raise Unsupported(f"load {held.load.index} is discarded, so its fetch may stop early")
             for held in longer:
                 bursts += [(address, beats - 1) for address, beats, _, _ in burst_walk(held.load)]

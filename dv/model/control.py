@@ -74,6 +74,7 @@ class Control:
         self.loads_held = []
         self.discarded = []
         self.pops = []
+        self.push_cycles = []
         self.aborts = []
         self.flushes = []
         self.binds = []
@@ -389,6 +390,7 @@ class Control:
                 if len(self.queue) >= 2:
                     raise Unsupported(f"descriptor push to a full queue on cycle {cycle}")
                 self.queue.append((cycle, payload))
+                self.push_cycles.append(cycle)
                 self.poll(cycle)
             elif kind == "abort":
                 self.on_abort(cycle)

@@ -151,6 +151,7 @@ EVENTS = Events({
                      "hold_arready": None},
                     required=("symbol", "k", "cycles")),
     "push_descriptor_after_reset": Record({"action": None, "symbol": None}, required=("symbol",)),
+    "push_descriptor_at_fall": Record({"action": None}),
     "access_after_reset": Record({"action": None}),
     "enable_after_reset": Record({"action": None, "access": HELD_ACCESS}, required=("access",)),
     "read_after_power_on": Record({"action": None, "access": RELEASE_ACCESS}, required=("access",)),

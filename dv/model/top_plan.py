@@ -208,6 +208,50 @@ class Load:
                 (DESC_NOISE_BASE, self.noise_base), (DESC_SHAPE, shape), (DESC_PUSH, 1)]
 
 
+# Descriptor registers as a reset leaves them
+DESC_RESET = {DESC_ID: 0, DESC_H_BASE: 0, DESC_NOISE_BASE: 0, DESC_SHAPE: 0}
+
+
+class RegisterDescriptor:
+    """A descriptor pushed from the descriptor registers as they stand, with no channel in memory.
+
+    A push held through a reset acts on the registers as the reset left them, so it queues the
+    descriptor of their reset values: slot 0, symbol 0, no layers, ports or groups.
+    """
+
+    def __init__(self, index, registers):
+        ident, shape = registers[DESC_ID], registers[DESC_SHAPE]
+        self.index = index
+        self.slot = ident & 0xFF
+        self.symbol = (ident >> 8) & 0xF
+        self.h_base = registers[DESC_H_BASE]
+        self.noise_base = registers[DESC_NOISE_BASE]
+        self.layers = shape & 7
+        self.ports = (shape >> 4) & 15
+        self.regularize = (shape >> 8) & 1
+        self.group_size = (shape >> 12) & 3
+        self.groups = (shape >> 16) & 0x3FF
+        if self.groups:
+            raise Unsupported(f"a descriptor of {self.groups} groups pushed from the registers")
+        self.error_groups = set()
+        self.error_noise_beats = set()
+        self.spec_index = None
+        self.push_rule = "held"
+
+    @property
+    def key(self):
+        return (self.slot << 4) | self.symbol
+
+    def group_error(self, group):
+        return False
+
+    def error_ranges(self):
+        return []
+
+    def memory_beats(self):
+        return {}
+
+
 def symbol_samples(rng, load, cfg, sample_spec, k):
     """Transmitted indices (re * M + im per layer) and the beat's port samples."""
     group = k // GROUP_SIZES[load.group_size]

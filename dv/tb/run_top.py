@@ -39,6 +39,7 @@ ENABLE_FIRST = 4  # first cycle after the release of rst_n with ENABLE set by a 
 READY_FIRST = 3  # first cycle after the release of rst_n with pready high
 CFG_LAYOUT_OFFSET = 0x040
 DESC_PUSH_OFFSET = 0x0D0
+DESC_OFFSETS = (0x0C0, 0x0C4, 0x0C8, 0x0CC)  # DESC_ID to DESC_SHAPE
 FIFO_DEPTH = 64
 SEARCHES_IN_FLIGHT = 24
 PASSED = re.compile(r"^TEST PASSED \((\d+) checks\)$")
@@ -148,6 +149,8 @@ def check_intent(test, definition, case):
                 check_arready_hold(test, case, directed[0] if directed else None, event["hold_arready"])
         if event["action"] == "access_after_reset":
             check_access_after_reset(test, case, release)
+        if event["action"] == "push_descriptor_at_fall":
+            check_push_at_fall(test, case, directed[0] if directed else None, release)
         if event["action"] == "enable_after_reset":
             check_enable_after_reset(test, case, last_release, event["access"],
                                      directed[0] if directed else None)
@@ -285,6 +288,34 @@ def check_access_after_reset(test, case, release):
                     if int(fields[1]) >= release and int(fields[2], 16) & 0xFFC == DESC_PUSH_OFFSET)
     if not pushes or pushes[0] > release + 20:
         missed(test, "the descriptor written from the first cycle after the reset is not pushed")
+
+
+# DESC_PUSH is written with its access phase on the cycle rst_n falls and completes on R + 3. The
+# descriptor registers must hold other values than their reset values at the fall, so that a push
+# of the old values differs from the one the reset leaves, and the case reads the queue count on
+# R + 4, where the model must expect the held push alone.
+def check_push_at_fall(test, case, fall, release):
+    if fall is None or release is None:
+        missed(test, "the case holds no fall and release of rst_n")
+    stimulus = case / "stimulus.txt"
+    setup = fall - SETUP_BEFORE_FALL
+    accesses = sorted((int(fields[1]), kind, int(fields[2], 16) & 0xFFC, int(fields[3], 16))
+                      for kind in ("wr", "rd") for fields in records(stimulus, kind))
+    held = [access for access in accesses if setup <= access[0] <= release + READY_FIRST]
+    if [access[:3] for access in held] != [(setup, "wr", DESC_PUSH_OFFSET)] or not held[0][3] & 1:
+        missed(test, f"the only register access from cycle {setup} to the completion is not a push "
+               f"written on cycle {setup}")
+    check_completion(test, stimulus, release + READY_FIRST, DESC_PUSH_OFFSET)
+    before = {}
+    for cycle, kind, offset, data in accesses:
+        if kind == "wr" and cycle < setup and offset in DESC_OFFSETS:
+            before[offset] = data
+    if not any(before.values()):
+        missed(test, "the descriptor registers hold their reset values when rst_n falls")
+    after = [access for access in accesses if access[0] > release + READY_FIRST]
+    if not after or after[0] != (release + READY_FIRST + 1, "rd", DESC_PUSH_OFFSET, 1):
+        missed(test, f"the first access after the push is not a read of DESC_PUSH on cycle "
+               f"{release + READY_FIRST + 1} that expects one entry in the queue")
 
 
 # CTRL.ENABLE is written at the first moment out of reset, so strobes are sampled from R + 4 and
