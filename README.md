@@ -102,7 +102,6 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | One PE with K-best and the leaf set | at most 160,000 cells | 172,536 cells | `make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f` |
 | `.ci/run` on a clean clone | about half an hour | 18.5 minutes (1,109 s) on five cores beside one layout at commit 64ec3ef, 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check, 46 minutes (2,756 s) at commit 0f5bca0 beside two to four layouts, 45 minutes (2,710 s) at commit 97dd619 beside three layouts and a gate-level check | `.ci/run` |
 | Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 25 of 46 lines have passed `make pnr-report` on this release, `asd_re_ingest` and `asd_egress` fail it, 5 more passed in earlier layouts that it no longer counts, and the other 14 are not finished | `make pnr-unit UNIT=<run>` |
-| Place and route of `asd_egress` | as above | on its floorplan, every net routed and no DRC violation, +0.589 ns of setup slack, but -0.013 ns (WC) of removal slack from `rst_n` at `entry_tag_q[12]`, and -0.133 ns (WC) of setup slack from `rst_n` through the clear pin of `head_from_ram_q` in the output FIFO to `m_axis_llr_tdata`, `tkeep`, `tuser` and `tlast` | `make pnr-unit UNIT=asd_egress` |
 | Place and route of `asd_re_ingest` | as above | on its floorplan, every net routed and no DRC violation, +0.252 ns of setup slack, but -0.004 ns (WC) and -0.059 ns (BC) of hold slack from input ports into the read addresses of its RAM macros, and -1.074 ns (WC) and -0.031 ns (BC) of setup slack from `rst_n` through the clear pins of the entry valid bits to `s_axis_re_tready` | `make pnr-unit UNIT=asd_re_ingest` |
 
 These runs were not made on the present RTL, or not at all:
@@ -556,6 +555,7 @@ macros.
 | `asd_pe_leafset_shared` | 8,406 | 0 | 1,148 | 47.4% | +1.644 ns | +0.056 ns | +1.865 ns | +0.024 ns | 0 | 0 | PASS |
 | `asd_pe_top` | 20,927 | 0 | 3,024 | 50.0% | +1.252 ns | +0.044 ns | +1.697 ns | +0.016 ns | 0 | 0 | PASS |
 | `asd_chan_fetch` | 36,257 | 4 | 5,213 | 46.7% | +0.187 ns | +0.081 ns | +0.697 ns | +0.021 ns | 0 | 0 | PASS |
+| `asd_egress` | 52,641 | 33 | 5,758 | 37.4% | +0.435 ns | +0.112 ns | +0.798 ns | +0.052 ns | 0 | 0 | PASS |
 
 The reset assertion check joined `6_checks.rpt` on this release, after
 every run of the table but `asd_regs` and `asd_chan_fetch` had been laid
@@ -569,7 +569,7 @@ and hold):
 | `asd_regs` | 35 of 35 | 2 of 2 | +0.294 ns | +0.275 ns | +0.730 ns | +0.134 ns | PASS |
 | `asd_chan_fetch` | 41 of 57 | 2 of 2 | +0.548 ns | +0.289 ns | +0.836 ns | +0.102 ns | PASS |
 | `asd_re_ingest` | 1 of 1 | 1 of 1 | -1.074 ns | +0.475 ns | -0.031 ns | +0.168 ns | FAIL |
-| `asd_egress` | 307 of 307 | 1 of 1 | -0.133 ns | +0.502 ns | +0.382 ns | +0.265 ns | FAIL |
+| `asd_egress` | 1 of 307 | 1 of 1 | +0.037 ns | +0.816 ns | +0.514 ns | +0.381 ns | PASS |
 
 The 16 ports of `asd_chan_fetch` that the reset does not reach are the
 tied fields of the read address (`arsize`, `arburst`, `arid`, `arcache`
@@ -593,18 +593,17 @@ between the port delays. That path needs the hold decision behind
 RTL change still to be made.
 
 `asd_egress` was laid out on its floorplan of 33 macros with the sparse
-rail cuts: 40,640 cells, every net routed, no DRC violation after nine
-iterations of detailed route, +0.589 ns (WC) and +0.869 ns (BC) of setup
-slack. Clock tree synthesis inserted 3,648 hold buffers on 1,651
-endpoints. It fails on two counts. The removal check of `rst_n` at two
-flops of the reorder buffer (`entry_tag_q[12]`, `entry_source_q[331]`)
-has -0.013 ns at WC, and -0.2 ps at BC. The reset assertion path runs from
-`rst_n` through the clear pin of `head_from_ram_q`, the select between the
-FIFO's head register and its RAM, to every bit of `m_axis_llr_tdata`,
-`tkeep`, `tuser` and `tlast`, with -0.133 ns at WC. `m_axis_llr_tvalid`
-meets it. The data select needs a flop of its own next to the port, or a
-select that the reset does not clear, which is an RTL change still to be
-made.
+rail cuts, with the data select of its output FIFO in a flop without
+reset and a hold margin of 80 ps (`syn/floorplan/asd_egress.mk`), because
+detailed route had taken 33 ps of removal slack off the reset tree in the
+layout before, which had the flow's 20 ps and failed at
+`entry_tag_q[12]` with -0.013 ns. The margin took the hold buffers from
+3,658 to 15,656, most of them on the input and output ports, and the cells
+from 40,640 to 52,641. The reset reaches `m_axis_llr_tvalid` alone of the
+block's ports now, with +0.037 ns at WC, through five hold buffers on
+`rst_n`, three levels of its tree, the clear pin of the FIFO's head valid
+flop and nine hold buffers on the way out. Detailed route needed three
+iterations.
 
 Seven of these layouts were started before `make pnr-unit` wrote `run.txt`:
 `asd_qr_fifo_l2`, `asd_qr_out`, `asd_qr_fifo_meta`, `asd_pe_context`,
@@ -658,7 +657,7 @@ other layouts, tests and gate-level checks, on one to three cores each
 | `asd_pe_top` | 132.8 min | 87.3 min | 6.7 GB |
 | `asd_chan_fetch` | 57.3 min | 39.8 min | 9.0 GB |
 | `asd_re_ingest` (fails) | 74.5 min | 46.3 min | 10.8 GB |
-| `asd_egress` (fails, three cores) | 83.6 min | 68.7 min | 12.9 GB |
+| `asd_egress` | 79.5 min | 58.2 min | 14.6 GB |
 
 These lines passed in earlier layouts that the report no longer counts,
 because their folders are gone from the build machine or their sources have
@@ -715,8 +714,9 @@ checked through tap cells with `make pnr-floorplan`. On them:
   and no overflow. It was stopped 106 minutes in, during the first
   iteration of detailed route with no violation at its 10% mark and 13.1 GB
   in use, to leave memory to the test suite
-  (`make pnr-unit UNIT=asd_egress`). With the sparse rail cuts the run on
-  this release went to the end, and fails as given under the results.
+  (`make pnr-unit UNIT=asd_egress`). With the sparse rail cuts the runs on
+  this release went to the end, and the second of them passes as given
+  under the results.
 - `asd_re_ingest`, on its earlier floorplan of 48 macros and 225 by 195 um,
   passed detailed placement, clock tree synthesis (4,340
   hold buffers on 776 endpoints) and global route, where the flow's report
@@ -795,7 +795,8 @@ grid, at 6.9 cuts per um2 of rows (183,029 in `asd_egress`).
 With the cuts removed from the fit above, we expect about 8 GB for
 `asd_re_ingest` and 9 GB for `asd_egress` in detailed route. The layouts of
 this release then took 10.8 GB in detailed route for `asd_re_ingest`,
-9.0 GB for `asd_chan_fetch` and 12.9 GB for `asd_egress`. The time of the
+9.0 GB for `asd_chan_fetch` and 12.9 GB for `asd_egress`, and 14.6 GB for
+`asd_egress` with its 80 ps hold margin. The time of the
 first iteration also follows nets and area (about 75 ms of CPU per net and
 90 ms per um2 of die), and the sparse cuts took only 9% off it on
 `asd_pe_nodes`, so these units still take an hour or more of detailed route
