@@ -94,5 +94,6 @@ Weaknesses
 - Seven of the passing layouts (``asd_qr_fifo_l2``, ``asd_qr_out``, ``asd_qr_fifo_meta``, ``asd_pe_context``, ``asd_pe_result``, ``asd_pe_s2`` and ``asd_pe_kbest``) were started before ``make pnr-unit`` wrote ``run.txt``. Their ``run.txt`` was written afterwards from the repository at the commit on which each started in a clean clone, as the layout queue logged it, and each was timed again with ``make pnr-retime`` for the clock and constraint checks. Their provenance thus rests on that log and not on the layout itself. The five earlier passes that the report no longer counts are listed in the README with their figures.
 - The port delays of a layout are referred to the unit's own clock pins after clock tree synthesis (``syn/pnr_port_delays.tcl``). The clock pins of the RAM macros count among them, so a macro with a late clock sets the output reference, and a feedthrough from an input to an output must hold for the whole skew of the unit (about 90 ps of BC hold repair on the ``m_axis_llr_tready`` to ``egr_regs_word`` path of ``asd_egress`` after global route).
 - The layout checks time the assertion of ``rst_n`` from the ``rst_n`` pin of each unit, which carries the synchronized reset, with the 0.9 ns input delay of every other input. The clear-to-output delay of the synchronizer's last flop and the reset net between the units lie on the path of the interface's reset rule and are timed nowhere, because no layout holds ``asd_top`` (design review row 114). The units that drive the block's ports keep +0.294 ns (``asd_regs``), +0.548 ns (``asd_chan_fetch``) and +0.037 ns (``asd_egress``) of setup slack on that path at the slow corner (``make pnr-unit``), which that part would have to fit in. The clear-to-output delay of one ASAP7 flop at the slow corner is about 0.12 ns on the egress path alone, so ``m_axis_llr_tvalid`` would miss the rule once the synchronizer is counted.
+- The channel section does not say which of two held loads with the same key answers a bind. This happens when software pushes its own descriptor of slot 0, symbol 0 while the load of a DESC_PUSH held through a reset (all fields at their reset values) is still held, so ``top_reset_desc_push_held`` avoids it. Nor does the section say when a load of zero groups stops being fetched, which sets when the next descriptor can take a bank. The reference model accepts any time from 0 to 900 cycles there.
 - The edge clears of ``read_valid_q``, ``table_valid_q``, ``occupant_fresh_q`` and ``era_q`` in the RE ingest can each be removed from a copy of the RTL without ``unit-re_ingest`` failing (design review row 127). Their inputs are low on every edge in reset, so the clears only set the power-on state, which the two-state unit simulation does not show. The gate-level reset check from X covers the ingest's control outputs only.
 - ``rtl/asd_pkg.sv`` still gives 1 to 819 in the comment of the ``group_count`` field, where the register section allows 0 to 1,023. The comment was left because every layout of this release hashes the package.
