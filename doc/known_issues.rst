@@ -20,7 +20,7 @@ Missed targets
 - The layout of ``asd_egress`` passes ``make pnr-report`` with a hold margin of 80 ps in its floorplan file (``syn/floorplan/asd_egress.mk``), where the flow's default is 20 ps, because detailed route took 33 ps of removal slack off its reset tree in the layout before. The margin took the hold buffers from 3,658 to 15,656 and the cells after layout from 40,640 to 52,641 (``make pnr-unit UNIT=asd_egress``). Its reset assertion path to ``m_axis_llr_tvalid`` keeps +0.037 ns at WC, and hold buffers on ``rst_n`` and on the port take about 0.45 ns of the path. Giving the FIFO's head valid flops a reset branch of their own, as ``live_q`` has in the RE ingest, would take the three levels of the reset tree off that path. That change has not been made.
 - The layout of ``asd_re_ingest`` missed after two attempts (``make pnr-unit UNIT=asd_re_ingest``). With the port delays on the ideal edge it left -0.262 ns of hold slack at ``abort_q`` after the hold repair of clock tree synthesis. With the delays referred to the tree it stopped in detailed placement (``DPL-0036``), where 181 of its 26,891 instances, glue cells between its 48 RAM macros, found no legal site in the 203 um die. On its floorplan (``syn/floorplan/asd_re_ingest.mk``, 10 um pin channels) it passed detailed placement, clock tree synthesis and global route, where the flow's report gave -0.6 ps of setup slack after its repair, on the recovery check of ``rst_n`` at ``entry_valid_q[971]``, because the reset reached about 1,000 flops of the entry valid bits behind 0.9 ns of input delay. The run was stopped at the end of the work, 60% through the first iteration of detailed route with 5,137 violations and 14.1 GB in use, 123 minutes in. Since then the entry valid bits, the sequence state, the occupant flag and the read answer take their reset from a flop that releases one cycle after ``rst_n``, which leaves 71 async reset pins on the port in place of 1,404 (``make syn-unit UNIT=asd_re_ingest FILES=rtl/asd_re_ingest.f``). On that RTL, with the record RAMs and the sparse rail cuts, the third layout ran to the end with every net routed and no DRC violation, but fails on two counts (``make pnr-unit UNIT=asd_re_ingest``). The hold slack from the input ports ``rot_ing_rd_k`` and ``s_axis_re_tuser`` into the read addresses of the RAM macros is -0.004 ns at WC and -0.059 ns at BC, although the repair after global route had left every hold path at +0.020 ns or more. The reset assertion check gives -1.074 ns (WC) and -0.031 ns (BC) from ``rst_n`` through the delayed reset flop, its tree of about 1,300 clear pins and an entry valid bit, then through the select of the held entry's valid bit (``hold_current``) to ``s_axis_re_tready``. Meeting it needs the hold decision behind ``tready`` to come from flops that the reset clears directly, an RTL change not yet made.
 - The RAM units on ring floorplans (``asd_egress``, ``asd_re_ingest``, ``asd_chan_store``, ``asd_dispatch`` and ``asd_chan_fetch``) lay out with a V1 cut every 0.54 um between the M1 and M2 rails (``syn/pdn_sparse_rail_vias.tcl``), where the platform's grid has one every 36 nm, to keep detailed route within memory. On ``asd_pe_nodes`` it gave the same routes and violations as the platform's grid in two iterations of detailed route. ``asd_chan_fetch``, ``asd_re_ingest`` and ``asd_egress`` have been laid out with it to the end, with no DRC violation and peaks of 9.0, 10.8 and 12.9 GB in detailed route, but the flow runs no IR drop analysis, so the drop along an M1 rail with fewer cuts is not checked. By the memory fit in the place and route section of the README, ``asd_chan_store`` (530 by 405 um, 114,600 um2 outside its macros) still needs about 13 GB with the sparse cuts, close to the 16 GB that one layout can take of the build machine's 24 GB, against 47 GB with the platform's grid.
-- ``.ci/run`` took 33 minutes (1,951 s) in its last clean run, at commit 4e8524a with 66 top-level tests and 107 tests in all, on all eight cores of the build machine with no other job, above the half hour that CI aims at. A run at commit 32e33ac took 29 minutes (1,714 s) with two layouts on the machine for its first 26 minutes, so the time varies by some minutes from run to run. Most of the time is the coverage run, in which the model's top-level case writer and the top-level builds and simulations take the largest part. The suite has not been timed on two cores since commit 859a834, when it took 41 minutes (2,441 s) with 39 top-level tests on a clean clone limited to two cores (``taskset -c 0,1``, so ``JOBS`` is 2). The suite at commit 6f707c3, with 71 top-level tests and 114 tests in all, took 52 minutes (3,093 s) on a clean clone while two to four layouts and a gate-level check ran on the machine (load 10 to 37 on eight cores), so it has not been timed on an idle machine since commit 4e8524a. At commit 0f5bca0, with 119 tests, it took 46 minutes (2,756 s) on a clean clone beside two to four layouts, and at commit 97dd619, with 126 tests, 45 minutes (2,710 s) beside three layouts and a gate-level check. At commit 64ec3ef, with 132 tests, it took 18.5 minutes (1,109 s) on five of the eight cores (``taskset -c 0-4``) beside one layout, the first clean run under half an hour since commit 32e33ac.
+- ``.ci/run`` took 33 minutes (1,951 s) in its last clean run, at commit 4e8524a with 66 top-level tests and 107 tests in all, on all eight cores of the build machine with no other job, above the half hour that CI aims at. A run at commit 32e33ac took 29 minutes (1,714 s) with two layouts on the machine for its first 26 minutes, so the time varies by some minutes from run to run. Most of the time is the coverage run, in which the model's top-level case writer and the top-level builds and simulations take the largest part. The suite has not been timed on two cores since commit 859a834, when it took 41 minutes (2,441 s) with 39 top-level tests on a clean clone limited to two cores (``taskset -c 0,1``, so ``JOBS`` is 2). The suite at commit 6f707c3, with 71 top-level tests and 114 tests in all, took 52 minutes (3,093 s) on a clean clone while two to four layouts and a gate-level check ran on the machine (load 10 to 37 on eight cores), so it has not been timed on an idle machine since commit 4e8524a. At commit 0f5bca0, with 119 tests, it took 46 minutes (2,756 s) on a clean clone beside two to four layouts, and at commit 97dd619, with 126 tests, 45 minutes (2,710 s) beside three layouts and a gate-level check. At commit 64ec3ef, with 132 tests, it took 18.5 minutes (1,109 s) on five of the eight cores (``taskset -c 0-4``) beside one layout, the first clean run under half an hour since commit 32e33ac. At commit 77035fd, with 136 tests, it took 28.9 minutes (1,735 s) on four cores (``taskset -c 0-3``) beside one layout.
 
 Not built or not run
 --------------------

@@ -82,12 +82,12 @@ layout and gate-level scripts of this repository, with every feature listed
 above. No line of `doc/known_issues.rst` describes a wrong word or a lost
 RE in operation within the interface rules of the specification, or a hang.
 
-In the last run of `.ci/run` on a clean clone (commit 64ec3ef, with later
-commits changing documents only), 127 of its 132 tests passed, and
+In the last run of `.ci/run` on a clean clone (commit 77035fd, with later
+commits changing documents only), 131 of its 136 tests passed, and
 `accuracy`, `top_pool_15db`, `top_pool_20db`, `top_fetch_rate` and
 `top_fetch_rate_one_pe` were reported as known failures. Coverage, the
 cover points, the proofs and the mutants met their targets, with the
-figures given under measured results. That run was limited to five of the
+figures given under measured results. That run was limited to four of the
 eight cores and shared the machine with one layout, so its time is only a
 guide.
 
@@ -100,7 +100,7 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | Default-budget LLRs within 2 LSB of clipped max-log, 15 to 35 dB pooled | at least 95% of bits | 93.7% (78.5% at 15 dB, 90.4% at 20 dB) | `make accuracy` |
 | Channel fetch rate at the block's ports with 256 cycles from each address handshake to the first beat | 0.5 beat per cycle | 0.460 from the 500th beat of a load of 819 groups, 0.446 from the first address handshake, on both builds | `python3 dv/tb/run_top.py top_fetch_rate` |
 | One PE with K-best and the leaf set | at most 160,000 cells | 172,536 cells | `make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f` |
-| `.ci/run` on a clean clone | about half an hour | 18.5 minutes (1,109 s) on five cores beside one layout at commit 64ec3ef, 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check, 46 minutes (2,756 s) at commit 0f5bca0 beside two to four layouts, 45 minutes (2,710 s) at commit 97dd619 beside three layouts and a gate-level check | `.ci/run` |
+| `.ci/run` on a clean clone | about half an hour | 28.9 minutes (1,735 s) on four cores beside one layout at commit 77035fd, 18.5 minutes (1,109 s) on five cores beside one layout at commit 64ec3ef, 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check, 46 minutes (2,756 s) at commit 0f5bca0 beside two to four layouts, 45 minutes (2,710 s) at commit 97dd619 beside three layouts and a gate-level check | `.ci/run` |
 | Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 25 of 46 lines have passed `make pnr-report` on this release, `asd_re_ingest` and `asd_egress` fail it, 5 more passed in earlier layouts that it no longer counts, and the other 14 are not finished | `make pnr-unit UNIT=<run>` |
 | Place and route of `asd_re_ingest` | as above | on its floorplan, every net routed and no DRC violation, +0.252 ns of setup slack, but -0.004 ns (WC) and -0.059 ns (BC) of hold slack from input ports into the read addresses of its RAM macros, and -1.074 ns (WC) and -0.031 ns (BC) of setup slack from `rst_n` through the clear pins of the entry valid bits to `s_axis_re_tready` | `make pnr-unit UNIT=asd_re_ingest` |
 
@@ -135,11 +135,13 @@ a clean clone limited to two cores (`taskset -c 0,1`), `.ci/run` took 41 minutes
 top-level tests. The last clean run on an idle machine, at commit 4e8524a
 with 66 top-level tests and 107 tests in all, took 33 minutes (1,951 s) on
 eight cores, and one at commit 32e33ac, with two layouts on the machine for
-its first 26 minutes, took 29 minutes (1,714 s). The last run, at commit
+its first 26 minutes, took 29 minutes (1,714 s). The run at commit
 cdda15f with 68 top-level tests and 110 tests in all, took 44 minutes
 (2,660 s) with two layouts on the machine throughout. The run at commit
 64ec3ef, with 132 tests, took 18.5 minutes (1,109 s) on five cores beside
-one layout. The suite has not been timed on two cores since.
+one layout, and the run at commit 77035fd, with 136 tests, 28.9 minutes
+(1,735 s) on four cores beside one layout. The suite has not been timed on
+two cores since.
 
 - `make lint` runs Verilator `-Wall` and slang on each shipped build.
 - `make coverage` runs every line of `dv/tests.list` once with coverage
@@ -184,7 +186,7 @@ as does `make pnr` (place and route, described below).
 
 | Figure | Target | Measured | How |
 |---|---|---|---|
-| Top-level tests, every word, cycle and `tuser` as the model gives | all pass | 66 of 68 pass, and `top_pool_15db` and `top_pool_20db` stop at their own check of budgets raised from the pool (see known issues) | `make coverage` |
+| Top-level tests, every word, cycle and `tuser` as the model gives | all pass | 85 of 89 pass. `top_pool_15db` and `top_pool_20db` stop at their own check of budgets raised from the pool, and `top_fetch_rate` and `top_fetch_rate_one_pe` at the fetch rate (see known issues) | `make coverage` |
 | Throughput at 4 layers, 8 ports, 256-QAM, 20 symbols at NR strobe spacing, four per SNR point from 15 to 35 dB | 91.7 M RE/s, zero deadline misses | no deadline miss, no flush, no erasure at P = 3.625 | `make coverage` (`top_throughput`) |
 | 4x4 16-QAM hard decision, gap to exhaustive ML at VER 1e-2 | <= 0.5 dB | -0.008 dB | `make accuracy` |
 | 4-layer 256-QAM hard decision, gap to a floating-point sphere decoder | <= 1.0 dB | 0.000 dB | `make accuracy` |
