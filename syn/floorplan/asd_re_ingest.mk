@@ -10,6 +10,3 @@ export FLOORPLAN_ROW_DEPTH = 2
 # A cut every 0.54 um between the M1 and M2 rails, which keeps detailed route within memory on
 # a die of this size
 export PDN_TCL = $(SYN_DIR)/pdn_sparse_rail_vias.tcl
-# Detailed route took up to 79 ps of hold slack off the input paths into the macro read
-# addresses after they were repaired with the default 20 ps margin
-export HOLD_SLACK_MARGIN = 100
