@@ -101,8 +101,7 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | Channel fetch rate at the block's ports with 256 cycles from each address handshake to the first beat | 0.5 beat per cycle | 0.460 from the 500th beat of a load of 819 groups, 0.446 from the first address handshake, on both builds | `python3 dv/tb/run_top.py top_fetch_rate` |
 | One PE with K-best and the leaf set | at most 160,000 cells | 172,536 cells | `make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f` |
 | `.ci/run` on a clean clone | about half an hour | 28.9 minutes (1,735 s) on four cores beside one layout at commit 77035fd, 18.5 minutes (1,109 s) on five cores beside one layout at commit 64ec3ef, 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check, 46 minutes (2,756 s) at commit 0f5bca0 beside two to four layouts, 45 minutes (2,710 s) at commit 97dd619 beside three layouts and a gate-level check | `.ci/run` |
-| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 25 of 46 lines have passed `make pnr-report` on this release, `asd_re_ingest` and `asd_egress` fail it, 5 more passed in earlier layouts that it no longer counts, and the other 14 are not finished | `make pnr-unit UNIT=<run>` |
-| Place and route of `asd_re_ingest` | as above | on its floorplan, every net routed and no DRC violation, +0.252 ns of setup slack, but -0.004 ns (WC) and -0.059 ns (BC) of hold slack from input ports into the read addresses of its RAM macros, and -1.074 ns (WC) and -0.031 ns (BC) of setup slack from `rst_n` through the clear pins of the entry valid bits to `s_axis_re_tready` | `make pnr-unit UNIT=asd_re_ingest` |
+| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 27 of 46 lines have passed `make pnr-report` on this release, 5 more passed in earlier layouts that it no longer counts, and the other 14 are not finished | `make pnr-unit UNIT=<run>` |
 
 These runs were not made on the present RTL, or not at all:
 
@@ -557,6 +556,7 @@ macros.
 | `asd_pe_leafset_shared` | 8,406 | 0 | 1,148 | 47.4% | +1.644 ns | +0.056 ns | +1.865 ns | +0.024 ns | 0 | 0 | PASS |
 | `asd_pe_top` | 20,927 | 0 | 3,024 | 50.0% | +1.252 ns | +0.044 ns | +1.697 ns | +0.016 ns | 0 | 0 | PASS |
 | `asd_chan_fetch` | 36,257 | 4 | 5,213 | 46.7% | +0.187 ns | +0.081 ns | +0.697 ns | +0.021 ns | 0 | 0 | PASS |
+| `asd_re_ingest` | 29,991 | 35 | 3,230 | 42.1% | +0.181 ns | +0.035 ns | +0.601 ns | +0.018 ns | 0 | 0 | PASS |
 | `asd_egress` | 52,641 | 33 | 5,758 | 37.4% | +0.435 ns | +0.112 ns | +0.798 ns | +0.052 ns | 0 | 0 | PASS |
 
 The reset assertion check joined `6_checks.rpt` on this release, after
@@ -570,7 +570,7 @@ and hold):
 |---|---|---|---|---|---|---|---|
 | `asd_regs` | 35 of 35 | 2 of 2 | +0.294 ns | +0.275 ns | +0.730 ns | +0.134 ns | PASS |
 | `asd_chan_fetch` | 41 of 57 | 2 of 2 | +0.548 ns | +0.289 ns | +0.836 ns | +0.102 ns | PASS |
-| `asd_re_ingest` | 1 of 1 | 1 of 1 | -1.074 ns | +0.475 ns | -0.031 ns | +0.168 ns | FAIL |
+| `asd_re_ingest` | 1 of 1 | 1 of 1 | +0.303 ns | +0.533 ns | +0.662 ns | +0.202 ns | PASS |
 | `asd_egress` | 1 of 307 | 1 of 1 | +0.037 ns | +0.816 ns | +0.514 ns | +0.381 ns | PASS |
 
 The 16 ports of `asd_chan_fetch` that the reset does not reach are the
@@ -580,19 +580,17 @@ figures as its earlier layout, and `make pnr-retime` wrote its reset
 assertion figures.
 
 `asd_re_ingest` was laid out on its floorplan of 35 macros with the sparse
-rail cuts: 32,637 cells, every net routed, no DRC violation after three
-iterations of detailed route, +0.252 ns (WC) and +0.657 ns (BC) of setup
-slack. It fails on two counts. The hold slack from the input ports
-`rot_ing_rd_k` and `s_axis_re_tuser` into the read addresses of the RAM
-macros is -0.004 ns at WC and -0.059 ns at BC (total -0.399 ns), although
-the repair after global route had left every hold path at +0.020 ns or
-more. The reset assertion path runs from `rst_n` through the delayed reset
-flop and its tree of about 1,300 clear pins to an entry valid bit, and
-from there through the select of the held entry's valid bit
-(`hold_current`) to `s_axis_re_tready`, 2.2 ns in all against the 1.2 ns
-between the port delays. That path needs the hold decision behind
-`tready` to come from flops that the reset clears directly, which is an
-RTL change still to be made.
+rail cuts, with every flop behind `s_axis_re_tready` but `live_q` cleared
+on the clock edge: 29,991 cells, every net routed, no DRC violation after
+five iterations of detailed route. The reset now reaches `tready` through
+the clear pin of `live_q` alone, with +0.303 ns at WC. In the layout
+before, the path ran through the delayed reset tree and the select of the
+held entry's valid bit and missed by 1.074 ns. That layout also missed
+hold by 0.059 ns at BC from `rot_ing_rd_k` into the read addresses of the
+RAM macros, after detailed route took up to 79 ps off paths that the
+repair had left at +0.020 ns. This one kept at least +0.018 ns on every hold path with the same
+20 ps margin. A run with a 100 ps margin was stopped after an hour in the
+incremental global route that follows the hold repair.
 
 `asd_egress` was laid out on its floorplan of 33 macros with the sparse
 rail cuts, with the data select of its output FIFO in a flop without
@@ -658,7 +656,7 @@ other layouts, tests and gate-level checks, on one to three cores each
 | `asd_pe_leafset_shared` | 44.0 min | 35.1 min | 3.2 GB |
 | `asd_pe_top` | 132.8 min | 87.3 min | 6.7 GB |
 | `asd_chan_fetch` | 57.3 min | 39.8 min | 9.0 GB |
-| `asd_re_ingest` (fails) | 74.5 min | 46.3 min | 10.8 GB |
+| `asd_re_ingest` | 71.2 min | 48.5 min | 10.4 GB |
 | `asd_egress` | 79.5 min | 58.2 min | 14.6 GB |
 
 These lines passed in earlier layouts that the report no longer counts,
@@ -749,8 +747,9 @@ checked through tap cells with `make pnr-floorplan`. On them:
   hold buffers on 1,159 endpoints, global route had no overflow, and the
   repair after it fixed the hold slack of 581 endpoints with 329 buffers.
   Detailed route took 46 minutes on four cores at a peak of 10.8 GB and
-  left no violation, and the run fails on hold and on the reset assertion
-  check, as given under the results (`make pnr-unit UNIT=asd_re_ingest`).
+  left no violation, and the run failed on hold and on the reset assertion
+  check. The layout after the reset change passes, as given under the
+  results (`make pnr-unit UNIT=asd_re_ingest`).
 - `asd_chan_store` and `asd_dispatch` have not been run on theirs.
 
 Detailed route of these units takes its time and memory from their net count
@@ -796,7 +795,7 @@ grid, at 6.9 cuts per um2 of rows (183,029 in `asd_egress`).
 96,741 um2 of rows, where the platform's grid would put about ten million.
 With the cuts removed from the fit above, we expect about 8 GB for
 `asd_re_ingest` and 9 GB for `asd_egress` in detailed route. The layouts of
-this release then took 10.8 GB in detailed route for `asd_re_ingest`,
+this release then took 10.8 and 10.4 GB in detailed route for `asd_re_ingest`,
 9.0 GB for `asd_chan_fetch` and 12.9 GB for `asd_egress`, and 14.6 GB for
 `asd_egress` with its 80 ps hold margin. The time of the
 first iteration also follows nets and area (about 75 ms of CPU per net and
