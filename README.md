@@ -83,7 +83,7 @@ above. No line of `doc/known_issues.rst` describes a wrong word or a lost
 RE in operation within the interface rules of the specification, or a hang.
 
 In the last run of `.ci/run` on a clean clone (commit 77035fd, with later
-commits changing documents only), 131 of its 136 tests passed, and
+commits changing documents and one layout floorplan file only), 131 of its 136 tests passed, and
 `accuracy`, `top_pool_15db`, `top_pool_20db`, `top_fetch_rate` and
 `top_fetch_rate_one_pe` were reported as known failures. Coverage, the
 cover points, the proofs and the mutants met their targets, with the
