@@ -184,16 +184,26 @@ class TopModel:
                 end = release + 3
         return end
 
-    def place_writes(self, earliest, accesses, latest=None, reads=False):
-        """Setup cycles two apart from earliest on, clear of the accesses already placed."""
+    def taken_cycles(self):
+        """Cycles held by the APB accesses already placed, from setup to pready."""
         taken = set()
         for cycle, _, _ in self.writes + self.reads + self.register_reads:
             taken |= set(range(cycle, self.access_end(cycle) + 1))
+        return taken
+
+    def free_setup(self, cycle, taken):
+        """The first setup cycle from cycle on whose access meets none of the taken cycles."""
+        while any(busy in taken for busy in range(cycle, self.access_end(cycle) + 1)):
+            cycle += 1
+        return cycle
+
+    def place_writes(self, earliest, accesses, latest=None, reads=False):
+        """Setup cycles two apart from earliest on, clear of the accesses already placed."""
+        taken = self.taken_cycles()
         cycle = earliest
         placed = []
         for address, data in accesses:
-            while any(busy in taken for busy in range(cycle, self.access_end(cycle) + 1)):
-                cycle += 1
+            cycle = self.free_setup(cycle, taken)
             placed.append((cycle, address, data))
             taken |= set(range(cycle, self.access_end(cycle) + 1))
             cycle = self.access_end(cycle) + 1
@@ -465,12 +475,7 @@ class TopModel:
 
     def place_queue_read(self, earliest, number):
         """A read of DESC_PUSH, whose value the fetch bounds give once the epoch has run."""
-        busy = set()
-        for cycle, _, _ in self.writes + self.reads + self.register_reads:
-            busy |= set(range(cycle, self.access_end(cycle) + 1))
-        cycle = earliest
-        while busy & set(range(cycle, self.access_end(cycle) + 1)):
-            cycle += 1
+        cycle = self.free_setup(earliest, self.taken_cycles())
         self.register_reads.append((cycle, plan.DESC_PUSH, None))
         self.queue_reads.append((cycle, number))
         return cycle
