@@ -186,7 +186,7 @@ package asd_pkg;
     logic [ADDR_W-1:0] h_base;
     logic [ADDR_W-1:0] noise_base;
     group_size_e group_size;
-    logic [GROUP_W-1:0] group_count;  // 1..819
+    logic [GROUP_W-1:0] group_count;  // 0..1023
     logic [2:0] layers;
     logic [3:0] ports;
     logic regularize;
