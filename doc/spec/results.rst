@@ -34,6 +34,31 @@ The first cycle that meets both is J's first turn. On each turn the
 dispatcher applies the rules below in order, and J either leaves on that
 cycle or waits for the next one.
 
+Cut
+^^^
+
+A flush of (tag e, kf) on ``tim_flush_valid``, ``tim_flush_tag`` and
+``tim_flush_k`` on cycle f gives the cut point s = (E.seq_base + kf) mod
+2^16, with E = ``tim_sym_table[e]`` on cycle f. Let n be the seq of the
+latest job presented on or before cycle f, and d = (n - s) mod 2^16. If d is
+below 2^15, every job J presented on or before cycle f with (J.seq - s) mod
+2^16 <= d whose first turn would come on cycle f + CUT_LAT or later is
+removed: it takes no turn, produces no output and joins no window, and for
+the job behind it, it left on cycle f + CUT_LAT - 1. CUT_LAT is 3. A job of
+this range whose first turn comes earlier takes it, and the drop rule below
+drops it. Flushes on consecutive cycles, as one decision gives for several
+tags, are each applied this way.
+
+The timing section numbers a cutting symbol from the seq of the first RE it
+cuts (Sequence numbers across a cut), so the jobs from s to n are exactly
+the jobs of the REs that the decision cuts: RE kf and later of e, and every
+RE of the younger symbols that the same decision cuts. They are the newest
+jobs in the queue, and the queue removes them at once, behind the job at
+the head, without a turn each. The decision is on T + 48, its flush pulses
+come on T + 49 to T + 52, and a cut RE gives its last job on T + 49, so the
+removal is complete on T + 54 at the latest. The cutting symbol's first job
+comes on R_0 + 8 >= T + 72, so it never waits behind a job of a cut RE.
+
 The configuration values A (``allowance``), FLOOR (``floor_nodes``), CAP
 (``cap_nodes``), N (``window``), s (``share_shift``), carry-over
 (``carry_over``), the search mode and K (``kbest_k``) are taken from
@@ -53,9 +78,9 @@ On a turn t of job J:
 1. Drop. Let E be ``tim_sym_table[J.tag]`` on cycle t - 1. If E.valid is 0,
    or J.k >= E.live_limit, or J.seq differs from (E.seq_base + J.k) mod
    2^16, J leaves on cycle t with no output and does not join the budget
-   window. This
-   is how jobs of a flushed or aborted symbol are dropped, and the sequence
-   test catches a job whose tag has since been given to a newer symbol.
+   window. This drops a job of a cut RE whose turn comes before the cut
+   removes it, and the sequence test catches a job whose tag has since been
+   given to a newer symbol.
 
 2. Time limit. With D = J.deadline,
 
@@ -168,12 +193,22 @@ credit.
 Queue bound
 ^^^^^^^^^^^
 
-A job leaves at the latest on the first turn where TL(t) < need, which is
-before D - SEARCH_FIXED_LAT. Deadlines rise by at least two cycles from one
-job to the next, so a job that waits for a context never holds back a later
-job past that job's own erasure point. The jobs in the queue on any cycle
-therefore have rotation slots within the last W - E_TAIL - SEARCH_FIXED_LAT
-cycles, with W = L - F, and the occupancy is at most
+TL(t) is 0 from cycle D - 15 on, so a job at the head leaves at the latest
+on D - 15, and on its first turn if that comes later. A job ahead of J in
+the queue is either a job of a cut RE, which the cut removes before J is
+presented, or a live job whose deadline is at least two cycles before D_J:
+within a symbol by the pacing, and across symbols because every kept RE of
+an older symbol has its output slot at least two cycles before the first
+output slot of a newer one (timing section, Overlap check and flush). By
+induction over the queue order, J's first turn is at the latest
+max(c_J + 2, D_J - 16), and J leaves by D_J - 15. W_MIN keeps c_J + 2 below
+D_J - 16. So a job that waits for a context never holds back a later job
+past D - 15, although a later job of a symbol with a larger ``need`` can
+find its own erasure point passed on its first turn and leaves then as an
+erasure. A job of a cut RE never holds back a live job at all. The jobs in
+the queue on any cycle therefore have rotation slots within the last
+W - E_TAIL - SEARCH_FIXED_LAT cycles, with W = L - F, and the occupancy is
+at most
 
 .. code-block:: text
 
@@ -245,6 +280,10 @@ Ports
      - in
      - 1
      - abort pulse
+   * - ``tim_flush_valid``, ``tim_flush_tag``, ``tim_flush_k``
+     - in
+     - 1, ``sym_tag_t``, ``re_index_t``
+     - overlap flush of the REs of a tag from k on
    * - ``rot_disp_job_valid``
      - in
      - 1
