@@ -21,8 +21,12 @@ writer's tag in the reorder buffer. Rows 37 to 41 are faults in the text and
 in one unit test, and rows 42 to 50 are cases that were worked through and
 hold.
 Rows 51 to 55 come from the review of the plan of the search with the
-leaf set, and rows 56 to 65 from the review of its specification. Both are
-listed in their own section at the end.
+leaf set, and rows 56 to 65 from the review of its specification. Rows 66 to
+127 come from the later reviews of the reworked PE, the layout port delays,
+the ready-queue and Q^H tilings, the sliding-window pool, the record RAMs of
+the RE buffer and the reset assertion rule, and rows 128 to 135 from the
+review of the ready-queue cut. Each of these reviews is listed in its own
+section after the table below.
 Every fix below is in the specification, and in the RTL where the design
 changed, and none of them eases a requirement.
 The last column names the test, make target or other check that covers
@@ -1703,3 +1707,179 @@ states what the layout checks leave untimed.
        only leaves the older records stale sooner. The clears set the
        power-on state, which a two-state simulation does not show.
      - none, for that reason
+
+Review of the ready-queue cut
+-----------------------------
+
+The ready queue now removes the jobs of cut REs at once when a flush is
+pulsed, instead of dropping them one per turn at the head, and the queue
+bound counts the deadlines of live jobs only. The change follows a case on
+the default build. A symbol of 1,400 REs (4 layers, 256-QAM, L = 988,
+P = 2.0, W = 924) strobed on T - 2,000 was cut at kf = 634 by a symbol of
+100 REs (L = 256, W = 192) strobed on T. About 355 jobs of REs 634 to 988
+waited behind the kept jobs, so RE 0 of the new symbol reached the head
+after its reorder-buffer read on T + 248, and the read missed.
+
+We tried to break the new rules with timelines worked through by hand
+against the results, timing and register sections, and read the RTL of the
+other units that carry items of cut REs. Row 128 is a fault in the removal
+rule and rows 129 to 131 are faults in the text. Their fixes are in the
+results section. Rows 132 to 135 hold, and row 133 adds a sentence to the
+Cut paragraph of that section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 128
+     - A removed job counts as having left on f + CUT_LAT - 1 for the job
+       behind it, also when the job ahead of the removed ones is still
+       waiting. In the case above on one PE, kept RE 633 of the old symbol
+       has D = T + 110 and a need of 3, so it can wait at the head for the
+       context of its phase until T + 86. RE 0 of the new symbol is
+       presented on T + 73, and the rule gives it its first turn on T + 75
+       while RE 633 is still at the head. Two jobs then take turns on one
+       cycle, and the newer one can be dispatched first.
+     - major
+     - The job behind a removed job takes the nearest job ahead that was
+       not removed as the job ahead of it. A job presented on or before f
+       is removed only when the job ahead of it has not left by
+       f + CUT_LAT - 2, so that job leaves on f + CUT_LAT - 1 or later, and
+       the removed jobs are taken out behind it in order.
+     - ``top_cut_queue_one_pe``, ``unit-dispatch`` (case ``cut``)
+   * - 129
+     - The Cut paragraph puts the first job of the cutting symbol on
+       R_0 + 8 >= T + 72. The rotation unit presents a job on R_k + 9.
+     - minor
+     - The paragraph reads R_0 + 9 >= T + 73, as the timing section does.
+       The conclusion is unchanged.
+     - none, a fault in the text only
+   * - 130
+     - A job of the cut range whose turn falls on T + 49 reads the table of
+       T + 48, before the live limits fall, so it is dispatched or erased,
+       and an erasure pulses DEADLINE_MISS for an RE that never leaves. The
+       Cut paragraph and the drop rule say that the drop rule drops every
+       cut job that takes a turn, and the queue bound sorts the jobs ahead
+       of a job J into removed jobs and live jobs, which leaves out the cut
+       jobs that take a turn.
+     - minor
+     - The Cut paragraph says that such a job is dropped on a turn from
+       T + 50 on and can still be dispatched or erased on T + 49, as
+       Sequence numbers across a cut in the timing section says. The queue
+       bound names the cut jobs that take a turn. They leave by
+       f + CUT_LAT - 1 <= T + 54, and no live job is presented behind them
+       before T + 73.
+     - ``top_cut_sweep``, ``top_cut_sweep_one_pe``, ``top_flush_two_tags``
+   * - 131
+     - The occupancy bound Q(W, P) is written for one symbol. The last kept
+       RE of a symbol and the first RE of the next can rotate two cycles
+       apart instead of P, so each boundary in the queue can add a job.
+       With four symbols at W = 45,298 and P = 89.0078, the smallest P that
+       the ready-queue check allows at that W with ``NUM_PE`` = 24, and
+       boundaries two cycles apart, 511 jobs can be queued on one cycle
+       where Q is 510. With one PE the figures are 512 and 511 (W = 44,623,
+       P = 87.5039).
+     - minor
+     - The queue bound says that the jobs queued on cycle t rotated from
+       t - W + 160 to t - 9, with W of the oldest symbol that has a job
+       queued. Its own ready-queue check and the joint checks of the
+       younger symbols keep W + NUM_PE * 4 within 510 times each pacing in
+       the queue, and the occupancy is at most Q(W, P) + 1 with the
+       smallest of them. That is 511 at ``NUM_PE`` = 24 and 512 at
+       ``NUM_PE`` = 1, counting the job that arrives, so the queue is never
+       full when a job arrives.
+     - none. The worst case needs the head to wait for a context across the
+       whole window, which searches of at most 12 + 4 * 256 cycles do not
+       allow
+   * - 132
+     - Whether the jobs from s to n are exactly the jobs of the cut REs. We
+       tried a decision that cuts two older symbols (the older at kf, the
+       younger from 0), a symbol cut a second time after its first cutter
+       was cut whole, ignored strobes between the symbols, a range across
+       seq 65,535, cut REs that left the rotation unit as erasures, and
+       jobs of REs cut by an earlier decision whose seqs the cutting symbol
+       took over.
+     - none
+     - Holds. A symbol keeps only REs whose slots are at least two cycles
+       before the first slots of every younger one, so the REs that a
+       decision cuts are the last ones in rotation order, and their seqs
+       run without a gap from s to the next base. An RE cut on the rotation
+       timeline rotates on R_0 - 1 >= T + 63 or later and gives no job, and
+       every other cut RE gives its job by T + 49. The jobs of the range
+       are therefore the newest in the queue, and no job follows them
+       before T + 73. The first removed job has a job ahead of it that
+       leaves on f + CUT_LAT - 1 or later, so a removal takes a tail of the
+       queue and never its head. The jobs of an earlier cut have left by
+       then.
+     - ``top_cut_sweep`` and ``top_cut_sweep_one_pe`` (cuts that keep 0,
+       34, 284, 634 and 1,390 REs), ``top_flush_two_tags`` (two tags cut
+       from k = 0 by one decision), ``top_egress_seq_wrap`` (cuts across
+       seq 65,535), ``unit-dispatch`` (cases ``cut`` and ``cut_tags``). No
+       top-level test cuts one symbol twice
+   * - 133
+     - The seq n and the range it gives, where they differ from the jobs in
+       the queue. n can name a job presented long before the flush: after
+       a run of symbols whose REs are all erasures, after an abort that
+       emptied the queue, before any job since reset, or a job of an
+       earlier cut. d is then below 2^15 for about half of the cut points
+       while no job of the range is queued. The range can also hold fewer
+       jobs than d + 1, because cut REs with late samples or channels are
+       erasures and cut jobs that took a turn have left. We also tried
+       flushes on consecutive cycles, an abort between the decision and
+       its flush pulses, and an abort on f + 1.
+     - none
+     - Holds. The rule removes the queued jobs whose seq lies in the range,
+       and in each case these are exactly the cut jobs still queued, or
+       none. An abort empties the queue, and no cut job is presented after
+       it. A removal that moved the tail back by d + 1 entries would take
+       live jobs, or more jobs than the queue holds, so the Cut paragraph
+       says that the range can hold fewer than d + 1 jobs and that n need
+       not be queued.
+     - ``top_egress_seq_wrap`` (cut points of 22 symbols without samples
+       pass a stale n, and jobs on every third RE of the first cut range),
+       ``top_flush_two_tags`` (flushes on consecutive cycles),
+       ``unit-dispatch`` (case ``cut_edge``). No top-level test has an
+       abort between a decision and its flush pulses
+   * - 134
+     - The premises of the induction in the queue bound. We tried a kept RE
+       whose output slot is two cycles before the new symbol's first,
+       symbols at W = 192, a K-best symbol with K = 8 behind a depth-first
+       one, and the wrap of ``tim_now``.
+     - none
+     - Holds. The deadline of every job is O_k - E_TAIL, so the overlap
+       rule gives two cycles between symbols and P >= 2 gives two within
+       one. TL is 0 from D - 15, and c_J + 2 = R_k + 11 lies below
+       D_J - 16 = R_k + W - 160 for every W above 171. The last search
+       erasure of RE k comes on D_k - 15 = O_k - 159 at the latest, within
+       the DEADLINE_MISS range of R_k + 11 to O_k - 157 and on r - 151,
+       before the r - 149 of the latest-write table. A K-best job with a
+       need of 24 behind a depth-first job that waits to its last turn
+       finds its erasure point (D - 107) passed and leaves as an erasure
+       by D - 16, as the queue bound allows.
+     - ``top_cut_queue_short``, ``top_cut_queue_short_one_pe``,
+       ``top_cut_sweep`` and ``top_cut_sweep_one_pe`` (every DEADLINE_MISS
+       pulse against its range), ``top_tim_now_wrap``. No test puts a
+       K-best symbol behind a depth-first one at a cut
+   * - 135
+     - Other places where items of cut REs wait beside live ones on their
+       way to the reorder buffer: the PE contexts and job stores, the PE
+       registers, group buffers and output buffer of the collector, the LLR
+       unit, the write path and output FIFO of the egress, the RE buffer
+       and the rotation unit.
+     - none
+     - Holds. The ready queue is the only first-in first-out list among
+       them. Each context has its own issue phase and job store, so a
+       search of a cut RE delays no other search. The collector bound
+       holds for any mix of results, and a cut only removes results. The
+       LLR unit is a fixed 4-cycle pipeline, each reorder-buffer source
+       writes its own RAM on the arrival cycle, and the output FIFO takes
+       only words of slots, which cut REs never get. The RE buffer frees
+       the entry of a cut RE on the cycle its live limit falls, and the
+       rotation unit takes one RE per slot.
+     - ``top_flush_output_buffer``, ``top_flush_group_buffer``,
+       ``top_ingest_flush_write``, ``unit-pe-cuts``, ``model-collect``

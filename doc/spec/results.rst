@@ -43,11 +43,19 @@ A flush of (tag e, kf) on ``tim_flush_valid``, ``tim_flush_tag`` and
 latest job presented on or before cycle f, and d = (n - s) mod 2^16. If d is
 below 2^15, every job J presented on or before cycle f with (J.seq - s) mod
 2^16 <= d whose first turn would come on cycle f + CUT_LAT or later is
-removed: it takes no turn, produces no output and joins no window, and for
-the job behind it, it left on cycle f + CUT_LAT - 1. CUT_LAT is 3. A job of
-this range whose first turn comes earlier takes it, and the drop rule below
-drops it. Flushes on consecutive cycles, as one decision gives for several
-tags, are each applied this way.
+removed. A removed job takes no turn, produces no output and joins no
+window, and the job behind it follows the nearest job ahead of it that was
+not removed. CUT_LAT is 3. A job of this range whose first turn comes
+earlier takes it. The drop rule below drops it on every turn from T + 50
+on, with T the strobe of the cutting symbol. A turn on T + 49 reads the
+table of T + 48, before the live limits fall, so it can still dispatch or
+erase a job of a cut RE, as Sequence numbers across a cut in the timing
+section says. Flushes on consecutive cycles, as one decision gives for
+several tags, are each applied this way. Cut REs that left the rotation unit
+as erasures, and jobs of cut REs that have already left, hold seqs of the
+range without a job in the queue, and n can be the seq of a job that an
+abort or an earlier cut has removed, so the range can hold fewer than
+d + 1 jobs, or none.
 
 The timing section numbers a cutting symbol from the seq of the first RE it
 cuts (Sequence numbers across a cut), so the jobs from s to n are exactly
@@ -57,7 +65,7 @@ jobs in the queue, and the queue removes them at once, behind the job at
 the head, without a turn each. The decision is on T + 48, its flush pulses
 come on T + 49 to T + 52, and a cut RE gives its last job on T + 49, so the
 removal is complete on T + 54 at the latest. The cutting symbol's first job
-comes on R_0 + 8 >= T + 72, so it never waits behind a job of a cut RE.
+comes on R_0 + 9 >= T + 73, so it never waits behind a job of a cut RE.
 
 The configuration values A (``allowance``), FLOOR (``floor_nodes``), CAP
 (``cap_nodes``), N (``window``), s (``share_shift``), carry-over
@@ -78,9 +86,9 @@ On a turn t of job J:
 1. Drop. Let E be ``tim_sym_table[J.tag]`` on cycle t - 1. If E.valid is 0,
    or J.k >= E.live_limit, or J.seq differs from (E.seq_base + J.k) mod
    2^16, J leaves on cycle t with no output and does not join the budget
-   window. This drops a job of a cut RE whose turn comes before the cut
-   removes it, and the sequence test catches a job whose tag has since been
-   given to a newer symbol.
+   window. This drops a job of a cut RE whose turn comes from T + 50 on and
+   before the cut removes it, and the sequence test catches a job whose tag
+   has since been given to a newer symbol.
 
 2. Time limit. With D = J.deadline,
 
@@ -195,7 +203,8 @@ Queue bound
 
 TL(t) is 0 from cycle D - 15 on, so a job at the head leaves at the latest
 on D - 15, and on its first turn if that comes later. A job ahead of J in
-the queue is either a job of a cut RE, which the cut removes before J is
+the queue is either a job of a cut RE, which the cut removes or which leaves
+on a turn by f + CUT_LAT - 1 <= T + 54, in both cases before J is
 presented, or a live job whose deadline is at least two cycles before D_J:
 within a symbol by the pacing, and across symbols because every kept RE of
 an older symbol has its output slot at least two cycles before the first
@@ -206,9 +215,11 @@ D_J - 16. So a job that waits for a context never holds back a later job
 past D - 15, although a later job of a symbol with a larger ``need`` can
 find its own erasure point passed on its first turn and leaves then as an
 erasure. A job of a cut RE never holds back a live job at all. The jobs in
-the queue on any cycle therefore have rotation slots within the last
-W - E_TAIL - SEARCH_FIXED_LAT cycles, with W = L - F, and the occupancy is
-at most
+the queue on a cycle t therefore rotated from t - W + 160 to t - 9, with
+W = L - F of the oldest symbol that has a job queued. They are P apart
+within a symbol and can be two cycles apart at a boundary between symbols,
+so the occupancy is at most Q(W, P) for one symbol and Q(W, P) + 1 for
+several, with P the smallest of their pacings:
 
 .. code-block:: text
 
@@ -222,9 +233,11 @@ The strobe check keeps Q within the queue by requiring
 
 with P in its 16.16 register form. The ready-queue check of the timing
 section, (W + 96) * 2^16 <= (READY_QUEUE_DEPTH - 2) * P, is stricter than
-this. At the default L, F and P, Q is
-207 of 512. An assertion checks that
-the queue is never full when a job arrives.
+this, and the joint checks of the younger symbols keep W + NUM_PE * 4
+within 510 times each of their pacings. With several symbols the bound
+reaches 511 at NUM_PE = 24 and 512 at NUM_PE = 1, counting the job that
+arrives. At the default L, F and P, Q is 207 of 512. An assertion checks
+that the queue is never full when a job arrives.
 
 The budget table entry of seq is written at dispatch and read when the
 result is taken. The entry of seq + 512 cannot be written before that,
