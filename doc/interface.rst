@@ -30,10 +30,15 @@ transfer: ``s_axis_re_tready`` and ``s_apb_pready`` are low,
 never reset, and every RAM entry that can be read has a valid bit or a
 generation tag held in reset flops.
 
-The flops behind the handshake ports clear as soon as ``rst_n`` falls, so
-those ports change within the cycle. Some state inside the units is cleared on
-the rising edges of ``clk`` while the reset is low, and the data ports can
-keep their last value until the next edge. When the block is reset alone while
+Every output port goes low as soon as ``rst_n`` falls, through a gate on the
+``rst_n`` pin itself, and stays low while ``rst_n`` is low. The exceptions
+are the tied fields of the read address, and the LLR payload (``tdata``,
+``tkeep``, ``tuser`` and ``tlast``), which is not reset and is read only
+with ``tvalid``. The flops behind the ports clear when the synchronized
+reset reaches them, and some state inside the units is cleared on the rising
+edges of ``clk`` while the reset is low. The gates hold the ports low until
+the units leave reset, when every flop behind a gated port is at its reset
+value of 0. When the block is reset alone while
 the memory, the APB master, the RE source and the LLR sink keep running,
 ``rst_n`` must fall within 0.9 ns after a rising edge of ``clk``, the input
 delay of the other inputs. An asynchronous assertion is allowed only together
@@ -42,11 +47,17 @@ example), and the release can come at any time. ``rst_n`` must stay low across
 at least one rising edge of ``clk``. For a release that is not synchronous to
 ``clk``, the cycle r from which the sections below count (``rst_n`` high from
 cycle r) starts with the first edge at which the synchronizer takes ``rst_n``
-as high, which can be one edge after the one that follows the rise. The layout
-checks (``make pnr-unit``) time the assertion at both corners from the
-``rst_n`` pin of each unit, which carries the synchronized reset, through the
-clear pins to the block's output ports. The synchronizer and the reset net
-between the units are not timed.
+as high, which can be one edge after the one that follows the rise.
+
+The layout of the gates alone (``make pnr-unit UNIT=asd_port_gate``) times
+the fall of ``rst_n`` through them to the ports at both corners. Its
+maximum input delay of ``rst_n`` is raised by 0.30 ns for the net from the
+block's pin to the gates, and 0.10 ns of each unit's output budget is given
+to the gates. The synchronizer and the reset nets from it to the units are
+off the assertion path. The layout of each unit still times its own clears
+from its ``rst_n`` pin to its ports. The nets between the pins, the gates
+and the units are built in no layout, because the block is not laid out
+whole.
 
 A reset of the block alone can withdraw ``m_axi_ch_arvalid`` and
 ``m_axis_llr_tvalid`` before their handshakes. The memory port and the LLR

@@ -66,6 +66,7 @@ rtl/asd_rotate_mac.sv
 rtl/asd_rotate_group.sv
 rtl/asd_rotate.sv
 rtl/asd_rst_sync.sv
+rtl/asd_port_gate.sv
 rtl/asd_timing.sv
 rtl/asd_timing_cut.sv
 rtl/asd_timing_strobe.sv

@@ -66,6 +66,55 @@ module asd_top
       .rst_sync_n(rst_sync_n)
   );
 
+  // PORT GATES
+  // The ports that a reset of the block alone must drop within the cycle are gated with the
+  // rst_n pin itself, so that the synchronizer and the unit reset trees are off the assertion
+  // path. Every unit output gated here is 0 while its unit is in reset, so the gates add no
+  // edge when rst_n rises. The LLR payload comes from flops without reset and is left ungated,
+  // because it would change asynchronously at the release.
+  logic              regs_pready;
+  logic [      31:0] regs_prdata;
+  logic              regs_pslverr;
+  logic              regs_irq;
+  logic              ing_tready;
+  logic              fetch_arvalid;
+  logic [ADDR_W-1:0] fetch_araddr;
+  logic [       7:0] fetch_arlen;
+  logic              fetch_rready;
+  logic              egr_tvalid;
+
+  localparam int GATED_W = 35 + 1 + ADDR_W + 10 + 1;
+
+  asd_port_gate #(
+      .WIDTH(GATED_W)
+  ) u_port_gate (
+      .rst_n(rst_n),
+      .in({
+        regs_pready,
+        regs_prdata,
+        regs_pslverr,
+        regs_irq,
+        ing_tready,
+        fetch_arvalid,
+        fetch_araddr,
+        fetch_arlen,
+        fetch_rready,
+        egr_tvalid
+      }),
+      .out({
+        s_apb_pready,
+        s_apb_prdata,
+        s_apb_pslverr,
+        irq,
+        s_axis_re_tready,
+        m_axi_ch_arvalid,
+        m_axi_ch_araddr,
+        m_axi_ch_arlen,
+        m_axi_ch_rready,
+        m_axis_llr_tvalid
+      })
+  );
+
   // REGISTERS TO TIMING
   logic                                  tim_regs_commit;
   sym_cfg_t                              regs_tim_cfg;
@@ -193,10 +242,10 @@ module asd_top
       .s_apb_pwrite           (s_apb_pwrite),
       .s_apb_pwdata           (s_apb_pwdata),
       .s_apb_pstrb            (s_apb_pstrb),
-      .s_apb_pready           (s_apb_pready),
-      .s_apb_prdata           (s_apb_prdata),
-      .s_apb_pslverr          (s_apb_pslverr),
-      .irq                    (irq),
+      .s_apb_pready           (regs_pready),
+      .s_apb_prdata           (regs_prdata),
+      .s_apb_pslverr          (regs_pslverr),
+      .irq                    (regs_irq),
       .tim_regs_commit        (tim_regs_commit),
       .regs_tim_cfg           (regs_tim_cfg),
       .regs_tim_input_lead    (regs_tim_input_lead),
@@ -282,7 +331,7 @@ module asd_top
       .clk                (clk),
       .rst_n              (rst_sync_n),
       .s_axis_re_tvalid   (s_axis_re_tvalid),
-      .s_axis_re_tready   (s_axis_re_tready),
+      .s_axis_re_tready   (ing_tready),
       .s_axis_re_tdata    (s_axis_re_tdata),
       .s_axis_re_tuser    (s_axis_re_tuser),
       .tim_sym_table      (tim_sym_table),
@@ -335,17 +384,17 @@ module asd_top
       .fetch_qr_valid              (fetch_qr_valid),
       .qr_fetch_ready              (qr_fetch_ready),
       .fetch_qr_group              (fetch_qr_group),
-      .m_axi_ch_arvalid            (m_axi_ch_arvalid),
+      .m_axi_ch_arvalid            (fetch_arvalid),
       .m_axi_ch_arready            (m_axi_ch_arready),
-      .m_axi_ch_araddr             (m_axi_ch_araddr),
-      .m_axi_ch_arlen              (m_axi_ch_arlen),
+      .m_axi_ch_araddr             (fetch_araddr),
+      .m_axi_ch_arlen              (fetch_arlen),
       .m_axi_ch_arsize             (m_axi_ch_arsize),
       .m_axi_ch_arburst            (m_axi_ch_arburst),
       .m_axi_ch_arid               (m_axi_ch_arid),
       .m_axi_ch_arcache            (m_axi_ch_arcache),
       .m_axi_ch_arprot             (m_axi_ch_arprot),
       .m_axi_ch_rvalid             (m_axi_ch_rvalid),
-      .m_axi_ch_rready             (m_axi_ch_rready),
+      .m_axi_ch_rready             (fetch_rready),
       .m_axi_ch_rdata              (m_axi_ch_rdata),
       .m_axi_ch_rresp              (m_axi_ch_rresp),
       .m_axi_ch_rlast              (m_axi_ch_rlast),
@@ -497,7 +546,7 @@ module asd_top
       .rot_egr_erase       (rot_egr_erase),
       .disp_egr_erase_valid(disp_egr_erase_valid),
       .disp_egr_erase      (disp_egr_erase),
-      .m_axis_llr_tvalid   (m_axis_llr_tvalid),
+      .m_axis_llr_tvalid   (egr_tvalid),
       .m_axis_llr_tready   (m_axis_llr_tready),
       .m_axis_llr_tdata    (m_axis_llr_tdata),
       .m_axis_llr_tkeep    (m_axis_llr_tkeep),

@@ -16,6 +16,26 @@ set_input_delay -min $input_delay_min -clock clk $inputs
 set_output_delay -max $output_delay_max -clock clk [all_outputs]
 set_output_delay -min $output_delay_min -clock clk [all_outputs]
 
+# PORT GATE BUDGETS
+# The run of the port gates alone stands for their place between the units and the block's
+# ports, and its floorplan sets both variables. rst_n arrives later by the net from the block's
+# pin, and a data input arrives as late as a unit output may, which leaves the gate its own
+# allowance of the unit's output budget.
+if {[info exists ::env(RESET_INPUT_EXTRA)]} {
+  set_input_delay -max [expr {$input_delay_max + $::env(RESET_INPUT_EXTRA)}] -clock clk \
+    [get_ports rst_n]
+}
+if {[info exists ::env(DATA_INPUT_BUDGET)]} {
+  set data_inputs {}
+  foreach port $inputs {
+    if {[get_name $port] ne "rst_n"} {
+      lappend data_inputs $port
+    }
+  }
+  set_input_delay -max [expr {$clock_period - $output_delay_max - $::env(DATA_INPUT_BUDGET)}] \
+    -clock clk $data_inputs
+}
+
 # RESET
 # Before placement the reset is false-pathed from the port, into every async reset pin and into
 # every black-boxed unit, because no reset net is buffered until placement. Only data pins are

@@ -186,6 +186,44 @@ foreach line $reset_lines {
   puts $checks_file $line
 }
 
+# PORT GATE
+# The gates of asd_top take every block output low from the fall of the block's own rst_n pin,
+# without a clear pin on the way, so their run times the fall of rst_n to every output.
+if {$::env(DESIGN_NAME) eq "asd_port_gate" && [llength $clear_pins] == 0} {
+  set gate_outputs [all_outputs]
+  puts $checks_file [format "port_gate outputs %d" [llength $gate_outputs]]
+  set gate_paths {}
+  foreach corner $::env(CORNERS) {
+    foreach {check min_max} {setup max hold min} {
+      set path_ends {}
+      if {[llength $reset_ports] > 0 && [llength $gate_outputs] > 0} {
+        set path_ends [find_timing_paths -fall_from $reset_ports -to $gate_outputs \
+          -corner $corner -path_delay $min_max -group_path_count [llength $gate_outputs] \
+          -endpoint_path_count 1 -sort_by_slack]
+      }
+      # No path at all is written as an untimed slack, which the report rejects
+      set worst 1e30
+      set reached {}
+      foreach path_end $path_ends {
+        set port [get_full_name [$path_end pin]]
+        if {$port ni $reached} {
+          lappend reached $port
+        }
+        set slack [sta::time_sta_ui [$path_end slack]]
+        set worst [expr {min($worst, $slack)}]
+        if {$slack < 0} {
+          lappend gate_paths [format "port_gate_path %s %s %.1f %s" $corner $check $slack $port]
+        }
+      }
+      puts $checks_file [format "port_gate %s %s worst %.1f reached %d" $corner $check $worst \
+        [llength $reached]]
+    }
+  }
+  foreach line $gate_paths {
+    puts $checks_file $line
+  }
+}
+
 # UNROUTED NETS
 # A signal net with two or more pins and no wire is unrouted.
 set signal_nets 0

@@ -18,6 +18,8 @@ CLOCK_PERIOD = 3000.0  # ps, 333 MHz
 UNTIMED_SLACK = 1e12
 # Physical-only cells and the RAM macros are left out of the cell count and area.
 UNCOUNTED_CELLS = ("Fill cell", "Tap cell", "Antenna cell", "Macro")
+# The output gates of the top level, whose run times rst_n to every output
+PORT_GATE = "asd_port_gate"
 
 
 class ReportError(Exception):
@@ -130,7 +132,8 @@ def read_checks(path):
     checks = {"slack": {}, "paths": [], "nets": None, "unrouted": None, "open": None, "clocks": {},
               "constraints": [], "constraint_warnings": None, "reset_ports": None,
               "reset_reached": None, "reset_handshakes": None, "reset_handshakes_reached": None,
-              "reset_slack": {}, "reset_paths": []}
+              "reset_slack": {}, "reset_paths": [], "gate_outputs": None, "gate_slack": {},
+              "gate_reached": {}, "gate_paths": []}
     recovery_removal = None
     preset_clear = None
     corner = "|".join(CORNERS)
@@ -203,6 +206,27 @@ def read_checks(path):
             checks["reset_paths"].append({
                 "corner": match.group(1), "check": match.group(2), "slack": float(match.group(3)),
                 "clear": match.group(4), "end": match.group(5)})
+            continue
+        match = re.fullmatch(r"port_gate outputs ([0-9]+)", text)
+        if match:
+            if checks["gate_outputs"] is not None:
+                raise ReportError(f"two port gate output counts in {path.name}")
+            checks["gate_outputs"] = int(match.group(1))
+            continue
+        match = re.fullmatch(rf"port_gate ({corner}) (setup|hold) worst ({NUMBER}) reached ([0-9]+)",
+                             text)
+        if match:
+            key = (match.group(1), match.group(2))
+            if key in checks["gate_slack"]:
+                raise ReportError(f"two port gate lines for {key[0]} {key[1]} in {path.name}")
+            checks["gate_slack"][key] = float(match.group(3))
+            checks["gate_reached"][key] = int(match.group(4))
+            continue
+        match = re.fullmatch(rf"port_gate_path ({corner}) (setup|hold) ({NUMBER}) (\S+)", text)
+        if match:
+            checks["gate_paths"].append({
+                "corner": match.group(1), "check": match.group(2), "slack": float(match.group(3)),
+                "end": match.group(4)})
             continue
         match = re.fullmatch(r"nets ([0-9]+) unrouted ([0-9]+)", text)
         if match:
@@ -283,6 +307,46 @@ def read_reset_assertion(checks, path):
             if abs(checks["reset_slack"][(corner, check)]) >= UNTIMED_SLACK:
                 raise ReportError(f"no timed reset assertion {check} path at {corner} in "
                                   f"{path.name}")
+
+
+# PORT GATE
+# The run of the port gates must time the fall of rst_n to each of its outputs at every corner,
+# and no other run writes the section.
+def read_port_gate(checks, module, path):
+    lines = checks["gate_outputs"] is not None or checks["gate_slack"] or checks["gate_paths"]
+    if module != PORT_GATE:
+        if lines:
+            raise ReportError(f"port gate section in {path.name} of a run of {module}")
+        return
+    outputs = checks["gate_outputs"]
+    if outputs is None:
+        raise ReportError(f"no port gate section in {path.name}")
+    if outputs == 0:
+        raise ReportError(f"no port gate outputs in {path.name}")
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in checks["gate_slack"]:
+                raise ReportError(f"no port gate {check} slack at {corner} in {path.name}")
+            if checks["gate_reached"][(corner, check)] > outputs:
+                raise ReportError(f"{checks['gate_reached'][(corner, check)]} of {outputs} port "
+                                  f"gate outputs reached in {path.name}")
+
+
+def port_gate_failures(checks):
+    failures = []
+    outputs = checks["gate_outputs"]
+    for corner in CORNERS:
+        for check in CHECKS:
+            reached = checks["gate_reached"][(corner, check)]
+            worst = checks["gate_slack"][(corner, check)]
+            if reached < outputs:
+                failures.append(f"{reached} of {outputs} port gate outputs reached from rst_n "
+                                f"for {check} at {corner}")
+            if abs(worst) >= UNTIMED_SLACK:
+                failures.append(f"no timed port gate {check} path at {corner}")
+            elif math.copysign(1.0, worst) < 0:
+                failures.append(f"negative port gate {check} slack at {corner}")
+    return failures
 
 
 # CELL USAGE
@@ -381,6 +445,7 @@ def run_figures(home, repo, run, fields):
         raise ReportError(f"{paths['final'].name} and {paths['metrics'].name} differ in the "
                           f"number of macros")
     checks = read_checks(paths["checks"])
+    read_port_gate(checks, module, paths["checks"])
     drc = read_drc(paths["drc"], paths["route"])
 
     figures = {"cells": cells, "macros": macros, "area": area,
@@ -388,8 +453,15 @@ def run_figures(home, repo, run, fields):
                "unrouted": checks["unrouted"], "nets": checks["nets"],
                "slack": checks["slack"], "paths": checks["paths"],
                "reset_ports": checks["reset_ports"], "reset_reached": checks["reset_reached"],
-               "reset_slack": checks["reset_slack"], "reset_paths": checks["reset_paths"]}
+               "reset_slack": checks["reset_slack"], "reset_paths": checks["reset_paths"],
+               "gate_paths": checks["gate_paths"]}
     failures = []
+    # The reset columns of the port gate run give its paths from rst_n to the outputs
+    if module == PORT_GATE:
+        figures.update(reset_ports=checks["gate_outputs"],
+                       reset_reached=min(checks["gate_reached"].values()),
+                       reset_slack=checks["gate_slack"])
+        failures += port_gate_failures(checks)
     if drc:
         failures.append(f"{drc} DRC violations")
     if checks["unrouted"]:
@@ -505,6 +577,9 @@ def main():
         for path in figures["reset_paths"]:
             details.append(f"{run}: {path['corner']} reset assertion {path['check']} "
                            f"{ns(path['slack'])} ns through {path['clear']} to {path['end']}")
+        for path in figures["gate_paths"]:
+            details.append(f"{run}: {path['corner']} port gate {path['check']} "
+                           f"{ns(path['slack'])} ns from rst_n to {path['end']}")
 
     widths = [max(len(column), *(len(row[index]) for row in rows))
               for index, column in enumerate(columns)]

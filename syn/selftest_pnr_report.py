@@ -98,10 +98,10 @@ def sources(run):
             "rtl/chk/asd_unit_chk.sv": "module asd_unit_chk;\nendmodule\n"}
 
 
-def stamp(run, params="", floorplans=None):
+def stamp(run, params="", floorplans=None, module=MODULE):
     files = sources(run)
     files.update(floorplans or {})
-    lines = [f"line {run} {MODULE} rtl/{run}.f{params}"]
+    lines = [f"line {run} {module} rtl/{run}.f{params}"]
     for name in [f"rtl/{run}.f", "rtl/asd_pkg.sv", "rtl/asd_unit.sv"] + list(floorplans or {}):
         lines.append(f"file {name} {hashlib.sha256(files[name].encode()).hexdigest()}")
     return "\n".join(lines) + "\n"
@@ -137,9 +137,27 @@ NO_BLOCK_PORTS = re.sub(r"reset_assertion ports 35 reached 33\n(reset_assertion 
                         "reset_assertion handshakes 0 reached 0\n", CHECKS)
 
 
+# The run of the port gates, which has no clear pin and times rst_n to its outputs
+GATE_MODULE = pnr_report.PORT_GATE
+GATE_LINES = """port_gate outputs 79
+port_gate WC setup worst 816.6 reached 79
+port_gate WC hold worst 51.9 reached 79
+port_gate BC setup worst 858.7 reached 79
+port_gate BC hold worst 25.3 reached 79
+"""
+GATE_CHECKS = NO_BLOCK_PORTS.replace("nets 2724", GATE_LINES + "nets 2724")
+GATE_ROW = EXPECTED_ROW[:9] + ["79/79", "+0.817/+0.052", "+0.859/+0.025"] + EXPECTED_ROW[12:]
+
+
 def complete_run():
     return {"metrics": METRICS, "final": FINAL_LOG, "checks": CHECKS, "drc": "",
             "route": ROUTE_LOG.format(count=0), "stamp": stamp(RUN)}
+
+
+def gate_run():
+    files = complete_run()
+    files.update(checks=GATE_CHECKS, stamp=stamp(RUN, module=GATE_MODULE))
+    return files
 
 
 def write_run(home, run, module, files):
@@ -155,16 +173,16 @@ def write_run(home, run, module, files):
 
 # The run list lies in syn/ of a synthetic repository, which holds the sources of every run.
 # changes maps a source to its new text, or to None to remove it.
-def report(runs, select=None, changes=None, params="", stamp_run=None):
+def report(runs, select=None, changes=None, params="", stamp_run=None, module=MODULE):
     with tempfile.TemporaryDirectory() as folder:
         repo = Path(folder)
         home = repo / "pnr"
         home.mkdir()
         lines = ["# <run> <module> <file list>"]
         for run, files in runs:
-            lines.append(f"{run} {MODULE} rtl/{run}.f{params}")
+            lines.append(f"{run} {module} rtl/{run}.f{params}")
             if files is not None:
-                write_run(home, run, MODULE, files)
+                write_run(home, run, module, files)
             texts = sources(run)
             texts.update(changes or {})
             for name, text in texts.items():
@@ -245,8 +263,8 @@ def replace(key, text):
     return change
 
 
-def expect_fail(checks, name, change, reason, row=None, **arguments):
-    files = complete_run()
+def expect_fail(checks, name, change, reason, row=None, base=complete_run, **arguments):
+    files = base()
     change(files)
     status, output = report([(RUN, files)], **arguments)
     checks.check(status == 1, f"{name}: exit status {status}, expected 1", output)
@@ -408,6 +426,71 @@ def recipe_sources(checks):
                              f"pnr-unit gave the flow {given}, its stamp lists {stamped}", text)
                 checks.check(len(text.splitlines()) == 4 + len(RING),
                              "stamp of pnr-unit without its floorplan files", text)
+
+
+# PORT GATE
+def port_gate_cases(checks):
+    status, output = report([(RUN, gate_run())], module=GATE_MODULE)
+    checks.check(status == 0 and table_row(output, RUN) == GATE_ROW,
+                 f"port gate run: exit status {status}, row {table_row(output, RUN)}", output)
+
+    def gate_fail(name, change, reason, row=None):
+        expect_fail(checks, f"port gate run, {name}", change, reason, row=row, base=gate_run,
+                    module=GATE_MODULE)
+
+    gate_fail("no port gate section", replace("checks", NO_BLOCK_PORTS), "no port gate section")
+    for line in GATE_LINES.splitlines()[1:]:
+        corner, check = line.split()[1:3]
+        gate_fail(f"no {corner} {check} line", edit("checks", line + "\n", ""),
+                  f"no port gate {check} slack at {corner}")
+    gate_fail("no outputs", edit("checks", "port_gate outputs 79", "port_gate outputs 0"),
+              "no port gate outputs")
+    gate_fail("two output counts",
+              edit("checks", "port_gate outputs 79", "port_gate outputs 79\nport_gate outputs 79"),
+              "two port gate output counts")
+    gate_fail("two lines for one corner",
+              edit("checks", "nets 2724", "port_gate WC hold worst 51.9 reached 79\nnets 2724"),
+              "two port gate lines for WC hold")
+    gate_fail("more outputs reached than there are",
+              edit("checks", "BC setup worst 858.7 reached 79", "BC setup worst 858.7 reached 80"),
+              "80 of 79 port gate outputs reached")
+    gate_fail("path without its output",
+              edit("checks", "nets 2724", "port_gate_path WC setup -3.2\nnets 2724"),
+              "unparsed line")
+
+    # An output that the fall of rst_n does not reach, as when a bit is tied off
+    gate_fail("output not reached",
+              edit("checks", "WC hold worst 51.9 reached 79", "WC hold worst 51.9 reached 78"),
+              "78 of 79 port gate outputs reached from rst_n for hold at WC", row={9: "78/79"})
+    columns = {"WC": 10, "BC": 11}
+    for line in GATE_LINES.splitlines()[1:]:
+        corner, check = line.split()[1:3]
+        failing = (f"port_gate {corner} {check} worst -12.6 reached 79\n"
+                   f"port_gate_path {corner} {check} -12.6 out[3]")
+        values = GATE_ROW[columns[corner]].split("/")
+        values[0 if check == "setup" else 1] = "-0.013"
+        gate_fail(f"negative {check} slack at {corner}", edit("checks", line, failing),
+                  f"negative port gate {check} slack at {corner}",
+                  row={columns[corner]: "/".join(values)})
+    files = gate_run()
+    files["checks"] = GATE_CHECKS.replace("port_gate BC setup worst 858.7 reached 79",
+                                          "port_gate BC setup worst -4.1 reached 79\n"
+                                          "port_gate_path BC setup -4.1 out[77]")
+    status, output = report([(RUN, files)], module=GATE_MODULE)
+    checks.check(re.search(r"^unit_a: BC port gate setup -0.004 ns from rst_n to out\[77\]$",
+                           output, re.MULTILINE) is not None,
+                 "failing port gate path not listed", output)
+    gate_fail("slack that rounds to -0.0",
+              edit("checks", "BC hold worst 25.3", "BC hold worst -0.0"),
+              "negative port gate hold slack at BC", row={11: "+0.859/-0.000"})
+    untimed = "1000000000000000019884624838656.0"
+    gate_fail("setup not timed at WC",
+              edit("checks", "WC setup worst 816.6", f"WC setup worst {untimed}"),
+              "no timed port gate setup path at WC")
+
+    expect_fail(checks, "port gate section in the run of a unit",
+                replace("checks", CHECKS.replace("nets 2724", GATE_LINES + "nets 2724")),
+                f"port gate section in 6_checks.rpt of a run of {MODULE}")
 
 
 def main():
@@ -743,6 +826,7 @@ def main():
                      "corner BC hold worst -0.0 total -0.0"),
                 "negative hold slack at BC", row={8: "-0.000/-0.000"})
 
+    port_gate_cases(checks)
     open_net_cases(checks)
     recipe_sources(checks)
 

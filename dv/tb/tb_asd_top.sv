@@ -204,6 +204,8 @@ module tb_asd_top
       .words_taken(words_taken)
   );
 
+  asd_tb_reset_out_chk u_reset_out_chk (.*);
+
   // READ RATE
   // +fetch_rate=<beat> prints the cycles of the first address handshake, of that read beat and
   // of the last one, for the runner to form the read data rate at the ports.

@@ -1,0 +1,1 @@
+rtl/asd_port_gate.sv

@@ -1,0 +1,12 @@
+// Output gate that holds the block's ports low from the fall of its own rst_n pin.
+module asd_port_gate #(
+    parameter int WIDTH = 1
+) (
+    input  logic             rst_n,
+    input  logic [WIDTH-1:0] in,
+    output logic [WIDTH-1:0] out
+);
+
+  assign out = in & {WIDTH{rst_n}};
+
+endmodule
