@@ -17,7 +17,7 @@ Missed targets
 - ``top_fetch_rate_one_pe``: the figures of ``top_fetch_rate`` on the one-PE build, 0.4597 and 0.4463 beat per cycle against the required 0.5 (``python3 dv/tb/run_top.py top_fetch_rate_one_pe``)
 - The channel fetch unit carries 0.5 beat per cycle only while each burst is outstanding for at most 256 cycles. A memory that returns the first beat of every burst 256 cycles after its address handshake, the largest latency of the testbench memory, with the beats of a burst back to back and ``arready`` high, gives a read data rate at the block's ports of 0.4597 beat per cycle from the 500th beat of a load of 819 groups (3,328 beats) to its last, and 0.4463 from the first address handshake to the last beat, on both builds (``python3 dv/tb/run_top.py top_fetch_rate``). The first eight bursts are issued together, so seven of them find the data channel busy and start up to 105 cycles late, which lowers the second figure. Both are below the QR's rate of one group per 8 cycles but above the 0.28 beat per cycle that a per-symbol reload of 819 groups needs. The test exits with status 3 when either rate falls below these figures.
 - ``asd_pe`` synthesizes to 169,819 cells and 4 RAM macros with +0.197 ns of setup slack (``make synth-unit UNIT=asd_pe``), above its cell budget of 160,000 (the unit synthesis table of the README). The first version of the leaf set gave 191,576 cells and +0.232 ns (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``). Its arithmetic (``asd_pe_leafset``) was then redesigned, down to 54,034 cells, with +0.872 ns for the leaf set, the merge and the soft-output state together (``make syn-unit UNIT=asd_pe_leaf FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1``, 119,401 cells). What is left in the leaf set is mostly its pipeline registers (about 3,400 flops), the two products R_00 b and the two squares b^2, the multiples of c and eleven 54-bit sums. Further cuts need a binary search for the best point and one subtraction per flip point that gives both the choice and the cost. Without the leaf set the PE was 118,908 cells (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``) against the earlier budget of 80,000. With its loop split into the stage modules ``asd_pe_s1`` to ``asd_pe_s4`` the flat PE comes to 174,154 cells and 4 RAM macros with +0.164 ns (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``), against 169,819 and +0.197 ns for the same target on the RTL before the split. The elaborated designs have the same 11,878 flop bits and differ by twelve 4-bit multiplexers before mapping, so the growth comes from the mapping of a netlist in another order. With its leaf side split into modules as well, the same target gives 172,536 cells and +0.290 ns.
-- The layout of ``asd_egress`` passes ``make pnr-report`` with a hold margin of 80 ps in its floorplan file (``syn/floorplan/asd_egress.mk``), where the flow's default is 20 ps, because detailed route took 33 ps of removal slack off its reset tree in the layout before. The margin took the hold buffers from 3,658 to 15,656 and the cells after layout from 40,640 to 52,641 (``make pnr-unit UNIT=asd_egress``). Its reset assertion path to ``m_axis_llr_tvalid`` keeps +0.037 ns at WC, and hold buffers on ``rst_n`` and on the port take about 0.45 ns of the path. Giving the FIFO's head valid flops a reset branch of their own, as ``live_q`` has in the RE ingest, would take the three levels of the reset tree off that path. That change has not been made.
+- The layout of ``asd_egress`` passes ``make pnr-report`` with a hold margin of 80 ps in its floorplan file (``syn/floorplan/asd_egress.mk``), where the flow's default is 20 ps, because detailed route took 33 ps of removal slack off its reset tree in the layout before. The margin took the hold buffers from 3,658 to 15,656 and the cells after layout from 40,640 to 52,641 (``make pnr-unit UNIT=asd_egress``).
 - The layout of ``asd_re_ingest`` passes ``make pnr-report`` with +0.018 ns of hold slack at BC, the worst over every path including those from the input ports into the read addresses of its RAM macros (``make pnr-unit UNIT=asd_re_ingest``). The layout before it missed there by 0.059 ns, because detailed route took up to 79 ps off paths that the repair after global route had left at +0.020 ns, so the margin of those paths depends on detailed route. A run with a hold margin of 100 ps was stopped after an hour in the incremental global route that follows the hold repair.
 - The RAM units on ring floorplans (``asd_egress``, ``asd_re_ingest``, ``asd_chan_store``, ``asd_dispatch`` and ``asd_chan_fetch``) lay out with a V1 cut every 0.54 um between the M1 and M2 rails (``syn/pdn_sparse_rail_vias.tcl``), where the platform's grid has one every 36 nm, to keep detailed route within memory. On ``asd_pe_nodes`` it gave the same routes and violations as the platform's grid in two iterations of detailed route. ``asd_chan_fetch``, ``asd_re_ingest`` and ``asd_egress`` have been laid out with it to the end, with no DRC violation and peaks of 9.0, 10.8 and 12.9 GB in detailed route, but the flow runs no IR drop analysis, so the drop along an M1 rail with fewer cuts is not checked. By the memory fit in the place and route section of the README, ``asd_chan_store`` (530 by 405 um, 114,600 um2 outside its macros) still needs about 13 GB with the sparse cuts, close to the 16 GB that one layout can take of the build machine's 24 GB, against 47 GB with the platform's grid.
 - ``.ci/run`` took 33 minutes (1,951 s) in its last clean run, at commit 4e8524a with 66 top-level tests and 107 tests in all, on all eight cores of the build machine with no other job, above the half hour that CI aims at. A run at commit 32e33ac took 29 minutes (1,714 s) with two layouts on the machine for its first 26 minutes, so the time varies by some minutes from run to run. Most of the time is the coverage run, in which the model's top-level case writer and the top-level builds and simulations take the largest part. The suite has not been timed on two cores since commit 859a834, when it took 41 minutes (2,441 s) with 39 top-level tests on a clean clone limited to two cores (``taskset -c 0,1``, so ``JOBS`` is 2). The suite at commit 6f707c3, with 71 top-level tests and 114 tests in all, took 52 minutes (3,093 s) on a clean clone while two to four layouts and a gate-level check ran on the machine (load 10 to 37 on eight cores), so it has not been timed on an idle machine since commit 4e8524a. At commit 0f5bca0, with 119 tests, it took 46 minutes (2,756 s) on a clean clone beside two to four layouts, and at commit 97dd619, with 126 tests, 45 minutes (2,710 s) beside three layouts and a gate-level check. At commit 64ec3ef, with 132 tests, it took 18.5 minutes (1,109 s) on five of the eight cores (``taskset -c 0-4``) beside one layout, the first clean run under half an hour since commit 32e33ac. At commit 77035fd, with 136 tests, it took 28.9 minutes (1,735 s) on four cores (``taskset -c 0-3``) beside one layout.
@@ -93,7 +93,7 @@ Weaknesses
 - The open net count of the twenty-two layouts that were started before it joined ``6_checks.rpt`` was written afterwards by ``make pnr-retime`` from their routed databases, not by the layouts themselves. Each gave no open net, and their slack figures did not change.
 - Seven of the passing layouts (``asd_qr_fifo_l2``, ``asd_qr_out``, ``asd_qr_fifo_meta``, ``asd_pe_context``, ``asd_pe_result``, ``asd_pe_s2`` and ``asd_pe_kbest``) were started before ``make pnr-unit`` wrote ``run.txt``. Their ``run.txt`` was written afterwards from the repository at the commit on which each started in a clean clone, as the layout queue logged it, and each was timed again with ``make pnr-retime`` for the clock and constraint checks. Their provenance thus rests on that log and not on the layout itself. The five earlier passes that the report no longer counts are listed in the README with their figures.
 - The port delays of a layout are referred to the unit's own clock pins after clock tree synthesis (``syn/pnr_port_delays.tcl``). The clock pins of the RAM macros count among them, so a macro with a late clock sets the output reference, and a feedthrough from an input to an output must hold for the whole skew of the unit (about 90 ps of BC hold repair on the ``m_axis_llr_tready`` to ``egr_regs_word`` path of ``asd_egress`` after global route).
-- The layout checks time the assertion of ``rst_n`` from the ``rst_n`` pin of each unit, which carries the synchronized reset, with the 0.9 ns input delay of every other input. The clear-to-output delay of the synchronizer's last flop and the reset net between the units lie on the path of the interface's reset rule and are timed nowhere, because no layout holds ``asd_top`` (design review row 114). The units that drive the block's ports keep +0.294 ns (``asd_regs``), +0.548 ns (``asd_chan_fetch``), +0.303 ns (``asd_re_ingest``) and +0.037 ns (``asd_egress``) of setup slack on that path at the slow corner (``make pnr-unit``), which that part would have to fit in. The clear-to-output delay of one ASAP7 flop at the slow corner is about 0.12 ns on the egress path alone, so ``m_axis_llr_tvalid`` would miss the rule once the synchronizer is counted.
+- The port gates of ``asd_top`` take every output but the tied read-address fields and the LLR payload low from the block's ``rst_n`` pin, and their layout alone passes with +0.624 ns at WC from the fall of ``rst_n`` to the ports (``make pnr-unit UNIT=asd_port_gate``). It is given 0.30 ns for the net from the block's pin to the gates and 0.10 ns of each unit's output budget. Those allowances are checked by no layout, because the block is not laid out whole, and neither are the nets from the units to the gates and from the gates to the pins. The width of the gate run (``WIDTH=79`` in ``syn/pnr.list``) is written by hand from the port list of ``asd_top``, and no check compares the two.
 - The channel section does not say which of two held loads with the same key answers a bind. This happens when software pushes its own descriptor of slot 0, symbol 0 while the load of a DESC_PUSH held through a reset (all fields at their reset values) is still held, so ``top_reset_desc_push_held`` avoids it. Nor does the section say when a load of zero groups stops being fetched, which sets when the next descriptor can take a bank. The reference model accepts any time from 0 to 900 cycles there.
 - The edge clears of ``read_valid_q``, ``table_valid_q``, ``occupant_fresh_q`` and ``era_q`` in the RE ingest can each be removed from a copy of the RTL without ``unit-re_ingest`` failing (design review row 127). Their inputs are low on every edge in reset, so the clears only set the power-on state, which the two-state unit simulation does not show. The gate-level reset check from X covers the ingest's control outputs only.
-- ``rtl/asd_pkg.sv`` still gives 1 to 819 in the comment of the ``group_count`` field, where the register section allows 0 to 1,023. The comment was left because every layout of this release hashes the package.
+- The comment of the ``group_count`` field in ``rtl/asd_pkg.sv`` changed after most layouts of this release were made, and every layout hashes the package. A comment does not change a netlist, so those layouts were not made again. ``make pnr-report`` counts their sources as changed, and the README lists which runs were laid out after the change.

@@ -418,8 +418,16 @@ and the flow's final report:
   reaches, and the worst slack of these paths per corner. A run that has a
   handshake port the reset does not reach fails, and so does a negative
   slack. The path starts at the unit's own `rst_n` pin with the input delay
-  of every other input, so the block's reset synchronizer and the reset
-  net between the units are not on it. A net is open when the
+  of every other input, so it times the unit's own clears. The block's rule
+  is carried by the port gates of `asd_top` (`rtl/asd_port_gate.sv`), which
+  take every output but the tied read-address fields and the LLR payload
+  low from the block's `rst_n` pin itself. The run `asd_port_gate` lays
+  them out alone, and for it the checks time every path from the fall of
+  `rst_n` to every output at both corners instead, with the maximum input
+  delay of `rst_n` raised by 0.30 ns for the net from the block's pin and
+  that of the data inputs raised to leave the gates 0.10 ns of a unit's
+  output budget (`syn/config.mk`). That run fails unless every output is
+  reached with no negative slack. A net is open when the
   parasitics extracted from its wires miss one of its pins, which
   `report_parasitic_annotation` shows as a driver without a network or with
   a network that misses some of its loads (`syn/pnr_open_nets.tcl`). A
@@ -558,13 +566,17 @@ macros.
 | `asd_chan_fetch` | 36,257 | 4 | 5,213 | 46.7% | +0.187 ns | +0.081 ns | +0.697 ns | +0.021 ns | 0 | 0 | PASS |
 | `asd_re_ingest` | 29,991 | 35 | 3,230 | 42.1% | +0.181 ns | +0.035 ns | +0.601 ns | +0.018 ns | 0 | 0 | PASS |
 | `asd_egress` | 52,641 | 33 | 5,758 | 37.4% | +0.435 ns | +0.112 ns | +0.798 ns | +0.052 ns | 0 | 0 | PASS |
+| `asd_port_gate` | 239 | 0 | 19 | 5.6% | +0.015 ns | +0.065 ns | +0.061 ns | +0.033 ns | 0 | 0 | PASS |
 
 The reset assertion check joined `6_checks.rpt` on this release, after
 every run of the table but `asd_regs` and `asd_chan_fetch` had been laid
 out. None of those other runs has a port of the block, so the check writes
 a count of 0 for them. The runs that drive ports of the block gave these
-figures (slack from `rst_n` through the clear pins to those ports, setup
-and hold):
+figures for their own clears (slack from the unit's `rst_n` pin through the
+clear pins to those ports, setup and hold). The port gates carry the
+block's rule, and their run gives the slack from the fall of the block's
+`rst_n` pin through the gates to every gated output, with the allowances
+of the interface section:
 
 | Run | Block output ports reached | Handshake ports reached | WC setup | WC hold | BC setup | BC hold | Result |
 |---|---|---|---|---|---|---|---|
@@ -572,12 +584,22 @@ and hold):
 | `asd_chan_fetch` | 41 of 57 | 2 of 2 | +0.548 ns | +0.289 ns | +0.836 ns | +0.102 ns | PASS |
 | `asd_re_ingest` | 1 of 1 | 1 of 1 | +0.303 ns | +0.533 ns | +0.662 ns | +0.202 ns | PASS |
 | `asd_egress` | 1 of 307 | 1 of 1 | +0.037 ns | +0.816 ns | +0.514 ns | +0.381 ns | PASS |
+| `asd_port_gate` | 79 of 79 | | +0.624 ns | +0.133 ns | +0.776 ns | +0.058 ns | PASS |
 
 The 16 ports of `asd_chan_fetch` that the reset does not reach are the
 tied fields of the read address (`arsize`, `arburst`, `arid`, `arcache`
 and `arprot`). `asd_regs` was laid out again on this release with the same
 figures as its earlier layout, and `make pnr-retime` wrote its reset
-assertion figures.
+assertion figures. It was laid out once more after the comment of a
+package field changed, again with the same figures.
+
+`asd_port_gate` holds the 79 AND gates of the gated port bits on a die of
+25 um, because a die sized from the gates alone left no room for the
+buffers of `rst_n` (the global placement of the first run stopped at 108%
+utilization). Its worst setup slack over all paths, +0.015 ns at WC, is on
+the data inputs, which get 0.10 ns from a unit output to the port. Every
+unit that drives a gated port has at least +0.181 ns of setup slack in its
+own layout, which covers that part of its output budget.
 
 `asd_re_ingest` was laid out on its floorplan of 35 macros with the sparse
 rail cuts, with every flop behind `s_axis_re_tready` but `live_q` cleared
@@ -599,10 +621,12 @@ detailed route had taken 33 ps of removal slack off the reset tree in the
 layout before, which had the flow's 20 ps and failed at
 `entry_tag_q[12]` with -0.013 ns. The margin took the hold buffers from
 3,658 to 15,656, most of them on the input and output ports, and the cells
-from 40,640 to 52,641. The reset reaches `m_axis_llr_tvalid` alone of the
-block's ports now, with +0.037 ns at WC, through five hold buffers on
-`rst_n`, three levels of its tree, the clear pin of the FIFO's head valid
-flop and nine hold buffers on the way out. Detailed route needed three
+from 40,640 to 52,641. The unit's own reset reaches `m_axis_llr_tvalid`
+alone of its block ports, with +0.037 ns at WC from its `rst_n` pin,
+through five hold buffers on `rst_n`, three levels of its tree, the clear
+pin of the FIFO's head valid flop and nine hold buffers on the way out. The
+port gate takes that port low from the block's pin, so this path is no
+longer on the path of the reset rule. Detailed route needed three
 iterations.
 
 Seven of these layouts were started before `make pnr-unit` wrote `run.txt`:
@@ -658,6 +682,7 @@ other layouts, tests and gate-level checks, on one to three cores each
 | `asd_chan_fetch` | 57.3 min | 39.8 min | 9.0 GB |
 | `asd_re_ingest` | 71.2 min | 48.5 min | 10.4 GB |
 | `asd_egress` | 79.5 min | 58.2 min | 14.6 GB |
+| `asd_port_gate` | 3.3 min | 0.5 min | 1.1 GB |
 
 These lines passed in earlier layouts that the report no longer counts,
 because their folders are gone from the build machine or their sources have
