@@ -24,8 +24,9 @@ Rows 51 to 55 come from the review of the plan of the search with the
 leaf set, and rows 56 to 65 from the review of its specification. Rows 66 to
 127 come from the later reviews of the reworked PE, the layout port delays,
 the ready-queue and Q^H tilings, the sliding-window pool, the record RAMs of
-the RE buffer and the reset assertion rule, and rows 128 to 135 from the
-review of the ready-queue cut. Each of these reviews is listed in its own
+the RE buffer and the reset assertion rule, rows 128 to 135 from the
+review of the ready-queue cut, and rows 136 to 145 from the review of the
+reset gates at the ports. Each of these reviews is listed in its own
 section after the table below.
 Every fix below is in the specification, and in the RTL where the design
 changed, and none of them eases a requirement.
@@ -1883,3 +1884,213 @@ Cut paragraph of that section.
        rotation unit takes one RE per slot.
      - ``top_flush_output_buffer``, ``top_flush_group_buffer``,
        ``top_ingest_flush_write``, ``unit-pe-cuts``, ``model-collect``
+
+Review of the reset gates at the ports
+--------------------------------------
+
+Every output of the block but the tied fields of the read address and the
+LLR payload now goes through an AND gate with the block's own ``rst_n`` pin
+(``asd_port_gate``, 79 bits). For a reset of the block alone the ports then
+fall within the cycle through the gates, and the synchronizer, the reset net
+to the units and their clear pins leave the path of the rule. The gates are
+laid out alone in the run ``asd_port_gate``, with 0.30 ns added to the input
+delay of ``rst_n`` for the net from the block's pin and 0.10 ns of a unit's
+output budget left to the gate. This answers row 114 for the ports.
+
+We tried to break the scheme with the release at any time, the units still
+out of reset on the edge after the fall, short pulses, the timing
+allowances and the checks that a chip team would run. We read the RTL of
+``asd_top``, the gates, the synchronizer and the units that drive the gated
+ports. Every gated unit output is 0 while its unit is in reset, also before
+the first edge at power-on, because each is decided by flops with an
+asynchronous clear (``pready_q``, ``pslverr_q``, ``prdata_q``, the interrupt
+flops, ``live_q``, the address flops and ``m_axi_ch_rready`` of the fetch,
+and the head valid flops of the output FIFO). Rows 137, 142 and 144 hold.
+Row 138 is a fault in the reset paragraph of the interface. Rows 136 and
+139 to 141 leave parts of the path in no layout or outside the run's stamp,
+and rows 143 and 145 are open for the chip team.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 136
+     - The release of ``rst_n`` before the clears have reached the units.
+       The gates let the ports go at the rise of ``rst_n``, and a port then
+       shows its unit's output, which is 0 only once the synchronizer's clear
+       has crossed the reset net of the whole block and the clear pin and
+       output logic of the unit. The rule allows a fall 0.9 ns after an edge
+       and a rise just after the next edge, so that path must end within
+       about 2.1 ns. Otherwise a port that was high at the fall (for example
+       ``m_axi_ch_arvalid`` with its address) rises again at the release,
+       not on a clock edge, and falls when the clear arrives. No layout
+       times the path, and the interface now calls it off the assertion
+       path.
+     - minor
+     - Each gate takes the synchronized reset as well (``rst_n`` and
+       ``rst_sync_n``), so the ports stay low until the synchronized
+       release, one to two edges after the rise, when the clears have long
+       acted and the units still drive 0. The fall stays on the pin. The
+       new input releases on an edge and is timed in the gate run as an
+       input of a unit is (0.9 ns).
+     - layout run ``asd_port_gate`` for the timing. Zero-delay simulation
+       clears the units together with the pin, so no test shows the race
+   * - 137
+     - The units still out of reset on the edge after the fall, which the
+       untimed reset net of row 136 allows. Each port is low at that edge,
+       but its unit acts on its own output. ``asd_regs`` commits an APB
+       write with ``s_apb_pready`` low at the port, the fetch counts an
+       address handshake and takes a read beat that the memory did not
+       see, the egress pops an LLR word that the sink did not take, and the
+       ingest takes an RE beat into ``hold_q`` that the source still offers.
+     - none
+     - Holds. Every flop that these transfers change is cleared by the
+       synchronized reset, which stays low for at least two more edges, or
+       is read only behind a valid bit or tag that it clears. The master
+       holds its access and completes it once on r + 3, on the registers
+       after the reset, as rows 112 and ``top_reset_apb_held`` have it. The
+       memory keeps the beat that ``m_axi_ch_rready`` refused, and the quiet
+       time after the reset drains it with the other outstanding bursts. The
+       popped word is one of the words that the reset cuts. A beat in
+       ``hold_q`` is not written once ``live_q`` is low, and the entry valid
+       bits that would make a written record readable clear on the next
+       edges. We propose to
+       hold the synchronized reset high in
+       ``top_reset_outputs_low_sync_hold`` until after the edge that
+       follows the fall, so that a test has the units act on that edge.
+     - reading of the RTL. ``top_reset_apb_held``,
+       ``top_reset_desc_push_held``, ``top_reset_ar_withdrawn`` and
+       ``top_reset_llr_withdrawn`` for the accesses and transfers held
+       across the reset. ``top_reset_outputs_low_sync_hold`` keeps the units
+       out of reset only up to 2.5 ns after the edge before the fall, so no
+       test has a unit act on the edge after it
+   * - 138
+     - The reset paragraph says that the gates hold the ports low until the
+       units leave reset, when every flop behind a gated port is at its
+       reset value of 0. The gates let go at the rise of ``rst_n``, and from
+       then until the synchronized release the units hold the ports low.
+       Not every flop behind a gated port is at 0 either.
+       ``s_axis_re_tready`` is also decided from ``hold_q`` and the entry
+       valid bits, which clear on edges, and from ``occupant_q``, which has
+       no reset. It is low because ``live_q`` is.
+     - minor
+     - The paragraph says that the gates hold the ports low until the
+       synchronized release (row 136) and that every unit output behind a
+       gate is 0 while its unit is in reset, so the ports change only on
+       edges after the release.
+     - ``a_quiet_in_reset`` for ``s_axis_re_tready``, ``s_apb_pready``,
+       ``m_axi_ch_arvalid`` and ``m_axis_llr_tvalid`` on the edges up to
+       the release. Nothing judges the other gated ports between the rise
+       and the release, because ``top_reset_outputs_low`` samples only while
+       ``rst_n`` is low
+   * - 139
+     - The gate's 0.10 ns is taken from the output budget of
+       ``asd_regs``, ``asd_re_ingest``, ``asd_chan_fetch`` and
+       ``asd_egress``, but their runs are still constrained with the whole
+       budget (0.9 ns output delay). The +0.181 ns is the worst setup slack
+       of the present layout of ``asd_re_ingest``, and ``make pnr-report``
+       passes a later layout of any of the four with less. The same 0.10 ns
+       must also hold the wires from the unit pins to the gates and on to
+       the block's ports, of which the gate run leaves 0.015 ns at WC.
+     - minor
+     - Open. We propose to raise the maximum output delay of the gated
+       outputs in the runs of those four units by ``GATE_DATA_ALLOWANCE``,
+       so that their own layouts keep the gate's share. Until then the
+       figure in the README is checked by hand after each layout.
+     - none
+   * - 140
+     - The 0.30 ns for the net from the block's ``rst_n`` pin to the gates
+       is not derived from a floorplan of the block. In the block the gates
+       sit by four groups of ports, which can lie on different edges, while
+       the gate run places all of them on a die of 25 um. The run has
+       +0.624 ns of setup slack beyond the allowance, so the net may in fact
+       take about 0.92 ns at WC, and no layout holds it.
+     - minor
+     - Open. The interface should give the allowance as a budget of the
+       block's layout, derived from the distance between the pin and the
+       port groups when the block is placed, and the gate run keeps it.
+     - ``asd_port_gate`` (+0.624 ns WC and +0.776 ns BC from the fall of
+       ``rst_n`` with the allowance), for the gates alone
+   * - 141
+     - The allowances are set in ``syn/config.mk``, and the budgets and
+       checks of the gate run in ``syn/constraints.sdc`` and
+       ``syn/pnr_checks.tcl``. None of these files is in the digests of the
+       run's ``run.txt``, which cover the file list, the sources and the
+       floorplan file. After a change of either allowance,
+       ``make pnr-report`` still reads the earlier layout of
+       ``asd_port_gate`` as the present one and passes it.
+     - minor
+     - ``RESET_INPUT_EXTRA`` and ``DATA_INPUT_BUDGET`` are set in
+       ``syn/floorplan/asd_port_gate.mk`` itself, which the stamp covers,
+       and ``syn/config.mk`` holds no copy of them. The SDC and the checks
+       are shared by every run and stay outside the stamp, as before.
+     - ``make pnr-report`` on the line ``asd_port_gate``
+   * - 142
+     - Hold at the neighbours on the edge before the fall. The gate is the
+       only path from an input of the block to an output, and the rule lets
+       ``rst_n`` fall right at the edge (0 ns minimum input delay). A port
+       then falls 0.058 ns after the edge at BC, with no clock-to-output
+       delay ahead of the gate.
+     - none
+     - Holds against the minimum output delay of 0 ns that every port has.
+       The net from the pin to the gates only adds to it. A chip team must
+       still budget the path from the reset source through the block to
+       the neighbours as a feedthrough, because it is not launched by the
+       block's clock tree.
+     - ``asd_port_gate`` (hold +0.133 ns WC and +0.058 ns BC from the fall
+       of ``rst_n``)
+   * - 143
+     - A low pulse on ``rst_n`` that is too short to clear the synchronizer,
+       which the rule forbids. An AND gate can pass a pulse that is too
+       short for a clear pin, so a pulse across an edge can show a ready or
+       valid low to a neighbour while the units, never reset, complete the
+       transfer. The fetch then counts an address that the memory did not
+       take and waits for its burst, an APB write is performed twice (a
+       DESC_PUSH pushes two descriptors), and an LLR word is lost or an RE
+       beat taken twice.
+     - minor
+     - The reset paragraph says that ``rst_n`` must be free of glitches,
+       for example driven from a flop. No design change.
+     - none, a rule of the interface
+   * - 144
+     - The LLR payload is left ungated. AXI4-Stream lets every sink read
+       ``tdata``, ``tkeep``, ``tuser`` and ``tlast`` only with ``tvalid``,
+       and the payload comes from the head register and the RAM output of
+       the egress FIFO, so it changes only on edges and not at the release.
+       The same holds for ``m_axi_ch_araddr`` and ``m_axi_ch_arlen`` with
+       ``arvalid`` and for ``s_apb_prdata`` and ``s_apb_pslverr`` with
+       ``pready``, and ``asd_regs`` already drives the last two 0 while
+       ``pready_q`` is low. These 73 data bits are gated anyway, which puts
+       73 loads on ``rst_n`` and a gate into 73 paths that need no change at
+       the fall.
+     - none
+     - Holds. We propose to gate only ``s_apb_pready``, ``irq``,
+       ``s_axis_re_tready``, ``m_axi_ch_arvalid``, ``m_axi_ch_rready`` and
+       ``m_axis_llr_tvalid``, and to let the data ports keep their values
+       until the units clear them, as the reset paragraph allowed before.
+       That needs the paragraph and the reset output checker changed
+       together.
+     - ``top_reset_llr_withdrawn`` (framing across the reset),
+       ``top_reset_outputs_low`` (every gated port low while ``rst_n`` is
+       low)
+   * - 145
+     - Checks that a chip team runs. A reset-domain crossing check sees
+       ``rst_n`` drive 79 outputs through logic, into neighbours that stay
+       out of reset, and flags each one unless ``rst_n`` is declared as
+       asserted on the clock for a reset of the block alone. For test, the
+       ``rst_n`` input of each gate and its buffer tree can be observed only
+       with ``rst_n`` low and the unit output high, but ``rst_n`` low also
+       clears the units through the synchronizer, which has no test-mode
+       bypass. Stuck-at-1 faults there cannot be detected. Verilator
+       ``-Wall`` and slang take ``rst_n`` as data without a warning.
+     - minor
+     - Open. The crossing needs a waiver that cites the reset rule of the
+       interface. Scan insertion, when it is added, needs a test-mode
+       bypass of the synchronizer so that the gates can be tested.
+     - ``make lint`` (clean, and blind to both). Nothing checks reset
+       crossings or test coverage, because the flow has no scan insertion

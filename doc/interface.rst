@@ -31,14 +31,17 @@ never reset, and every RAM entry that can be read has a valid bit or a
 generation tag held in reset flops.
 
 Every output port goes low as soon as ``rst_n`` falls, through a gate on the
-``rst_n`` pin itself, and stays low while ``rst_n`` is low. The exceptions
-are the tied fields of the read address, and the LLR payload (``tdata``,
-``tkeep``, ``tuser`` and ``tlast``), which is not reset and is read only
-with ``tvalid``. The flops behind the ports clear when the synchronized
-reset reaches them, and some state inside the units is cleared on the rising
-edges of ``clk`` while the reset is low. The gates hold the ports low until
-the units leave reset, when every flop behind a gated port is at its reset
-value of 0. When the block is reset alone while
+``rst_n`` pin itself, and the same gate holds it low until the synchronized
+reset is released on a clock edge. The exceptions are the tied fields of
+the read address, and the LLR payload (``tdata``, ``tkeep``, ``tuser`` and
+``tlast``), which is not reset and is read only with ``tvalid``. The flops
+behind the ports clear when the synchronized reset reaches them, and some
+state inside the units is cleared on the rising edges of ``clk`` while the
+reset is low. Every unit output behind a gate is 0 while its unit is in
+reset, so the ports change only on clock edges after the release.
+``rst_n`` must be free of glitches, for example driven from a flop, because
+a pulse too short for the synchronizer still passes the gates. When the
+block is reset alone while
 the memory, the APB master, the RE source and the LLR sink keep running,
 ``rst_n`` must fall within 0.9 ns after a rising edge of ``clk``, the input
 delay of the other inputs. An asynchronous assertion is allowed only together

@@ -93,7 +93,7 @@ Weaknesses
 - The open net count of the twenty-two layouts that were started before it joined ``6_checks.rpt`` was written afterwards by ``make pnr-retime`` from their routed databases, not by the layouts themselves. Each gave no open net, and their slack figures did not change.
 - Seven of the passing layouts (``asd_qr_fifo_l2``, ``asd_qr_out``, ``asd_qr_fifo_meta``, ``asd_pe_context``, ``asd_pe_result``, ``asd_pe_s2`` and ``asd_pe_kbest``) were started before ``make pnr-unit`` wrote ``run.txt``. Their ``run.txt`` was written afterwards from the repository at the commit on which each started in a clean clone, as the layout queue logged it, and each was timed again with ``make pnr-retime`` for the clock and constraint checks. Their provenance thus rests on that log and not on the layout itself. The five earlier passes that the report no longer counts are listed in the README with their figures.
 - The port delays of a layout are referred to the unit's own clock pins after clock tree synthesis (``syn/pnr_port_delays.tcl``). The clock pins of the RAM macros count among them, so a macro with a late clock sets the output reference, and a feedthrough from an input to an output must hold for the whole skew of the unit (about 90 ps of BC hold repair on the ``m_axis_llr_tready`` to ``egr_regs_word`` path of ``asd_egress`` after global route).
-- The port gates of ``asd_top`` take every output but the tied read-address fields and the LLR payload low from the block's ``rst_n`` pin, and their layout alone passes with +0.624 ns at WC from the fall of ``rst_n`` to the ports (``make pnr-unit UNIT=asd_port_gate``). It is given 0.30 ns for the net from the block's pin to the gates and 0.10 ns of each unit's output budget. Those allowances are checked by no layout, because the block is not laid out whole, and neither are the nets from the units to the gates and from the gates to the pins. The width of the gate run (``WIDTH=79`` in ``syn/pnr.list``) is written by hand from the port list of ``asd_top``, and no check compares the two.
+- The port gates of ``asd_top`` take every output but the tied read-address fields and the LLR payload low from the block's ``rst_n`` pin, and hold them low until the synchronized reset is released. Their layout alone passes with +0.662 ns at WC from the fall of ``rst_n`` to the ports (``make pnr-unit UNIT=asd_port_gate``). It is given 0.30 ns for the net from the block's pin to the gates and 0.10 ns of each unit's output budget, of which it leaves +0.011 ns at WC. Those allowances are checked by no layout, because the block is not laid out whole, and neither are the nets from the units to the gates and from the gates to the pins. The layouts of ``asd_regs``, ``asd_re_ingest``, ``asd_chan_fetch`` and ``asd_egress`` still give their outputs the whole 0.9 ns of output delay. Their present worst setup slack (at least +0.181 ns at WC) covers the 0.10 ns of the gates, but ``make pnr-report`` would pass a later layout of one of them with less (design review row 139). The width of the gate run (``WIDTH=79`` in ``syn/pnr.list``) is written by hand from the port list of ``asd_top``, and no check compares the two.
 - The channel section does not say which of two held loads with the same key answers a bind. This happens when software pushes its own descriptor of slot 0, symbol 0 while the load of a DESC_PUSH held through a reset (all fields at their reset values) is still held, so ``top_reset_desc_push_held`` avoids it. Nor does the section say when a load of zero groups stops being fetched, which sets when the next descriptor can take a bank. The reference model accepts any time from 0 to 900 cycles there.
 - The edge clears of ``read_valid_q``, ``table_valid_q``, ``occupant_fresh_q`` and ``era_q`` in the RE ingest can each be removed from a copy of the RTL without ``unit-re_ingest`` failing (design review row 127). Their inputs are low on every edge in reset, so the clears only set the power-on state, which the two-state unit simulation does not show. The gate-level reset check from X covers the ingest's control outputs only.
 - The comment of the ``group_count`` field in ``rtl/asd_pkg.sv`` changed after most layouts of this release were made, and every layout hashes the package. A comment does not change a netlist, so those layouts were not made again. ``make pnr-report`` counts their sources as changed, and the README lists which runs were laid out after the change.

@@ -727,6 +727,17 @@ tag.
        must start a new symbol
      -
      - passes
+   * - ``top_reset_outputs_low``, ``top_reset_outputs_low_one_pe``
+     - a reset of the block alone while ``s_apb_pready``,
+       ``s_axis_re_tready``, ``m_axi_ch_arvalid`` with its address,
+       ``m_axi_ch_rready`` and ``m_axis_llr_tvalid`` are high, then traffic
+       on every port after the release. The testbench's reset check
+       (``asd_tb_reset_out_chk``, in every top-level test) samples every
+       output 2.5 ns after the edge before each fall of ``rst_n`` and at each
+       edge while it is low, and requires 0 on each but the tied fields of
+       the read address, which keep their constants, and the LLR payload
+     -
+     - passes
    * - ``top_reset_apb_held``
      - as the reset of ``top_reset_apb_last_cycle``, with the write of
        CTRL.ENABLE in its access phase when ``rst_n`` falls, held by the

@@ -1,12 +1,13 @@
-// Output gate that holds the block's ports low from the fall of its own rst_n pin.
+// Output gate that holds the block's ports low from the fall of its rst_n pin to the release of the synchronized reset.
 module asd_port_gate #(
     parameter int WIDTH = 1
 ) (
     input  logic             rst_n,
+    input  logic             rst_sync_n,
     input  logic [WIDTH-1:0] in,
     output logic [WIDTH-1:0] out
 );
 
-  assign out = in & {WIDTH{rst_n}};
+  assign out = in & {WIDTH{rst_n & rst_sync_n}};
 
 endmodule

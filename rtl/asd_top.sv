@@ -69,9 +69,9 @@ module asd_top
   // PORT GATES
   // The ports that a reset of the block alone must drop within the cycle are gated with the
   // rst_n pin itself, so that the synchronizer and the unit reset trees are off the assertion
-  // path. Every unit output gated here is 0 while its unit is in reset, so the gates add no
-  // edge when rst_n rises. The LLR payload comes from flops without reset and is left ungated,
-  // because it would change asynchronously at the release.
+  // path, and with the synchronized reset, so that they stay low until its release on a clock
+  // edge. The LLR payload comes from flops without reset and is left ungated, because it would
+  // change at the release between edges.
   logic              regs_pready;
   logic [      31:0] regs_prdata;
   logic              regs_pslverr;
@@ -89,6 +89,7 @@ module asd_top
       .WIDTH(GATED_W)
   ) u_port_gate (
       .rst_n(rst_n),
+      .rst_sync_n(rst_sync_n),
       .in({
         regs_pready,
         regs_prdata,

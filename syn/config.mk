@@ -6,11 +6,6 @@ export VERILOG_DEFINES = -DASD_SYN_FAKERAM
 export SDC_FILE = $(SYN_DIR)/constraints.sdc
 # Share of the clock period given to the logic outside a unit, at every port but the clock
 export PORT_DELAY_SHARE = 0.3
-# Allowances of the port gates of asd_top in ps, for the net from the block's rst_n pin to the
-# gates and for the gate's part of a unit's output budget. Every unit with block ports has at
-# least 181 ps of setup slack in its layout, which covers the part taken by the gate.
-export RESET_PIN_NET_ALLOWANCE = 300
-export GATE_DATA_ALLOWANCE = 100
 ifneq ($(SYN_TOP_PARAMS),)
 export VERILOG_TOP_PARAMS = $(SYN_TOP_PARAMS)
 endif

@@ -20,7 +20,8 @@ set_output_delay -min $output_delay_min -clock clk [all_outputs]
 # The run of the port gates alone stands for their place between the units and the block's
 # ports, and its floorplan sets both variables. rst_n arrives later by the net from the block's
 # pin, and a data input arrives as late as a unit output may, which leaves the gate its own
-# allowance of the unit's output budget.
+# allowance of the unit's output budget. The synchronized reset comes from a flop, as any
+# input of a unit does.
 if {[info exists ::env(RESET_INPUT_EXTRA)]} {
   set_input_delay -max [expr {$input_delay_max + $::env(RESET_INPUT_EXTRA)}] -clock clk \
     [get_ports rst_n]
@@ -28,7 +29,7 @@ if {[info exists ::env(RESET_INPUT_EXTRA)]} {
 if {[info exists ::env(DATA_INPUT_BUDGET)]} {
   set data_inputs {}
   foreach port $inputs {
-    if {[get_name $port] ne "rst_n"} {
+    if {[get_name $port] ni {rst_n rst_sync_n}} {
       lappend data_inputs $port
     }
   }

@@ -421,12 +421,13 @@ and the flow's final report:
   of every other input, so it times the unit's own clears. The block's rule
   is carried by the port gates of `asd_top` (`rtl/asd_port_gate.sv`), which
   take every output but the tied read-address fields and the LLR payload
-  low from the block's `rst_n` pin itself. The run `asd_port_gate` lays
+  low from the block's `rst_n` pin itself and hold it low until the
+  synchronized reset is released. The run `asd_port_gate` lays
   them out alone, and for it the checks time every path from the fall of
   `rst_n` to every output at both corners instead, with the maximum input
   delay of `rst_n` raised by 0.30 ns for the net from the block's pin and
   that of the data inputs raised to leave the gates 0.10 ns of a unit's
-  output budget (`syn/config.mk`). That run fails unless every output is
+  output budget (`syn/floorplan/asd_port_gate.mk`). That run fails unless every output is
   reached with no negative slack. A net is open when the
   parasitics extracted from its wires miss one of its pins, which
   `report_parasitic_annotation` shows as a driver without a network or with
@@ -566,7 +567,7 @@ macros.
 | `asd_chan_fetch` | 36,257 | 4 | 5,213 | 46.7% | +0.187 ns | +0.081 ns | +0.697 ns | +0.021 ns | 0 | 0 | PASS |
 | `asd_re_ingest` | 29,991 | 35 | 3,230 | 42.1% | +0.181 ns | +0.035 ns | +0.601 ns | +0.018 ns | 0 | 0 | PASS |
 | `asd_egress` | 52,641 | 33 | 5,758 | 37.4% | +0.435 ns | +0.112 ns | +0.798 ns | +0.052 ns | 0 | 0 | PASS |
-| `asd_port_gate` | 239 | 0 | 19 | 5.6% | +0.015 ns | +0.065 ns | +0.061 ns | +0.033 ns | 0 | 0 | PASS |
+| `asd_port_gate` | 241 | 0 | 19 | 5.5% | +0.011 ns | +0.068 ns | +0.057 ns | +0.031 ns | 0 | 0 | PASS |
 
 The reset assertion check joined `6_checks.rpt` on this release, after
 every run of the table but `asd_regs` and `asd_chan_fetch` had been laid
@@ -584,7 +585,7 @@ of the interface section:
 | `asd_chan_fetch` | 41 of 57 | 2 of 2 | +0.548 ns | +0.289 ns | +0.836 ns | +0.102 ns | PASS |
 | `asd_re_ingest` | 1 of 1 | 1 of 1 | +0.303 ns | +0.533 ns | +0.662 ns | +0.202 ns | PASS |
 | `asd_egress` | 1 of 307 | 1 of 1 | +0.037 ns | +0.816 ns | +0.514 ns | +0.381 ns | PASS |
-| `asd_port_gate` | 79 of 79 | | +0.624 ns | +0.133 ns | +0.776 ns | +0.058 ns | PASS |
+| `asd_port_gate` | 79 of 79 | | +0.662 ns | +0.114 ns | +0.782 ns | +0.051 ns | PASS |
 
 The 16 ports of `asd_chan_fetch` that the reset does not reach are the
 tied fields of the read address (`arsize`, `arburst`, `arid`, `arcache`
@@ -596,7 +597,7 @@ package field changed, again with the same figures.
 `asd_port_gate` holds the 79 AND gates of the gated port bits on a die of
 25 um, because a die sized from the gates alone left no room for the
 buffers of `rst_n` (the global placement of the first run stopped at 108%
-utilization). Its worst setup slack over all paths, +0.015 ns at WC, is on
+utilization). Its worst setup slack over all paths, +0.011 ns at WC, is on
 the data inputs, which get 0.10 ns from a unit output to the port. Every
 unit that drives a gated port has at least +0.181 ns of setup slack in its
 own layout, which covers that part of its output budget.
@@ -682,7 +683,7 @@ other layouts, tests and gate-level checks, on one to three cores each
 | `asd_chan_fetch` | 57.3 min | 39.8 min | 9.0 GB |
 | `asd_re_ingest` | 71.2 min | 48.5 min | 10.4 GB |
 | `asd_egress` | 79.5 min | 58.2 min | 14.6 GB |
-| `asd_port_gate` | 3.3 min | 0.5 min | 1.1 GB |
+| `asd_port_gate` | 4.7 min | 0.8 min | 1.1 GB |
 
 These lines passed in earlier layouts that the report no longer counts,
 because their folders are gone from the build machine or their sources have
