@@ -1747,11 +1747,14 @@ Cut paragraph of that section.
        while RE 633 is still at the head. Two jobs then take turns on one
        cycle, and the newer one can be dispatched first.
      - major
-     - The job behind a removed job takes the nearest job ahead that was
-       not removed as the job ahead of it. A job presented on or before f
-       is removed only when the job ahead of it has not left by
-       f + CUT_LAT - 2, so that job leaves on f + CUT_LAT - 1 or later, and
-       the removed jobs are taken out behind it in order.
+     - The Cut subsection no longer says when a removed job left. The
+       removal only has to be complete by f + CUT_LAT (16 cycles), and it
+       states the bound that the timing unit keeps: when the range of a
+       flush holds a queued job, no job is presented after f until the
+       cutting symbol's first job on T + 73, after every removal. The
+       design removes the range from the tail of the queue, and its
+       checkers assert the bound (``a_no_job_under_cut``,
+       ``a_no_arrival_under_cut``).
      - ``top_cut_queue_one_pe``, ``unit-dispatch`` (case ``cut``)
    * - 129
      - The Cut paragraph puts the first job of the cutting symbol on
@@ -1773,7 +1776,7 @@ Cut paragraph of that section.
        T + 50 on and can still be dispatched or erased on T + 49, as
        Sequence numbers across a cut in the timing section says. The queue
        bound names the cut jobs that take a turn. They leave by
-       f + CUT_LAT - 1 <= T + 54, and no live job is presented behind them
+       f + CUT_LAT <= T + 68, and no live job is presented behind them
        before T + 73.
      - ``top_cut_sweep``, ``top_cut_sweep_one_pe``, ``top_flush_two_tags``
    * - 131
@@ -1813,10 +1816,8 @@ Cut paragraph of that section.
        timeline rotates on R_0 - 1 >= T + 63 or later and gives no job, and
        every other cut RE gives its job by T + 49. The jobs of the range
        are therefore the newest in the queue, and no job follows them
-       before T + 73. The first removed job has a job ahead of it that
-       leaves on f + CUT_LAT - 1 or later, so a removal takes a tail of the
-       queue and never its head. The jobs of an earlier cut have left by
-       then.
+       before T + 73. A removal therefore takes a tail of the queue and
+       never a live job. The jobs of an earlier cut have left by then.
      - ``top_cut_sweep`` and ``top_cut_sweep_one_pe`` (cuts that keep 0,
        34, 284, 634 and 1,390 REs), ``top_flush_two_tags`` (two tags cut
        from k = 0 by one decision), ``top_egress_seq_wrap`` (cuts across

@@ -416,6 +416,10 @@ storage events of the review of the queue tiling (a write meeting a read
 of its bank, a drain and refill on one cycle, a read of the entry drained
 the cycle before, a clear on a meet and on a drain, a reset with the
 buffer full, 512 entries held) and fails when one of them never happens.
+It also pulses cuts at random, on consecutive cycles and over the whole
+queue, and its reference list removes the range of each cut on the cycle
+the design applies it, within CUT_LAT and the two bounds that the Cut
+subsection of the results section gives for legal stimuli.
 
 RE buffer record RAMs
 ~~~~~~~~~~~~~~~~~~~~~
@@ -948,6 +952,28 @@ tag.
        pulses, each with searches running (P = 8.0, one per-slot channel
        load)
      - 43, 44
+     - passes
+   * - ``top_cut_queue``, ``top_cut_queue_one_pe``
+     - INPUT_LEAD = 64. A symbol of 1,400 REs (4 layers, 8 ports,
+       256-QAM, L = 988, P = 2.0, W = 924) and, 2,000 cycles later, a
+       symbol of 100 REs (L = 256, W = 192) staged 3 cycles after the first
+       strobe. The second decision cuts the first at kf = 634 on the output
+       timeline with about 355 of its jobs queued. Every word and cycle, no
+       FATAL or ABORT, and every DEADLINE_MISS pulse on the model's cycle
+       within R_k + 11 to O_k - 157 (``--deadline-misses``, the testbench
+       monitor ``asd_tb_deadline_miss_chk``)
+     -
+     - passes
+   * - ``top_cut_queue_short``, ``top_cut_queue_short_one_pe``
+     - the same with a first symbol of 600 REs and the second strobe 900
+       cycles later
+     -
+     - passes
+   * - ``top_cut_sweep``, ``top_cut_sweep_one_pe``
+     - five long-window symbols, each cut by a short one at distances of
+       700, 800, 1,300, 2,000 and 3,512 cycles, which keep 0, 34, 284, 634
+       and 1,390 REs, with the pulse check on
+     -
      - passes
    * - ``top_flush_output_buffer``
      - P = 2.0 and one per-slot channel load, a cut on the output timeline

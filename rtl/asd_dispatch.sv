@@ -6,6 +6,7 @@ module asd_dispatch
     parameter int QUEUE_DEPTH = READY_QUEUE_DEPTH,  // reduced only for proofs
     parameter int BUDGET_ENTRIES = ROB_DEPTH,
     parameter int WINDOW_SLOTS = 256,  // above the largest N, reduced only for proofs
+    parameter int CUT_MAP_W = $clog2(READY_QUEUE_DEPTH),  // reduced only for proofs
     localparam int NUM_CTX = NUM_PE * CTX_PER_PE,
     localparam int CTX_W = $clog2(NUM_CTX)
 ) (
@@ -18,6 +19,9 @@ module asd_dispatch
     input sym_entry_t [NUM_SYM_TAGS-1:0] tim_sym_table,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic tim_abort,
+    input logic tim_flush_valid,
+    input sym_tag_t tim_flush_tag,
+    input re_index_t tim_flush_k,
 
     input logic rot_disp_job_valid,
     input job_t rot_disp_job,
@@ -62,14 +66,40 @@ module asd_dispatch
   logic [QUEUE_COUNT_W-1:0] queue_count;  // observed by the checker only
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // CUT POINT
+  // The entry is read on the flush cycle and the cut point is formed on the next one, where
+  // the queue takes it.
+  logic flush_valid_q;
+  re_seq_t flush_base_q;
+  re_index_t flush_k_q;
+  re_seq_t cut_seq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_valid_q <= 1'b0;
+    end else begin
+      flush_valid_q <= tim_flush_valid && !tim_abort;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flush_base_q <= tim_sym_table[tim_flush_tag].seq_base;
+    flush_k_q <= tim_flush_k;
+  end
+
+  assign cut_seq = flush_base_q + re_seq_t'(flush_k_q);
+
   asd_dispatch_queue #(
-      .DEPTH(QUEUE_DEPTH)
+      .DEPTH(QUEUE_DEPTH),
+      .MAP_W(CUT_MAP_W)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (tim_abort),
       .in_valid (rot_disp_job_valid),
       .in_job   (rot_disp_job),
+      .cut_valid(flush_valid_q),
+      .cut_seq  (cut_seq),
       .out_valid(queue_valid),
       .out_job  (queue_job),
       .out_pop  (queue_pop),

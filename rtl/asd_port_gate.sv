@@ -1,4 +1,4 @@
-// Output gate that holds the block's ports low from the fall of its rst_n pin to the release of the synchronized reset.
+// Output gate that holds the ports low from the fall of rst_n to the synchronized release.
 module asd_port_gate #(
     parameter int WIDTH = 1
 ) (

@@ -41,31 +41,38 @@ A flush of (tag e, kf) on ``tim_flush_valid``, ``tim_flush_tag`` and
 ``tim_flush_k`` on cycle f gives the cut point s = (E.seq_base + kf) mod
 2^16, with E = ``tim_sym_table[e]`` on cycle f. Let n be the seq of the
 latest job presented on or before cycle f, and d = (n - s) mod 2^16. If d is
-below 2^15, every job J presented on or before cycle f with (J.seq - s) mod
-2^16 <= d whose first turn would come on cycle f + CUT_LAT or later is
-removed. A removed job takes no turn, produces no output and joins no
-window, and the job behind it follows the nearest job ahead of it that was
-not removed. CUT_LAT is 3. A job of this range whose first turn comes
-earlier takes it. The drop rule below drops it on every turn from T + 50
-on, with T the strobe of the cutting symbol. A turn on T + 49 reads the
-table of T + 48, before the live limits fall, so it can still dispatch or
-erase a job of a cut RE, as Sequence numbers across a cut in the timing
-section says. Flushes on consecutive cycles, as one decision gives for
-several tags, are each applied this way. Cut REs that left the rotation unit
-as erasures, and jobs of cut REs that have already left, hold seqs of the
-range without a job in the queue, and n can be the seq of a job that an
-abort or an earlier cut has removed, so the range can hold fewer than
-d + 1 jobs, or none.
+below 2^15, the jobs J presented on or before cycle f with (J.seq - s) mod
+2^16 <= d form the range of the flush. Every job of the range that is still
+in the queue on cycle f + CUT_LAT is removed by then. A removed job takes no
+turn, produces no output and joins no window. CUT_LAT is 16. A job of the
+range whose first turn comes before its removal takes it. The drop rule
+below drops it on every turn from T + 50 on, with T the strobe of the
+cutting symbol. A turn on T + 49 reads the table of T + 48, before the live
+limits fall, so it can still dispatch or erase a job of a cut RE, as
+Sequence numbers across a cut in the timing section says. Flushes on
+consecutive cycles, as one decision gives for several tags, are each
+applied this way.
+
+Cut REs that left the rotation unit as erasures, and jobs of cut REs that
+have already left, hold seqs of the range without a job in the queue, and n
+can be the seq of a job that an abort or an earlier cut has removed, so the
+range can hold fewer than d + 1 jobs, or none. The jobs in the queue on any
+cycle have seqs less than 512 apart, because the reorder-buffer and joint
+checks of the timing section keep every RE's result collection ahead of the
+rotation slot of the RE whose seq is 512 higher, and a job leaves the queue
+before its result is taken. The queue tells its jobs apart by seq mod 512.
 
 The timing section numbers a cutting symbol from the seq of the first RE it
-cuts (Sequence numbers across a cut), so the jobs from s to n are exactly
-the jobs of the REs that the decision cuts: RE kf and later of e, and every
-RE of the younger symbols that the same decision cuts. They are the newest
-jobs in the queue, and the queue removes them at once, behind the job at
-the head, without a turn each. The decision is on T + 48, its flush pulses
-come on T + 49 to T + 52, and a cut RE gives its last job on T + 49, so the
-removal is complete on T + 54 at the latest. The cutting symbol's first job
-comes on R_0 + 9 >= T + 73, so it never waits behind a job of a cut RE.
+cuts (Sequence numbers across a cut), so the jobs of the range are exactly
+the queued jobs of the REs that the decision cuts: RE kf and later of e, and
+every RE of the younger symbols that the same decision cuts. They are the
+newest jobs in the queue. When the range of a flush holds a job, the kept
+REs of the older symbols were all rotated before it, and no job is presented
+after f until the first job of the cutting symbol, on R_0 + 9 >= T + 73. The
+decision is on T + 48 and its flush pulses come on T + 49 to T + 52, so the
+cut jobs are gone from the queue by T + 68, and the cutting symbol's jobs
+never wait behind them. A stimulus that breaks either bound of this
+subsection is outside the interface rules.
 
 The configuration values A (``allowance``), FLOOR (``floor_nodes``), CAP
 (``cap_nodes``), N (``window``), s (``share_shift``), carry-over
@@ -204,8 +211,8 @@ Queue bound
 TL(t) is 0 from cycle D - 15 on, so a job at the head leaves at the latest
 on D - 15, and on its first turn if that comes later. A job ahead of J in
 the queue is either a job of a cut RE, which the cut removes or which leaves
-on a turn by f + CUT_LAT - 1 <= T + 54, in both cases before J is
-presented, or a live job whose deadline is at least two cycles before D_J:
+on a turn by f + CUT_LAT <= T + 68, in both cases before J is presented,
+or a live job whose deadline is at least two cycles before D_J:
 within a symbol by the pacing, and across symbols because every kept RE of
 an older symbol has its output slot at least two cycles before the first
 output slot of a newer one (timing section, Overlap check and flush). By
@@ -895,6 +902,10 @@ numbers equal ``tim_now``.
    * - ``abort``
      - cycle
      - ``tim_abort`` on the cycle
+   * - ``flush``
+     - cycle, tag, k
+     - ``tim_flush_valid`` with ``tim_flush_tag`` and ``tim_flush_k`` on the
+       cycle
    * - ``dispatch``
      - cycle, seq, context, budget
      - expected start
@@ -911,13 +922,25 @@ Every start and erasure of the design must match a ``dispatch`` or
 REs with n of 20 followed by a run with n of 400, at one job every two
 cycles), ``tight`` (deadlines that leave time limits below the need for
 some jobs), ``flush`` (a live limit lowered while jobs of the tag are
-queued, and a tag reused with a new seq_base), ``abort`` (an abort with
-jobs queued and searches in flight), ``abort_ready`` (an abort on a cycle
-a that leaves a result with unused nodes ready behind its hand-over, so the
-result is handed over on a + 1 and returns no credit, while a job of a new
-symbol leaves by a + 4), ``nocarry`` (carry-over disabled) and
-``need`` (every job has a time limit of exactly its need on its first turn
-and is dispatched with that budget, or one less and is erased).
+queued, with its flush pulse, and a tag reused with a new seq_base),
+``cut`` (about 400 queued jobs of a tag waiting for two free contexts, its
+tail cut behind the head and removed at once across the seq wrap, then the
+cutting symbol's jobs, which are erased if they wait behind the cut jobs),
+``cut_tags`` (three tags flushed on consecutive cycles that empty the queue,
+with turns of range jobs on f + 1 and f + 2, then two tags cut behind kept
+jobs that leave on every cycle from f to f + 3), ``cut_edge`` (first turns
+of range jobs on f + 1, f + 2 and f + 3, cut ranges of 729 and 819 seqs
+holding every queued job, one across the seq wrap, a cut point beyond the
+newest seq with kept jobs arriving right after f, and a range whose jobs
+have all left, followed at once by jobs of the cutting symbol), ``abort``
+(an abort with jobs queued and searches in flight), ``abort_ready`` (an
+abort on a cycle a that leaves a result with unused nodes ready behind its
+hand-over, so the result is handed over on a + 1 and returns no credit,
+while a job of a new symbol leaves by a + 4), ``nocarry`` (carry-over
+disabled) and ``need`` (every job has a time limit of exactly its need on
+its first turn and is dispatched with that budget, or one less and is
+erased). When the range of a flush on f holds a queued job, no cut case
+presents a job after f until 21 cycles after the last pulse of its decision.
 
 The cases of the budget window are:
 

@@ -1,5 +1,6 @@
 bind asd_dispatch_queue asd_dispatch_queue_chk #(
-    .DEPTH(DEPTH)
+    .DEPTH(DEPTH),
+    .MAP_W(MAP_W)
 ) u_asd_dispatch_queue_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -10,6 +11,11 @@ bind asd_dispatch_queue asd_dispatch_queue_chk #(
     .out_job(out_job),
     .out_pop(out_pop),
     .count(count),
+    .cut_valid(cut_valid),
+    .cut_seq(cut_seq),
+    .pass_through(pass_through),
+    .cut_live(cut_live),
+    .map_q(map_q),
     .ram_count_q(ram_count_q),
     .read_pending_q(read_pending_q),
     .prefetch_count_q(prefetch_count_q),

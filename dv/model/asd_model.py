@@ -30,6 +30,8 @@ LLR_LATENCY = 4
 QR_LATENCY = 150
 IRQ_RAW, IRQ_ENABLE, IRQ_STATUS = 0x010, 0x014, 0x018
 IRQ_ENABLE_ALL = 0x1FFF
+AFTER_ROTATION = 11  # DEADLINE_MISS pulse range of RE k, R_k + 11 to O_k - 157
+BEFORE_OUTPUT = 157
 STRAY_SYMBOL = 15  # a symbol index that no definition strobes
 MAX_GROUPS = 819  # groups per bank of the channel store
 QUEUE_READ_MARGIN = 4  # cycles kept between a read of the queue count and a pop under either fetch bound
@@ -158,6 +160,11 @@ class TopModel:
         self.all_symbols = []
         self.epoch_controls = []
         self.queue_reads = []
+        self.deadline_misses = []
+        self.input_lead = int(definition.get("input_lead", plan.INPUT_LEAD_DEFAULT))
+        self.irq_enable = definition.get("irq_enable")
+        if self.irq_enable is not None:
+            self.irq_enable = int(str(self.irq_enable), 0)
         for event in definition.get("events", []):
             if event["action"] not in ("abort", "reset", "push_descriptor_after_reset", "push_descriptor_at_fall",
                                        "access_after_reset", "enable_after_reset", "read_after_power_on"):
@@ -292,7 +299,7 @@ class TopModel:
             if number > 0:
                 first_index = reset["symbol"]
                 cfg = self.committed_cfg[first_index]
-                reset_cycle = cycles[first_index] + plan.INPUT_LEAD_DEFAULT + timing.pace(int(reset["k"]), cfg["pacing"])
+                reset_cycle = cycles[first_index] + self.input_lead + timing.pace(int(reset["k"]), cfg["pacing"])
                 release = reset_cycle + int(reset["cycles"])
                 self.resets += [(reset_cycle, 0), (release, 1)]
                 self.epoch_bounds[-1][1] = reset_cycle
@@ -333,7 +340,7 @@ class TopModel:
             if event["action"] == "abort":
                 index = event["symbol"]
                 cfg = self.committed_cfg[index]
-                sampled = cycles[index] + plan.INPUT_LEAD_DEFAULT + timing.pace(int(event["k"]), cfg["pacing"])
+                sampled = cycles[index] + self.input_lead + timing.pace(int(event["k"]), cfg["pacing"])
                 self.writes.append((sampled - 2, plan.CTRL, 3))
                 self.aborts.append(sampled)
 
@@ -347,9 +354,13 @@ class TopModel:
             ahead = [load for load in epoch_loads if load.push_rule == "ahead"][:2 - len(held) - len(
                 [load for load in epoch_loads if load.push_rule == "placed"])]
             if enable is not None and number == len(self.epochs) - 1:
+                if self.settings():
+                    raise Unsupported("INPUT_LEAD or IRQ_ENABLE set with ENABLE written after the reset")
                 self.plan_enable_after_reset(enable, members, config_accesses, epoch_loads)
                 continue
             if number > 0 and reset.get("apb") == "abandon":
+                if self.irq_enable is not None:
+                    raise Unsupported("IRQ_ENABLE set by the definition and by an abandoned write")
                 # The access meets the falling reset and is lost, then software starts it again
                 abandoned = (IRQ_ENABLE, IRQ_ENABLE_ALL)
                 self.abandoned.append((self.epoch_bounds[0][1] - 1, *abandoned))
@@ -361,6 +372,7 @@ class TopModel:
             for load in ahead:
                 initial += load.descriptor_writes()
             initial += config_accesses[members[0]]
+            initial += self.settings()
             initial.append((plan.CTRL, 1))
             placed = self.place_writes(epoch_start + 2, initial, cycles[members[0]] - 2)
             pushes = [cycle for cycle, address, _ in placed if address == plan.DESC_PUSH]
@@ -368,7 +380,11 @@ class TopModel:
                 self.pushes.append((push, load, number))
             for position in range(1, len(members)):
                 index = members[position]
-                self.place_writes(cycles[index - 1] + 60, list(config_accesses[index]), cycles[index] - 2)
+                offset = symbols[index].get("config_after")
+                earliest = cycles[index - 1] + (60 if offset is None else int(offset))
+                written = self.place_writes(earliest, list(config_accesses[index]), cycles[index] - 2)
+                if offset is not None and (not written or written[0][0] != earliest):
+                    raise Unsupported(f"the staged set of symbol {index} cannot be written from cycle {earliest}")
             if held:
                 # The queue count with the software push behind the held one, and after the first decision
                 self.place_queue_read(self.access_end(placed[-1][0]) + 1, number)
@@ -408,6 +424,15 @@ class TopModel:
             last = max(beat["cycle"] for beat in self.beats) + 100
             for cycle in range(first, last, int(every)):
                 self.place_writes(cycle, [(plan.COUNTERS[name], None) for name in ingest.COUNTERS], reads=True)
+
+    def settings(self):
+        """Writes of the definition's INPUT_LEAD and IRQ_ENABLE, made while ENABLE is still clear."""
+        accesses = []
+        if "input_lead" in self.definition:
+            accesses.append((plan.INPUT_LEAD, self.input_lead))
+        if self.irq_enable is not None:
+            accesses.append((IRQ_ENABLE, self.irq_enable))
+        return accesses
 
     def plan_enable_after_reset(self, enable, members, config_accesses, epoch_loads):
         """CTRL.ENABLE written at the first moment out of reset, and the writes of the epoch after it.
@@ -547,7 +572,7 @@ class TopModel:
         group = int(rule["group"])
         first_k = next(k for k in range(cfg["re_count"]) if rotate.group_index(k, cfg["group_size"]) == group)
         read = load.exact_writes[group] - int(rule["offset"])
-        return read - 2 - plan.INPUT_LEAD_DEFAULT - timing.pace(first_k, cfg["pacing"])
+        return read - 2 - self.input_lead - timing.pace(first_k, cfg["pacing"])
 
     def qr_first_start(self, load, latency, epoch_start):
         """QR start of group 0, or None when the open delays allow more than one."""
@@ -615,7 +640,7 @@ class TopModel:
                                "indices": indices, "spec_index": index})
 
         for k, mode in stream:
-            rotation = strobe + plan.INPUT_LEAD_DEFAULT + timing.pace(k, cfg["pacing"])
+            rotation = strobe + self.input_lead + timing.pace(k, cfg["pacing"])
             if isinstance(mode, str) and mode.startswith("echo") and not fast:
                 echoes.append((rotation + int(mode[4:]), k))
                 continue
@@ -632,7 +657,8 @@ class TopModel:
             elif isinstance(mode, int):
                 cycle = rotation - X_ING + 1 + mode
             else:
-                cycle = rotation - plan.SAMPLE_LEAD
+                # A short input lead would put the first beats ahead of the decision, which drops them
+                cycle = max(rotation - plan.SAMPLE_LEAD, strobe + CHECK_CYCLES + 1)
             for target, echo_k in sorted(echoes):
                 if target < cycle:
                     emit(echo_k, target, spec["symbol"])
@@ -892,8 +918,10 @@ class TopModel:
         finish_at = [0] * contexts
         aborts = {cycle + 1 for cycle in self.control.aborts}
         flushes = {}
+        cut_points = {}
         for cycle, older, first in self.control.flushes:
             flushes.setdefault(cycle, []).append((older.tag, first))
+            cut_points.setdefault(cycle, []).append((older.seq_base + first) & 0xFFFF)
 
         arrivals = {}
         for present, job, symbol in jobs:
@@ -927,6 +955,8 @@ class TopModel:
 
             for job in arrivals.get(t, []):
                 dispatcher.present(t - offset, job)
+            for point in cut_points.get(t, []):
+                dispatcher.cut(t - offset, point)
 
             if t == self.epoch_end:
                 self.reset_state["searches"] = sum(
@@ -993,6 +1023,8 @@ class TopModel:
                 rob[(symbol.index, job["k"])] = (t, job["seq"], None)
                 self.rob_writes.append((t, symbol.rob_key(job["k"]), "search_erasure", symbol, job["k"]))
                 self.counters["DEADLINE_MISS"] += 1
+                self.deadline_misses.append((t, symbol.index, job["k"], symbol.rotation_slot(job["k"]) + AFTER_ROTATION,
+                                             symbol.output_slot(job["k"]) - BEFORE_OUTPUT))
             if event and event[0] != "drop" and since_abort is not None:
                 since_abort += 1
         for name, value in dispatcher.pool.counts.items():
@@ -1246,7 +1278,9 @@ class TopModel:
         out = Path(out)
         out.mkdir(parents=True, exist_ok=True)
         last_output = max((item[5] for item in self.expected), default=max(self.strobe_cycles) + 2000)
-        reads_start = max(last_output, self.fetch_end) + 40
+        # The closing reads wait for the last beat as well, whose drop can pulse a counter after the last word
+        last_beat = max((max(beat["taken"], beat.get("write") or 0) for beat in self.beats), default=0)
+        reads_start = max(last_output, self.fetch_end, last_beat) + 40
         stimulus = [f"# written by dv/model/asd_model.py for {self.definition.get('description', '')}".rstrip()]
         records = []
         for cycle, level in self.resets:
@@ -1282,8 +1316,9 @@ class TopModel:
             cycle += 2
         raw = self.irq_raw()
         interrupts = [(IRQ_RAW, raw), (IRQ_STATUS, 0)]
-        if self.abandoned:
-            interrupts = [(IRQ_ENABLE, IRQ_ENABLE_ALL), (IRQ_RAW, raw), (IRQ_STATUS, raw & IRQ_ENABLE_ALL)]
+        enabled = IRQ_ENABLE_ALL if self.abandoned else self.irq_enable
+        if enabled is not None:
+            interrupts = [(IRQ_ENABLE, enabled), (IRQ_RAW, raw), (IRQ_STATUS, raw & enabled)]
         for address, value in interrupts:
             records.append((cycle, 5, f"rd {cycle} {address:x} {value:x} ffffffff 0"))
             cycle += 2
@@ -1321,6 +1356,14 @@ class TopModel:
         for slot, tuser, last, keep, data, _, kind in self.expected:
             expected.append(f"{kind} {slot} {tuser:x} {last} {keep:x} {data:x}")
         (out / "expected.txt").write_text("\n".join(expected) + "\n")
+
+        # Search erasures, one DEADLINE_MISS pulse each on the cycle of the erasure turn. A run
+        # with a reset gets no list, because a turn near the fall may or may not come.
+        if len(self.epochs) == 1:
+            misses = ["# written by dv/model/asd_model.py: cycle, symbol, k, first and last cycle of the range"]
+            misses += [f"miss {cycle} {index} {k} {first} {last}"
+                       for cycle, index, k, first, last in sorted(self.deadline_misses)]
+            (out / "deadline_misses.txt").write_text("\n".join(misses) + "\n")
 
         summary = {"counters": self.counters, "words": sum(item[6] == "llr" for item in self.expected), "notes": self.notes,
                    "longest_collection": max(self.collection_delays, default=0),

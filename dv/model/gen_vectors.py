@@ -452,7 +452,8 @@ def main():
     parser.add_argument("--case", default="random",
                         choices=["random", "easy_hard", "tight", "flush", "abort", "abort_ready", "nocarry", "need",
                                  "expire", "credit_leave", "credit_clear", "first_after_clear", "mode_change",
-                                 "carry_toggle", "abort_full", "flush_inflight", "n1", "nmax", "corner", "sweep"])
+                                 "carry_toggle", "abort_full", "flush_inflight", "n1", "nmax", "cut", "cut_tags",
+                                 "cut_edge", "corner", "sweep"])
     parser.add_argument("--out")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)

@@ -4,6 +4,8 @@ import numpy as np
 
 SEARCH_FIXED_LAT = 12
 BUDGET_TABLE = 512
+READY_QUEUE_DEPTH = 512
+REMOVAL_DELAY = 3  # a flush on f removes the cut jobs whose first turn comes on f + REMOVAL_DELAY or later
 
 
 def signed32(value):
@@ -135,7 +137,11 @@ class Dispatcher:
 
     def __init__(self, num_pe, pool=None, compare_window=None):
         self.num_pe = num_pe
-        self.queue = deque()
+        self.queue = deque()  # [cycle presented, job, first turn taken, cycle from which a cut removes it]
+        self.newest = None  # seq of the latest job presented
+        self.deepest = 0
+        self.removed = []  # (cycle, job) of the jobs a cut removed
+        self.cut_log = []  # (flush cycle, cut point, distance to the newest seq, jobs marked)
         self.pool = pool if pool is not None else Window()
         self.budgets = {}
         self.grants = []
@@ -148,7 +154,26 @@ class Dispatcher:
         self.compared_serials = {}
 
     def present(self, cycle, job):
-        self.queue.append((cycle, job))
+        self.queue.append([cycle, job, False, None])
+        self.newest = job["seq"]
+        self.deepest = max(self.deepest, len(self.queue))
+
+    def cut(self, cycle, point):
+        """Flush on cycle with cut point s. Called after the jobs presented on cycle. A queued job
+        from s to the newest seq that has not had its turn is removed if that turn would come on
+        cycle + REMOVAL_DELAY or later, and the job behind it may then take its turn on that cycle."""
+        if self.newest is None:
+            self.cut_log.append((cycle, point, None, 0))
+            return
+        distance = (self.newest - point) & 0xFFFF
+        marked = 0
+        if distance < 1 << 15:
+            for entry in self.queue:
+                if not entry[2] and (entry[1]["seq"] - point) & 0xFFFF <= distance:
+                    removal = cycle + REMOVAL_DELAY
+                    entry[3] = removal if entry[3] is None else min(entry[3], removal)
+                    marked += 1
+        self.cut_log.append((cycle, point, distance, marked))
 
     def take_result(self, cycle, seq, nodes):
         budget, serial = self.budgets[seq % BUDGET_TABLE]
@@ -161,8 +186,14 @@ class Dispatcher:
         free_before(context) the free status on cycle t - 1."""
         event = None
         cfg = None
+
+        # Cut jobs leave without a turn
+        while self.queue and not self.queue[0][2] and self.queue[0][3] is not None and t >= self.queue[0][3]:
+            self.removed.append((t, self.queue.popleft()[1]))
+
         if self.queue and t >= self.queue[0][0] + 2:
-            _, job = self.queue[0]
+            self.queue[0][2] = True
+            _, job, _, _ = self.queue[0]
             entry = entry_before(job["tag"])
             cfg = cfg_of(job["tag"])
             if (not entry["valid"] or job["k"] >= entry["live_limit"]
@@ -323,10 +354,13 @@ def dispatch_case(rng, case):
                      "deadline": deadline & 0xFFFFFFFF, "layers": layers, "n": n})
         k[tag] += 1
         cycle += spacing if case in ("easy_hard", "abort", "need") else int(rng.integers(2, 2 * spacing))
+    flushes = []
     if case == "flush":
+        # The pulse comes on the first cycle of the lowered limit, as for tag 0 on T + 49
         middle = jobs[len(jobs) // 2]["cycle"]
         before = sum(1 for job in jobs if job["tag"] == 0 and job["cycle"] <= middle)
         entries.append((middle, 0, 1, 100, max(1, before - 3)))
+        flushes.append((middle, 0, max(1, before - 3)))
         entries.append((middle + 400, 0, 0, 100, 0))
         entries.append((middle + 420, 0, 1, 9000, 3276))
         renumbered = 0
@@ -340,7 +374,335 @@ def dispatch_case(rng, case):
         aborts.append(abort)
         new_symbols_after_abort(abort, abort + 2, cfgs, entries, jobs)
     end = cycle + window + 200
-    return cfgs, entries, jobs, aborts, end
+    return cfgs, entries, jobs, aborts, end, flushes
+
+
+# CUT CASES
+
+class CutScenario:
+    """Table, jobs, flush pulses and held contexts of a cut case, written as decisions of the
+    timing unit. A decision visible on cycle v lowers the live limits on v and pulses the flush of
+    tag j on v + j, and the search array drops the cut searches one cycle after each pulse."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        cfg = {"allowance": 24, "floor_nodes": 4, "cap_nodes": 256, "window": 32, "share_shift": 2,
+               "carry_over": 1, "search_mode": 0, "kbest_k": 4}
+        self.cfgs = {tag: dict(cfg) for tag in range(4)}
+        self.entries = []
+        self.jobs = []
+        self.flushes = []
+        self.kills = []
+        self.holds = []
+        self.bases = {}
+        self.decisions = []  # flush pulse cycles of each decision
+        self.end = 0
+        self.expected = []  # (description, test of the dispatcher after the run)
+
+    def symbol(self, cycle, tag, base, count):
+        self.bases[tag] = base & 0xFFFF
+        self.entries.append((cycle, tag, 1, base & 0xFFFF, count))
+
+    def release(self, cycle, tag):
+        self.entries.append((cycle, tag, 0, self.bases[tag], 0))
+
+    def job(self, cycle, tag, k, lead=5000, n=None, layers=None):
+        job = {"cycle": cycle, "seq": (self.bases[tag] + k) & 0xFFFF, "tag": tag, "k": k,
+               "deadline": (cycle + lead) & 0xFFFFFFFF,
+               "layers": int(self.rng.integers(1, 5)) if layers is None else layers,
+               "n": int(min(200, max(2, self.rng.geometric(1 / 30)))) if n is None else n}
+        self.jobs.append(job)
+        return job
+
+    def jobs_of(self, tag, first_k, count, cycle, gap, n=None):
+        made = [self.job(cycle + index * gap, tag, first_k + index, n=n) for index in range(count)]
+        return made, cycle + count * gap
+
+    def stream(self, cycle, tag, first_k, count):
+        """Jobs of a cutting symbol, with deadlines that a wait of about 100 cycles makes miss."""
+        made = []
+        for k in range(first_k, first_k + count):
+            made.append(self.job(cycle, tag, k, lead=int(self.rng.integers(100, 160)),
+                                 n=int(self.rng.integers(2, 12))))
+            cycle += int(self.rng.integers(3, 9))
+        return made, cycle
+
+    def decide(self, visible, cuts, tag, count):
+        """cuts maps each cut tag to its first flushed k, the oldest symbol first, and the new
+        symbol on tag takes the seq of the oldest symbol's first cut RE."""
+        oldest, first = next(iter(cuts.items()))
+        self.decisions.append([visible + cut_tag for cut_tag in cuts])
+        for cut_tag, k in cuts.items():
+            self.entries.append((visible, cut_tag, 1, self.bases[cut_tag], k))
+            self.flushes.append((visible + cut_tag, cut_tag, k))
+            self.kills.append((visible + cut_tag + 1, cut_tag, k))
+        self.symbol(visible, tag, self.bases[oldest] + first, count)
+
+    def hold(self, first, last, mask=0xFF):
+        self.holds.append((first, last, mask))
+
+    def probe(self, end, num_pe, flushes=True):
+        return run_dispatch(self.cfgs, self.entries, self.jobs, [], end, num_pe, self.kills,
+                            flushes=self.flushes if flushes else (), holds=self.holds)["dispatcher"]
+
+    def expect(self, description, test):
+        self.expected.append((description, test))
+
+    def expect_leave(self, job, cycle, kind):
+        self.expect(f"seq {job['seq']} does not leave by {kind} on cycle {cycle}",
+                    lambda dispatcher: leave_of(dispatcher, job) == (cycle, kind))
+
+    def check(self, run):
+        dispatcher = run["dispatcher"]
+        for description, test in self.expected:
+            if not test(dispatcher):
+                raise RuntimeError(f"cut case: {description}")
+        if dispatcher.deepest > READY_QUEUE_DEPTH - 2:
+            raise RuntimeError(f"cut case: {dispatcher.deepest} jobs in the ready queue")
+
+        # The capacity checks of the timing section keep the seqs in the queue less than 512 apart,
+        # and the queue tells its jobs apart by their low nine bits, so the cases stay within that.
+        queued = []
+        for job in sorted(self.jobs, key=lambda job: job["cycle"]):
+            queued = [other for other in queued
+                      if leave_of(dispatcher, other)[0] is None or leave_of(dispatcher, other)[0] >= job["cycle"]]
+            for other in queued:
+                apart = (job["seq"] - other["seq"]) & 0xFFFF
+                if min(apart, 0x10000 - apart) >= BUDGET_TABLE or apart == 0:
+                    raise RuntimeError(f"cut case: seq {job['seq']} queued with seq {other['seq']}")
+            queued.append(job)
+
+        # Quiet input while a flush range holds a job
+        for pulses in self.decisions:
+            quiet_until = max(pulses) + 21
+            for flush in pulses:
+                held = [job for job in self.range_of(flush)
+                        if leave_of(dispatcher, job)[0] is None or leave_of(dispatcher, job)[0] >= flush]
+                if not held:
+                    continue
+                early = [job for job in self.jobs if flush < job["cycle"] < quiet_until]
+                if early:
+                    raise RuntimeError(f"cut case: seq {early[0]['seq']} presented on cycle {early[0]['cycle']} "
+                                       f"while the range of the flush on {flush} holds seq {held[0]['seq']}")
+
+                # A turn of a range job after f drops it, so the removal cycle cannot change an output
+                for job in held:
+                    cycle, kind = leave_of(dispatcher, job)
+                    if cycle != flush and kind not in ("drop", "cut"):
+                        raise RuntimeError(f"cut case: seq {job['seq']} of the range of the flush on {flush} "
+                                           f"leaves by {kind} on cycle {cycle}")
+
+    def range_of(self, flush):
+        """Jobs presented on or before a flush cycle that lie in its range."""
+        tag, k = next((tag, k) for cycle, tag, k in self.flushes if cycle == flush)
+        base = [entry[3] for entry in sorted(self.entries) if entry[0] <= flush and entry[1] == tag][-1]
+        point = (base + k) & 0xFFFF
+        presented = [job for job in sorted(self.jobs, key=lambda job: job["cycle"]) if job["cycle"] <= flush]
+        if not presented:
+            return []
+        distance = (presented[-1]["seq"] - point) & 0xFFFF
+        if distance >= 1 << 15:
+            return []
+        return [job for job in presented if (job["seq"] - point) & 0xFFFF <= distance]
+
+
+def leave_of(dispatcher, job):
+    """Cycle and kind of a job's leave, a removal by a cut as "cut"."""
+    for event in dispatcher.log:
+        if event[2] is job:
+            return event[0], event[1]
+    for cycle, removed in dispatcher.removed:
+        if removed is job:
+            return cycle, "cut"
+    return None, None
+
+
+def cut_log_of(dispatcher, cycle):
+    return next(entry for entry in dispatcher.cut_log if entry[0] == cycle)
+
+
+def cut_queue(rng, num_pe):
+    """A queue of some 400 live jobs of tag 0 behind two free contexts, cut just behind its head.
+    The cutting symbol's jobs come from f + 23."""
+    scenario = CutScenario(rng)
+    scenario.symbol(0, 0, 65400, 3276)
+    old, flush = scenario.jobs_of(0, 0, 420, 20, 2)
+    flush -= 2
+    scenario.hold(0, flush + 12, 0xEE)
+
+    # The job at the head on the flush cycle is kept
+    head = scenario.probe(flush, num_pe).queue[0][1]["k"]
+    scenario.decide(flush, {0: head + 1}, 1, 3276)
+    late, last = scenario.stream(flush + 23, 1, 0, 120)
+    scenario.release(last + 400, 0)
+    scenario.end = last + 800
+
+    cut = old[head + 1:]
+    scenario.expect("the cut range does not wrap", lambda _: cut[0]["seq"] > cut[-1]["seq"])
+    scenario.expect(f"not every one of the {len(cut)} cut jobs removed",
+                    lambda dispatcher: all(leave_of(dispatcher, job)[1] == "cut" for job in cut))
+    scenario.expect("a job of the cutting symbol erased",
+                    lambda dispatcher: all(leave_of(dispatcher, job)[1] == "dispatch" for job in late))
+
+    # Without the pulse the cut jobs are dropped one per turn and the new jobs miss behind them
+    without = scenario.probe(scenario.end, num_pe, flushes=False)
+    missed = [job for job in late[:30] if leave_of(without, job)[1] != "erase"]
+    if missed:
+        raise RuntimeError(f"cut case: seq {missed[0]['seq']} meets its deadline without the flush")
+    return scenario
+
+
+def cut_tags(rng, num_pe):
+    """One decision cuts three tags and empties the queue, the flush of the oldest removing every
+    queued job that does not take a turn by f + 2. A second decision cuts two tags behind four
+    live jobs that leave on f to f + 3."""
+    scenario = CutScenario(rng)
+    cycle = three_tags(scenario, num_pe, int(rng.integers(0, 1 << 16)))
+    scenario.end = two_tags(scenario, cycle + 300) + 800
+    return scenario
+
+
+def three_tags(scenario, num_pe, base):
+    scenario.symbol(0, 0, base, 150)
+    scenario.symbol(0, 1, base + 150, 100)
+    scenario.symbol(0, 2, base + 250, 1000)
+    first, cycle = scenario.jobs_of(0, 0, 150, 20, 2)
+    second, cycle = scenario.jobs_of(1, 0, 100, cycle, 2)
+    third, cycle = scenario.jobs_of(2, 0, 80, cycle, 2)
+    flush = cycle - 2
+    scenario.hold(0, flush + 2, 0xFE)
+
+    head = scenario.probe(flush, num_pe).queue[0][1]["k"]
+    scenario.decide(flush, {0: head, 1: 0, 2: 0}, 3, 400)
+    _, cycle = scenario.stream(flush + 23, 3, 0, 40)
+    queued = first[head:] + second + third
+    scenario.expect("a queued job of the cut tags left after f + 3",
+                    lambda dispatcher: all(leave_of(dispatcher, job)[0] <= flush + 3 for job in queued))
+    scenario.expect("fewer than 300 jobs removed",
+                    lambda dispatcher: sum(1 for job in queued if leave_of(dispatcher, job)[1] == "cut") >= 300)
+    for tag in range(3):
+        scenario.release(flush + 300, tag)
+    return cycle
+
+
+def two_tags(scenario, start):
+    scenario.symbol(start - 100, 0, scenario.bases[3] + 400, 300)
+    scenario.symbol(start - 50, 1, scenario.bases[0] + 300, 300)
+    older, cycle = scenario.jobs_of(0, 0, 40, start, 3)
+    younger, cycle = scenario.jobs_of(1, 0, 40, cycle, 3)
+    flush = cycle - 3
+
+    # Contexts free from f - 1, so the kept head jobs take one phase each
+    scenario.hold(start - 1, flush - 2)
+    scenario.decide(flush, {0: 4, 1: 0}, 2, 300)
+    _, cycle = scenario.stream(flush + 23, 2, 0, 40)
+    for offset, job in enumerate(older[:4]):
+        scenario.expect_leave(job, flush + offset, "dispatch")
+    for job in older[4:] + younger:
+        scenario.expect_leave(job, flush + 4, "cut")
+    return cycle
+
+
+def cut_edge(rng, num_pe):
+    """First turns of range jobs on f + 1 to f + 3, cut ranges of more than 512 seqs across the
+    16-bit wrap, a flush whose cut point lies beyond the newest seq with kept jobs arriving after
+    it, a range of 819 seqs whose queued jobs lie beyond it in their low nine bits, and a range
+    whose jobs have all left, followed at once by jobs of the cutting symbol."""
+    scenario = CutScenario(rng)
+    cycle = edge_cycles(scenario)
+    cycle = not_rotated(scenario, cycle + 400, 2, 644, 0)
+    cycle = wide_range(scenario, cycle + 400, 0, 1, 2)
+    scenario.end = left_range(scenario, cycle + 400, 2, 3) + 800
+    return scenario
+
+
+def edge_cycles(scenario):
+    scenario.symbol(0, 0, 65000, 1000)
+    scenario.symbol(0, 1, 65000 + 1000, 500)
+    flush = 80 + 29 * 3
+    scenario.hold(0, flush + 1)
+    # REs 300 to 698 of tag 0 gave no job, so the queue spans less than 512 seqs with d = 729.
+    # The new symbol's early jobs take seqs near the tail of the range for the same reason.
+    erased = scenario.job(20, 0, 699, lead=flush + 15 - 20, layers=2)
+    cut_old, _ = scenario.jobs_of(0, 700, 20, 22, 2)
+    cut_young, _ = scenario.jobs_of(1, 0, 30, 80, 3)
+    scenario.decide(flush, {0: 300, 1: 0}, 2, 2000)
+    _, cycle = scenario.stream(flush + 23, 2, 601, 40)
+    scenario.expect_leave(erased, flush, "erase")
+    scenario.expect_leave(cut_old[0], flush + 1, "drop")
+    scenario.expect_leave(cut_old[1], flush + 2, "drop")
+    for job in cut_old[2:] + cut_young:
+        scenario.expect_leave(job, flush + 3, "cut")
+    scenario.expect("the first cut range is not above 512 seqs across the wrap",
+                    lambda dispatcher: 512 <= cut_log_of(dispatcher, flush)[2] < 1 << 15
+                    and cut_log_of(dispatcher, flush)[1] > cut_young[-1]["seq"])
+    scenario.release(flush + 300, 0)
+    scenario.release(flush + 300, 1)
+    return cycle
+
+
+def not_rotated(scenario, start, tag, first_k, new_tag):
+    """The REs from the cut point on were not rotated yet, so the newest seq lies behind it, and
+    the kept REs still rotating give jobs on every cycle after the pulse."""
+    kept, cycle = scenario.jobs_of(tag, first_k, 31, start, 2, n=3)
+    flush = cycle - 2
+    scenario.hold(start - 1, flush + 4)
+    scenario.decide(flush, {tag: first_k + 40}, new_tag, 2000)
+    rotating, _ = scenario.jobs_of(tag, first_k + 31, 9, flush + 1, 1, n=3)
+    kept += rotating
+    _, cycle = scenario.stream(flush + 23, new_tag, 0, 40)
+    scenario.expect("a kept job removed by a flush with the newest seq behind its cut point",
+                    lambda dispatcher: all(leave_of(dispatcher, job)[1] == "dispatch" for job in kept))
+    scenario.expect("the cut point is not beyond the newest seq",
+                    lambda dispatcher: cut_log_of(dispatcher, flush + tag)[2] >= 1 << 15)
+    scenario.release(flush + 300, tag)
+    return cycle
+
+
+def wide_range(scenario, start, old_tag, young_tag, new_tag):
+    """A cut range of 819 seqs behind a waiting head. REs 1200 to 1599 of the old tag and 1630 on
+    gave no job, so the queue holds 50 jobs less than 512 seqs apart. Their distance from the cut
+    point in the low nine bits is beyond that of the range, which only the full 16-bit test keeps."""
+    scenario.symbol(start - 50, young_tag, scenario.bases[old_tag] + 2000, 100)
+    cut_old, cycle = scenario.jobs_of(old_tag, 1600, 30, start, 2)
+    cut_young, cycle = scenario.jobs_of(young_tag, 0, 20, cycle, 3)
+    flush = cycle - 3
+    scenario.hold(start - 1, flush + 6)
+    scenario.decide(flush, {old_tag: 1200, young_tag: 0}, new_tag, 500)
+    _, cycle = scenario.stream(flush + 23, new_tag, 0, 40)
+    point = (scenario.bases[old_tag] + 1200) & 0xFFFF
+    queued = cut_old + cut_young
+    scenario.expect("no queued job lies beyond the range in its low nine bits",
+                    lambda _: any((job["seq"] - point) % BUDGET_TABLE > 819 % BUDGET_TABLE for job in queued))
+    scenario.expect_leave(cut_old[0], flush + 1, "drop")
+    scenario.expect_leave(cut_old[1], flush + 2, "drop")
+    for job in cut_old[2:] + cut_young:
+        scenario.expect_leave(job, flush + 3, "cut")
+    scenario.expect("the cut range is not 819 seqs",
+                    lambda dispatcher: cut_log_of(dispatcher, flush + old_tag)[2] == 819)
+    return cycle
+
+
+def left_range(scenario, start, tag, new_tag):
+    """Every job of the range was dispatched before the pulse, so the cutting symbol's jobs may
+    come from f + 1."""
+    gone, cycle = scenario.jobs_of(tag, 40, 10, start, 5, n=3)
+    visible = cycle + 10
+    flush = visible + tag
+    scenario.decide(visible, {tag: 45}, new_tag, 300)
+    follow, cycle = scenario.jobs_of(new_tag, 0, 10, flush + 1, 1, n=3)
+    scenario.expect("a job of the range not dispatched before the decision",
+                    lambda dispatcher: all(leave_of(dispatcher, job)[0] < visible
+                                           and leave_of(dispatcher, job)[1] == "dispatch" for job in gone))
+    scenario.expect("the range is not 4 seqs or a job was marked",
+                    lambda dispatcher: cut_log_of(dispatcher, flush)[2:] == (4, 0))
+    scenario.expect("a job of the cutting symbol not dispatched",
+                    lambda dispatcher: all(leave_of(dispatcher, job)[1] == "dispatch" for job in follow))
+    scenario.expect_leave(follow[0], flush + 3, "dispatch")
+    return cycle
+
+
+CUT_CASES = {"cut": cut_queue, "cut_tags": cut_tags, "cut_edge": cut_edge}
 
 
 def check_need(log, jobs, cfgs):
@@ -438,10 +800,11 @@ def check_ready_abort(run, aborts, cfgs):
             raise RuntimeError(f"abort_ready case: no job leaves between {abort + 2} and {abort + 4}")
 
 
-def run_dispatch(cfgs, entries, jobs, aborts, end, num_pe, kills=(), pool=None):
+def run_dispatch(cfgs, entries, jobs, aborts, end, num_pe, kills=(), pool=None, flushes=(), holds=()):
     """Vector lines of one run, the dispatcher, the result handed over on each cycle and the result
     left ready after each cycle's hand-over, both as (seq, nodes, budget). kills holds (cycle, tag,
-    limit) of the searches that the stand-in drops."""
+    limit) of the searches that the stand-in drops, flushes (cycle, tag, k) of the flush pulses and
+    holds (first, last, mask) of the contexts shown busy from cycle first to last."""
     contexts = num_pe * 4
     dispatcher = Dispatcher(num_pe, pool)
     stand_in = StandIn(contexts)
@@ -464,6 +827,9 @@ def run_dispatch(cfgs, entries, jobs, aborts, end, num_pe, kills=(), pool=None):
             table[tag] = {"valid": valid, "seq_base": base, "live_limit": limit}
             lines.append(f"entry {t} {tag} {valid} {base} {limit}")
         mask = sum(1 << context for context in range(contexts) if stand_in.free(context, t))
+        for first, last, held in holds:
+            if first <= t <= last:
+                mask &= ~held
         if mask != free_mask_before:
             lines.append(f"free {t} {mask:02x}")
         abort = t in aborts
@@ -484,6 +850,10 @@ def run_dispatch(cfgs, entries, jobs, aborts, end, num_pe, kills=(), pool=None):
             job = pending_jobs.popleft()
             dispatcher.present(t, job)
             lines.append(f"job {t} {job['seq']} {job['tag']} {job['k']} {job['deadline']} {job['layers']} {job['n']}")
+        for cycle, tag, k in flushes:
+            if cycle == t:
+                lines.append(f"flush {t} {tag} {k}")
+                dispatcher.cut(t, (table[tag]["seq_base"] + k) & 0xFFFF)
 
         # Dispatcher turn, on the table and free status of cycle t - 1
         free_now = mask
@@ -510,13 +880,21 @@ def generate_dispatch(rng, case, out, num_pe=2):
     import window_cases
 
     kills = []
+    flushes = []
+    holds = []
     if case in window_cases.CASES:
         cfgs, entries, jobs, aborts, kills, end = window_cases.build(rng, case, num_pe)
+    elif case in CUT_CASES:
+        scenario = CUT_CASES[case](rng, num_pe)
+        cfgs, entries, jobs, aborts, end = scenario.cfgs, scenario.entries, scenario.jobs, [], scenario.end
+        kills, flushes, holds = scenario.kills, scenario.flushes, scenario.holds
     else:
-        cfgs, entries, jobs, aborts, end = dispatch_case(rng, case)
+        cfgs, entries, jobs, aborts, end, flushes = dispatch_case(rng, case)
     if case == "abort_ready":
         jobs, aborts, end = place_ready_abort(rng, cfgs, entries, jobs, num_pe)
-    run = run_dispatch(cfgs, entries, jobs, aborts, end, num_pe, kills)
+    run = run_dispatch(cfgs, entries, jobs, aborts, end, num_pe, kills, flushes=flushes, holds=holds)
+    if case in CUT_CASES:
+        scenario.check(run)
     if case == "need":
         check_need(run["dispatcher"].log, jobs, cfgs)
     if case == "abort_ready":

@@ -131,7 +131,7 @@ STROBE = Either(Words("nr"), Record({
 
 SYMBOL = Record({
     "slot": None, "symbol": None, "strobe": STROBE, "arm": None,
-    "config": Record({name: None for name in plan.DEFAULT_CFG}),
+    "config": Record({name: None for name in plan.DEFAULT_CFG}), "config_after": None,
     "descriptor": Either(Words("ahead", "reuse", "none"),
                          Record({"after_strobe": None}, required=("after_strobe",))),
     "channel": CHANNEL, "samples": SAMPLES,
@@ -161,7 +161,7 @@ EVENTS = Events({
 # never counts fails the runner's check, so only a count below 1, which could not fail, is refused.
 # model_counts_zero takes only the names the model reports at 0 as well.
 DEFINITION = Record({
-    "description": None, "num_pe": None, "seed": None, "mem_seed": None, "input_lead": None,
+    "description": None, "num_pe": None, "seed": None, "mem_seed": None, "input_lead": None, "irq_enable": None,
     "llr_stall": None, "counter_reads": None, "parity_burst": None, "arrival_offsets": None,
     "tim_now_wrap": None, "compare_window": None, "queue_pops": None, "read_bursts": None,
     "fetch_rate": Record({"from_beat": None, "target": None, "known_from_beat": None, "known_overall": None},

@@ -114,12 +114,26 @@ module asd_tb_reset_out_chk
   tb_cycle_t fall_cycle;
   out_ports_t before_fall;  // ports just after the last rising edge
 
+  // SYNCHRONIZER HOLD
+  // With +reset_sync_hold the synchronized reset is forced high from before each fall of rst_n
+  // to the late sample after it. Zero-delay simulation clears the synchronizer together with the
+  // pin, and the force keeps the units out of reset there, so only the gate on the rst_n pin can
+  // take the ports low at that sample.
+  bit hold_requested;
+  bit held;
+  int unsigned falls_running;  // after the first rising edge
+  int unsigned held_samples;
+
   initial begin
     falls = 0;
     falls_judged = 0;
     samples = 0;
     fall_pending = 1'b0;
     edge_seen = 1'b0;
+    hold_requested = $test$plusargs("reset_sync_hold");
+    held = 1'b0;
+    falls_running = 0;
+    held_samples = 0;
   end
 
   initial begin
@@ -129,9 +143,11 @@ module asd_tb_reset_out_chk
       // cycle counts up on the falling edge of clk
       fall_cycle = clk ? cycle + 1 : cycle;
       fall_pending = 1'b1;
-      if (edge_seen)
+      if (edge_seen) begin
+        falls_running++;
         $display("- reset outputs: rst_n falls on cycle %0d, ports out of their reset values:%s",
                  fall_cycle, differing(before_fall));
+      end
     end
   end
 
@@ -140,30 +156,60 @@ module asd_tb_reset_out_chk
     samples++;
     if (fall_pending) falls_judged++;
     if (wrong != "")
-      $error("reset outputs: rst_n low since cycle %0d, on cycle %0d %s:%s", fall_cycle, cycle, when,
+      $error("reset outputs: in reset since cycle %0d, on cycle %0d %s:%s", fall_cycle, cycle, when,
              wrong);
     fall_pending = 1'b0;
   endfunction
 
   // SAMPLES
-  // The ports are judged at every rising edge with rst_n low, on the values before the edge,
-  // and again late in the cycle. The late sample after the edge that precedes a fall is the
-  // one that requires the ports low within the cycle of the fall.
+  // The ports are judged at every rising edge with rst_n or the synchronized reset low, on the
+  // values before the edge, and again late in the cycle. The late sample after the edge that
+  // precedes a fall is the one that requires the ports low within the cycle of the fall.
+  logic in_reset;
+
+  assign in_reset = !rst_n || (tb_asd_top.u_dut.rst_sync_n === 1'b0);
+
   initial begin
     forever begin
       @(posedge clk);
-      if (!rst_n) judge("at the rising edge that ends it");
+      if (in_reset) judge("at the rising edge that ends it");
       #1 before_fall = ports;
       edge_seen = 1'b1;
+      if (hold_requested && rst_n && !held && tb_asd_top.u_dut.rst_sync_n === 1'b1) begin
+        force tb_asd_top.u_dut.rst_sync_n = 1'b1;
+        held = 1'b1;
+      end
+
       #(SAMPLE_AFTER_EDGE - 1);
-      if (!rst_n) judge($sformatf("%0d ps after the rising edge that starts it", SAMPLE_AFTER_EDGE));
+      if (!rst_n && held) begin
+        if (tb_asd_top.u_dut.rst_sync_n !== 1'b1)
+          $error("reset outputs: synchronized reset is %b on cycle %0d, not held high",
+                 tb_asd_top.u_dut.rst_sync_n, cycle);
+        else held_samples++;
+      end
+      if (in_reset)
+        judge($sformatf("%0d ps after the rising edge that starts it", SAMPLE_AFTER_EDGE));
+
+      // The synchronizer keeps its forced value after the release and clears on the next edge
+      if (!rst_n && held) begin
+        release tb_asd_top.u_dut.rst_sync_n;
+        held = 1'b0;
+      end
     end
   end
 
   final begin
     if (falls == 0 || falls_judged != falls)
       $error("reset outputs: %0d of %0d falls of rst_n judged", falls_judged, falls);
-    else $display("- reset outputs: %0d falls of rst_n, %0d samples with rst_n low", falls, samples);
+    else $display("- reset outputs: %0d falls of rst_n, %0d samples in reset", falls, samples);
+    if (hold_requested) begin
+      if (falls_running == 0 || held_samples != falls_running)
+        $error("reset outputs: synchronized reset held high at %0d of %0d falls of rst_n",
+               held_samples, falls_running);
+      else
+        $display("- reset outputs: synchronized reset held high at %0d of %0d falls of rst_n",
+                 held_samples, falls_running);
+    end
   end
 
 endmodule

@@ -44,3 +44,8 @@ bind asd_chan_fetch asd_tb_desc_pop_chk u_tb_desc_pop_chk (
     .clk(clk),
     .fetch_regs_desc_pop(fetch_regs_desc_pop)
 );
+
+bind asd_regs asd_tb_deadline_miss_chk u_tb_deadline_miss_chk (
+    .clk(clk),
+    .disp_regs_deadline_miss(disp_regs_deadline_miss)
+);

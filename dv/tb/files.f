@@ -8,5 +8,6 @@ dv/tb/asd_tb_strobe.sv
 dv/tb/asd_tb_top_chk.sv
 dv/tb/asd_tb_reset_out_chk.sv
 dv/tb/asd_tb_desc_pop_chk.sv
+dv/tb/asd_tb_deadline_miss_chk.sv
 dv/tb/asd_tb_top_bind.sv
 dv/tb/tb_asd_top.sv

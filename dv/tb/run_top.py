@@ -18,6 +18,7 @@ from top_definition import SETUP_AFTER_RELEASE, SETUP_BEFORE_FALL, definition_er
 
 DEFINITIONS = ROOT / "dv" / "tests" / "cases" / "top"
 CASE_WRITER = ROOT / "dv" / "model" / "top_case.py"
+MISS_FILE = "deadline_misses.txt"
 TOP_FILES = ROOT / "rtl" / "asd_top.f"
 TB_FILES = ROOT / "dv" / "tb" / "files.f"
 # TOP_BUILD moves the builds and case folders, so that a run can keep clear of a shared tree
@@ -33,6 +34,9 @@ X_ING = 8
 F_DEFAULT = 128
 P_DEFAULT = 0x0003A000
 CTRL_OFFSET = 0x004
+INPUT_LEAD_OFFSET = 0x00C
+IRQ_ENABLE_OFFSET = 0x014
+STAGED_OFFSETS = range(0x040, 0x064, 4)  # CFG_LAYOUT to CFG_ARM
 CTRL_ABORT = 0x2
 CTRL_ENABLE = 0x1
 ENABLE_FIRST = 4  # first cycle after the release of rst_n with ENABLE set by a write from reset
@@ -46,6 +50,8 @@ PASSED = re.compile(r"^TEST PASSED \((\d+) checks\)$")
 RATE_LINE = re.compile(r"^- fetch rate: beats (\d+) handshake (\d+) from (\d+) beat (\d+) last (\d+) "
                        r"late (\d+) by (\d+) stalls (\d+)$")
 ERROR_LINE = re.compile(r"%Error|%Fatal|%Warning|Assertion failed")
+MISS_LINE = re.compile(r"^- deadline misses: (\d+) of (\d+) judged, (\d+) wrong$")
+HOLD_LINE = re.compile(r"^- reset outputs: synchronized reset held high at (\d+) of (\d+) falls of rst_n$")
 
 
 # Exit status 1 is a missed check of the test's intent or of the simulation, which the test
@@ -92,6 +98,33 @@ def check_intent(test, definition, case):
     last_read = {}
     for fields in records(case / "stimulus.txt", "rd"):
         last_read[int(fields[2], 16) & 0xFFC] = (int(fields[3], 16), int(fields[4], 16))
+
+    # A definition that sets the input lead must have it written before its first strobe
+    if "input_lead" in definition:
+        lead = int(definition["input_lead"])
+        first = min((int(fields[1]) for fields in records(case / "stimulus.txt", "strobe")), default=None)
+        writes = [int(fields[1]) for fields in records(case / "stimulus.txt", "wr")
+                  if int(fields[2], 16) & 0xFFC == INPUT_LEAD_OFFSET and int(fields[3], 16) & 0xFFFF == lead]
+        if first is None or not any(cycle < first for cycle in writes):
+            missed(test, f"the case does not write INPUT_LEAD = {lead} before the first strobe")
+    if "irq_enable" in definition:
+        enable = int(str(definition["irq_enable"]), 0)
+        first = min((int(fields[1]) for fields in records(case / "stimulus.txt", "strobe")), default=None)
+        writes = [int(fields[1]) for fields in records(case / "stimulus.txt", "wr")
+                  if int(fields[2], 16) & 0xFFC == IRQ_ENABLE_OFFSET and int(fields[3], 16) == enable]
+        if first is None or not any(cycle < first for cycle in writes):
+            missed(test, f"the case does not write IRQ_ENABLE = {enable:#x} before the first strobe")
+
+    # A staged set placed by the definition starts on its cycle after the strobe before it
+    strobes = sorted(int(fields[1]) for fields in records(case / "stimulus.txt", "strobe"))
+    staged = {int(fields[1]) for fields in records(case / "stimulus.txt", "wr")
+              if int(fields[2], 16) & 0xFFC in STAGED_OFFSETS}
+    for index, symbol in enumerate(definition["symbols"]):
+        if "config_after" in symbol and (index == 0 or index > len(strobes)
+                                         or strobes[index - 1] + int(symbol["config_after"]) not in staged):
+            missed(test, f"the staged set of symbol {index} is not written {symbol['config_after']} cycles "
+                   "after the strobe before it")
+
     for name, value in definition.get("counters", {}).items():
         offset = COUNTER_OFFSETS[name]
         if offset not in last_read or last_read[offset][1] != 0xFFFFFFFF:
@@ -415,6 +448,10 @@ def main():
     parser.add_argument("--case", type=Path, help="replay this case directory instead of the model's")
     parser.add_argument("--definition", type=Path, help="definition written by a generator, instead of "
                         "the one in dv/tests/cases/top/")
+    parser.add_argument("--deadline-misses", action="store_true",
+                        help="judge every DEADLINE_MISS pulse against the model's search erasures")
+    parser.add_argument("--reset-sync-hold", action="store_true",
+                        help="hold the synchronized reset high until the port sample after each fall of rst_n")
     args = parser.parse_args()
     test = args.test
 
@@ -446,7 +483,7 @@ def main():
             fail(test, f"model case writer {CASE_WRITER.relative_to(ROOT)} does not exist")
         case = work / "case"
         case.mkdir(parents=True, exist_ok=True)
-        for name in (*CASE_FILES, "model_summary.json"):
+        for name in (*CASE_FILES, "model_summary.json", MISS_FILE):
             (case / name).unlink(missing_ok=True)
         status = run_logged([sys.executable, str(CASE_WRITER), str(definition_path), str(case)],
                             work / "model.log", 3600)
@@ -459,6 +496,7 @@ def main():
         fail(test, f"{len(errors)} format errors in the case")
 
     check_intent(test, definition, case)
+    outside = check_miss_list(test, case) if args.deadline_misses else []
     wrap = wrap_cycle(test, definition, case)
     if definition.get("read_bursts") and not list(records(case / "memory.txt", "ar")):
         fail(test, "the model wrote no read bursts to compare the address handshakes with")
@@ -476,6 +514,10 @@ def main():
     rate = definition.get("fetch_rate")
     if rate:
         command.append(f"+fetch_rate={int(rate['from_beat'])}")
+    if args.deadline_misses:
+        command.append(f"+deadline_misses={case / MISS_FILE}")
+    if args.reset_sync_hold:
+        command.append("+reset_sync_hold")
     if os.environ.get("COVERAGE_DIR"):
         command.append(f"+verilator+coverage+file+{os.environ['COVERAGE_DIR']}/{test}.dat")
     status = run_logged(command, work / "sim.log", args.timeout)
@@ -495,7 +537,37 @@ def main():
         fail(test, "no closing TEST PASSED line")
     if rate:
         check_rate(test, rate, log)
+    if args.deadline_misses:
+        judged = [MISS_LINE.match(line) for line in log if line.startswith("- deadline misses:")]
+        judged = [match for match in judged if match]
+        if len(judged) != 1 or judged[0].group(1) != judged[0].group(2) or judged[0].group(3) != "0":
+            fail(test, "the deadline-miss monitor reports no complete judgement")
+        if outside:
+            missed(test, f"{len(outside)} deadline-miss pulses outside R_k + 11 to O_k - 157")
+    if args.reset_sync_hold:
+        held = [HOLD_LINE.match(line) for line in log]
+        held = [match for match in held if match]
+        if len(held) != 1 or held[0].group(1) != held[0].group(2) or held[0].group(1) == "0":
+            missed(test, "the synchronized reset was not held high at every fall of rst_n")
     print(f"{test}: PASS")
+
+
+# Every search erasure of the model, each of which the monitor must see pulse on its cycle, and
+# those whose cycle lies outside R_k + 11 to O_k - 157 of their RE
+def check_miss_list(test, case):
+    path = case / MISS_FILE
+    if not path.exists():
+        fail(test, f"the model wrote no {MISS_FILE} to judge the deadline-miss pulses with")
+    outside = []
+    misses = list(records(path, "miss"))
+    for fields in misses:
+        cycle, index, k, first, last = (int(field) for field in fields[1:6])
+        if not first <= cycle <= last:
+            print(f"{test}: the deadline miss of symbol {index} RE {k} comes on cycle {cycle}, "
+                  f"outside {first} to {last}")
+            outside.append(cycle)
+    print(f"{test}: {len(misses)} deadline-miss pulses expected")
+    return outside
 
 
 # Read data rate at the block's ports, from the given beat to the last and from the first address

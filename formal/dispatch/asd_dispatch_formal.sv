@@ -25,7 +25,10 @@ module asd_dispatch_formal
     input logic [BUDGET_W-1:0] other_allowance_in,
     input logic [         7:0] other_window_in,
     input logic [         3:0] other_shift_in,
-    input logic                other_carry_in
+    input logic                other_carry_in,
+    input logic                flush_in,
+    input logic                flush_tag_in,
+    input logic [         3:0] flush_k_in
 );
 
   localparam int NUM_PE = 1;
@@ -36,6 +39,7 @@ module asd_dispatch_formal
   localparam int WINDOW_SLOTS = 4;
   localparam int MAX_WINDOW = WINDOW_SLOTS - 1;
   localparam int POOL_W = BUDGET_W + 9;
+  localparam int MAP_W = 4;
 
   // RESET AND TIME
   logic [1:0] reset_count_q = 2'd0;
@@ -148,13 +152,17 @@ module asd_dispatch_formal
       .NUM_PE(NUM_PE),
       .QUEUE_DEPTH(QUEUE_DEPTH),
       .BUDGET_ENTRIES(TRACKED),
-      .WINDOW_SLOTS(WINDOW_SLOTS)
+      .WINDOW_SLOTS(WINDOW_SLOTS),
+      .CUT_MAP_W(MAP_W)
   ) u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .tim_now                (now_q),
       .tim_sym_table          (table_entries),
       .tim_abort              (abort_in && rst_n),
+      .tim_flush_valid        (flush_in && rst_n),
+      .tim_flush_tag          (sym_tag_t'(flush_tag_in)),
+      .tim_flush_k            (re_index_t'(flush_k_in)),
       .rot_disp_job_valid     (rot_valid),
       .rot_disp_job           (rot_job),
       .pe_disp_ctx_free       (ctx_free),
@@ -168,6 +176,62 @@ module asd_dispatch_formal
       .disp_egr_erase         (disp_egr_erase),
       .disp_regs_deadline_miss(disp_regs_deadline_miss)
   );
+
+  // CUT
+  // Both tags have seq_base 0, so a flush of k cuts from seq k. A flush on cycle f is applied
+  // on f + 4 unless a job or an abort comes from f + 1 on. On the cycle after the apply, once
+  // that cycle's job has left, the oldest job still waiting is in the head and is kept. Every
+  // later job presented by the flush cycle with its seq in range is removed and never leaves.
+  localparam int CUT_STAGES = 4;
+
+  logic [CUT_STAGES-1:0] stage_valid_q = '0;
+  logic [CUT_STAGES-1:0] stage_held_q = '0;  // the range held a waiting job on the flush cycle
+  re_seq_t stage_point_q[CUT_STAGES];
+  re_seq_t stage_newest_q[CUT_STAGES];
+  logic flush_q = 1'b0;
+  re_seq_t flush_point_q = '0;
+  re_seq_t flush_newest_q = '0;
+  logic [TRACKED-1:0] removed_q = '0;
+  logic [3:0] after_leave;
+  logic [3:0] oldest_kept;
+  logic [TRACKED-1:0] cut_marks;
+  re_seq_t flush_span;
+  re_seq_t new_newest;
+  re_seq_t new_span;
+  logic new_held;
+  logic cut_cancel;
+
+  assign new_newest = rot_valid ? re_seq_t'(seq_next_q) : re_seq_t'(seq_next_q - 1'b1);
+  assign new_span = new_newest - re_seq_t'(flush_k_in);
+  assign cut_cancel = rot_valid || (abort_in && rst_n);
+
+  always_comb begin
+    new_held = 1'b0;
+    for (int step = 0; step < TRACKED; step++) begin
+      logic [3:0] index;
+      index = 4'(out_next_q + 4'(step));
+      if (((5'(step) < pending && !removed_q[index]) || (rot_valid && 5'(step) == pending)) &&
+          re_seq_t'(re_seq_t'(index) - re_seq_t'(flush_k_in)) <= new_span) begin
+        new_held = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int stage = CUT_STAGES - 1; stage > 0; stage--) begin
+      stage_valid_q[stage]  <= stage_valid_q[stage-1] && !cut_cancel;
+      stage_held_q[stage]   <= stage_held_q[stage-1] && !cut_cancel;
+      stage_point_q[stage]  <= stage_point_q[stage-1];
+      stage_newest_q[stage] <= stage_newest_q[stage-1];
+    end
+    stage_valid_q[0] <= flush_in && rst_n && !abort_in;
+    stage_held_q[0] <= flush_in && rst_n && !abort_in && !new_span[SEQ_W-1] && new_held;
+    stage_point_q[0] <= re_seq_t'(flush_k_in);
+    stage_newest_q[0] <= new_newest;
+    flush_q <= stage_valid_q[CUT_STAGES-1] && !cut_cancel;
+    flush_point_q <= stage_point_q[CUT_STAGES-1];
+    flush_newest_q <= stage_newest_q[CUT_STAGES-1];
+  end
 
   // BOOKKEEPING
   logic leave;
@@ -193,11 +257,45 @@ module asd_dispatch_formal
     if (abort_in && rst_n) begin
       out_next_q <= seq_next_q + 4'(rot_valid);
     end else if (leave) begin
-      out_next_q <= out_next_q + 1'b1;
+      out_next_q <= after_leave;
+    end
+    if (rot_valid) begin
+      removed_q[seq_next_q] <= 1'b0;
+    end
+    for (int index = 0; index < TRACKED; index++) begin
+      if (cut_marks[index]) removed_q[index] <= 1'b1;
     end
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
       if (disp_pe_start_valid && disp_pe_ctx == 2'(ctx)) busy_q[ctx] <= 1'b1;
       else if (release_in[ctx]) busy_q[ctx] <= 1'b0;
+    end
+  end
+
+  assign flush_span = flush_newest_q - flush_point_q;
+
+  always_comb begin
+    logic found;
+    logic seen_kept;
+    after_leave = seq_next_q;
+    found = 1'b0;
+    for (int step = 1; step < TRACKED; step++) begin
+      if (!found && 4'(out_next_q + 4'(step)) == seq_next_q) found = 1'b1;
+      if (!found && !removed_q[4'(out_next_q+4'(step))]) begin
+        after_leave = 4'(out_next_q + 4'(step));
+        found = 1'b1;
+      end
+    end
+    oldest_kept = leave ? after_leave : out_next_q;
+    cut_marks = '0;
+    seen_kept = 1'b0;
+    for (int step = 0; step < TRACKED; step++) begin
+      logic [3:0] index;
+      index = 4'(oldest_kept + 4'(step));
+      if (index == seq_next_q) seen_kept = 1'b1;
+      if (!seen_kept && step != 0 && flush_q && !flush_span[SEQ_W-1] &&
+          re_seq_t'(re_seq_t'(index) - flush_point_q) <= flush_span) begin
+        cut_marks[index] = 1'b1;
+      end
     end
   end
 
@@ -359,6 +457,8 @@ module asd_dispatch_formal
                              result_nodes_in <= budget_of_q[result_seq_in]));
       assume (!job_in || pending < 5'(MAX_PENDING));
       assume (!job_in || new_deadline >= last_deadline_q + 2);
+      // No job is presented while a flush whose range holds a waiting job is in flight
+      assume (!job_in || stage_held_q == '0);
     end
   end
 
@@ -405,6 +505,7 @@ module asd_dispatch_formal
              credit_valid_q[2] && credit_depart_q[2] == window_depart_q[0] && !window_clear);
       cover (leave && window_clear && !abort_q && window_count_q != '0);
       cover (disp_pe_start_valid && pool < 0);
+      cover ($countones(cut_marks) >= 2 && leave);
     end
   end
 

@@ -14,6 +14,13 @@ module asd_dispatch_chk
     input logic rst_n,
     input cycle_t tim_now,
     input logic tim_abort,
+    input logic tim_flush_valid,
+    input sym_tag_t tim_flush_tag,
+    input re_index_t tim_flush_k,
+    // Only the sequence bases are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sym_entry_t [NUM_SYM_TAGS-1:0] tim_sym_table,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic rot_disp_job_valid,
     input re_seq_t rot_disp_job_seq,
     input logic [NUM_CTX-1:0] pe_disp_ctx_free,
@@ -220,22 +227,70 @@ module asd_dispatch_chk
     front_time  = front_valid ? arrival_time[0] : '0;
   end
 
+  // A flush on cycle f covers the jobs presented on or before f and is applied on f + 4, after
+  // that cycle's departure, to every job in range but the one in the head on the next cycle.
+  // A job presented or an abort from f + 1 on cancels it. While a flush whose range holds a
+  // queued job is in flight no job may be presented.
+  localparam int CUT_STAGES = 4;
+
+  re_seq_t last_seq_q;
+  logic [CUT_STAGES-1:0] stage_valid_q;
+  logic [CUT_STAGES-1:0] stage_held_q;
+  re_seq_t stage_point_q[CUT_STAGES];
+  re_seq_t stage_newest_q[CUT_STAGES];
+  logic cut_cancel;
+
+  assign cut_cancel = tim_abort || rot_disp_job_valid;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arrival_seq.delete();
       arrival_time.delete();
-    end else if (tim_abort) begin
-      arrival_seq.delete();
-      arrival_time.delete();
+      last_seq_q <= '0;
+      stage_valid_q <= '0;
+      stage_held_q <= '0;
     end else begin
-      if (head_leave && front_valid) begin
-        arrival_seq.pop_front();
-        arrival_time.pop_front();
+      automatic re_seq_t newest = rot_disp_job_valid ? rot_disp_job_seq : last_seq_q;
+      automatic re_seq_t point = tim_sym_table[tim_flush_tag].seq_base + re_seq_t'(tim_flush_k);
+      automatic re_seq_t span = newest - point;
+      automatic logic held = 1'b0;
+      if (rot_disp_job_valid) last_seq_q <= rot_disp_job_seq;
+      if (tim_abort) begin
+        arrival_seq.delete();
+        arrival_time.delete();
+      end else begin
+        if (head_leave && front_valid) begin
+          arrival_seq.pop_front();
+          arrival_time.pop_front();
+        end
+        if (rot_disp_job_valid) begin
+          arrival_seq.push_back(rot_disp_job_seq);
+          arrival_time.push_back(tim_now);
+        end
+        if (stage_valid_q[CUT_STAGES-1] && !cut_cancel) begin
+          automatic re_seq_t cut_point = stage_point_q[CUT_STAGES-1];
+          automatic re_seq_t cut_span = stage_newest_q[CUT_STAGES-1] - cut_point;
+          for (int index = arrival_seq.size() - 1; index >= 1; index--) begin
+            if (re_seq_t'(arrival_seq[index] - cut_point) <= cut_span) begin
+              arrival_seq.delete(index);
+              arrival_time.delete(index);
+            end
+          end
+        end
+        for (int index = 1; index < arrival_seq.size(); index++) begin
+          if (re_seq_t'(arrival_seq[index] - point) <= span) held = 1'b1;
+        end
       end
-      if (rot_disp_job_valid) begin
-        arrival_seq.push_back(rot_disp_job_seq);
-        arrival_time.push_back(tim_now);
+      for (int stage = CUT_STAGES - 1; stage > 0; stage--) begin
+        stage_valid_q[stage]  <= stage_valid_q[stage-1] && !cut_cancel;
+        stage_held_q[stage]   <= stage_held_q[stage-1] && !cut_cancel;
+        stage_point_q[stage]  <= stage_point_q[stage-1];
+        stage_newest_q[stage] <= stage_newest_q[stage-1];
       end
+      stage_valid_q[0] <= tim_flush_valid && !tim_abort && !span[SEQ_W-1];
+      stage_held_q[0] <= tim_flush_valid && !tim_abort && !span[SEQ_W-1] && held;
+      stage_point_q[0] <= point;
+      stage_newest_q[0] <= newest;
     end
   end
 
@@ -260,6 +315,10 @@ module asd_dispatch_chk
   a_queue_not_full_at_job :
   assert property (@(posedge clk) disable iff (!rst_n)
     rot_disp_job_valid |-> 32'(queue_count) + 32'(head_valid_q) < QUEUE_DEPTH);
+
+  a_no_job_under_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rot_disp_job_valid |-> stage_held_q == '0);
 
   // DISPATCH
   a_one_outcome :

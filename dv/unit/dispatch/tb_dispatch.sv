@@ -32,12 +32,20 @@ module tb_dispatch;
     int nodes;
   } result_line_t;
 
+  typedef struct {
+    int tag;
+    int k;
+  } flush_line_t;
+
   // DUT
   logic clk;
   logic rst_n;
   cycle_t tim_now;
   sym_entry_t [NUM_SYM_TAGS-1:0] tim_sym_table;
   logic tim_abort;
+  logic tim_flush_valid;
+  sym_tag_t tim_flush_tag;
+  re_index_t tim_flush_k;
   logic rot_disp_job_valid;
   job_t rot_disp_job;
   logic [NUM_CTX-1:0] pe_disp_ctx_free;
@@ -59,6 +67,9 @@ module tb_dispatch;
       .tim_now                (tim_now),
       .tim_sym_table          (tim_sym_table),
       .tim_abort              (tim_abort),
+      .tim_flush_valid        (tim_flush_valid),
+      .tim_flush_tag          (tim_flush_tag),
+      .tim_flush_k            (tim_flush_k),
       .rot_disp_job_valid     (rot_disp_job_valid),
       .rot_disp_job           (rot_disp_job),
       .pe_disp_ctx_free       (pe_disp_ctx_free),
@@ -82,6 +93,7 @@ module tb_dispatch;
   logic [NUM_CTX-1:0] free_at[longint];
   result_line_t result_at[longint];
   bit abort_at[longint];
+  flush_line_t flush_at[longint];
   job_t driven_of_seq[int];
   longint end_cycle;
   bit cut_short;
@@ -190,6 +202,13 @@ module tb_dispatch;
           if (fields != 1) $fatal(1, "unparsed line: %s", line);
           abort_at[cycle] = 1'b1;
         end
+        "flush": begin
+          flush_line_t flush;
+          fields = $sscanf(line, "flush %d %d %d", cycle, flush.tag, flush.k);
+          if (fields != 3) $fatal(1, "unparsed line: %s", line);
+          if (flush_at.exists(cycle)) $fatal(1, "two flushes on cycle %0d", cycle);
+          flush_at[cycle] = flush;
+        end
         "dispatch": begin
           start_line_t start;
           fields = $sscanf(line, "dispatch %d %d %d %d", cycle, start.seq, start.ctx_index,
@@ -225,6 +244,9 @@ module tb_dispatch;
     end
     if (free_at.exists(cycle)) pe_disp_ctx_free = free_at[cycle];
     tim_abort = abort_at.exists(cycle);
+    tim_flush_valid = flush_at.exists(cycle);
+    tim_flush_tag = tim_flush_valid ? sym_tag_t'(flush_at[cycle].tag) : '0;
+    tim_flush_k = tim_flush_valid ? re_index_t'(flush_at[cycle].k) : '0;
     pe_llr_result_valid = result_at.exists(cycle);
     pe_llr_result_seq = pe_llr_result_valid ? re_seq_t'(result_at[cycle].seq) : '0;
     pe_llr_result_nodes = pe_llr_result_valid ? BUDGET_W'(result_at[cycle].nodes) : '0;
@@ -295,6 +317,7 @@ module tb_dispatch;
     free_at.delete();
     result_at.delete();
     abort_at.delete();
+    flush_at.delete();
     driven_of_seq.delete();
   endtask
 
@@ -330,10 +353,12 @@ module tb_dispatch;
   // A job waits at the head with no free context while 300 jobs of an invalid tag pile up in
   // the RAM. After its erasure they are dropped one per cycle, and then eight jobs leave on
   // consecutive cycles, so the prefetch must keep up with one dequeue per cycle. The expected
-  // cycles follow from the dispatch rule alone.
+  // cycles follow from the dispatch rule alone. Tag 0 is numbered from 200, so no two queued
+  // seqs share their low nine bits, which the capacity checks of the timing unit guarantee.
   task automatic directed_burst();
     localparam longint ERASE_CYCLE = 985;  // first t with (1000 - t - 12) >> 2 below one visit
     localparam longint BACKLOG = 300;
+    localparam int BASE = 200;
     logic [NUM_CTX-1:0] mask;
     longint cycle;
     clear_run();
@@ -345,10 +370,10 @@ module tb_dispatch;
       cfg_of_tag[tag].window = 4;
       cfg_of_tag[tag].kbest_k = 1;
     end
-    entry_at[0][0] = '{valid: 1, seq_base: 0, live_limit: 3276};
+    entry_at[0][0] = '{valid: 1, seq_base: BASE, live_limit: 3276};
     entry_at[0][1] = '{valid: 0, seq_base: 5000, live_limit: 3276};
     free_at[0] = '0;
-    job_at[0] = '{seq: 0, tag: 0, k: 0, deadline: 1000, layers: 2};
+    job_at[0] = '{seq: BASE, tag: 0, k: 0, deadline: 1000, layers: 2};
     for (longint index = 0; index < BACKLOG; index++) begin
       job_at[2+index] = '{
           seq: 5000 + int'(index),
@@ -360,14 +385,14 @@ module tb_dispatch;
     end
     for (int index = 1; index <= 8; index++) begin
       job_at[2+BACKLOG+longint'(index)-1] = '{
-          seq: index,
+          seq: BASE + index,
           tag: 0,
           k: index,
           deadline: 100000,
           layers: 2
       };
     end
-    erase_at[ERASE_CYCLE] = 0;
+    erase_at[ERASE_CYCLE] = BASE;
     mask = '1;
     free_at[ERASE_CYCLE] = mask;
     cycle = ERASE_CYCLE + BACKLOG + 1;
@@ -376,7 +401,7 @@ module tb_dispatch;
       int chosen;
       phase = int'(cycle % 4);
       chosen = (mask[phase] == 1'b1) ? phase : CTX_PER_PE + phase;
-      start_at[cycle] = '{seq: index, ctx_index: chosen, budget: 8};
+      start_at[cycle] = '{seq: BASE + index, ctx_index: chosen, budget: 8};
       mask[chosen] = 1'b0;
       free_at[cycle+1] = mask;
       cycle++;

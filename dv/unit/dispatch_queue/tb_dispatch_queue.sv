@@ -1,10 +1,12 @@
-// Unit test of asd_dispatch_queue against an ideal first-in first-out list.
+// Unit test of asd_dispatch_queue against an ideal first-in first-out list with cuts.
 module tb_dispatch_queue;
   import asd_pkg::*;
 
   localparam int DEPTH = READY_QUEUE_DEPTH;
   localparam int COUNT_W = $clog2(DEPTH + 1);
   localparam int PTR_W = $clog2(DEPTH);
+  localparam int MAP_ENTRIES = 512;
+  localparam int CUT_STAGES = 3;  // a cut is applied on its third cycle after arrival
   localparam int RANDOM_CYCLES = 60000;
   localparam int WATCHDOG_CYCLES = 200000;
 
@@ -24,6 +26,8 @@ module tb_dispatch_queue;
   job_t out_job;
   logic out_pop;
   logic [COUNT_W-1:0] count;
+  logic cut_valid;
+  re_seq_t cut_seq;
 
   asd_dispatch_queue #(
       .DEPTH(DEPTH)
@@ -33,6 +37,8 @@ module tb_dispatch_queue;
       .clear    (clear),
       .in_valid (in_valid),
       .in_job   (in_job),
+      .cut_valid(cut_valid),
+      .cut_seq  (cut_seq),
       .out_valid(out_valid),
       .out_job  (out_job),
       .out_pop  (out_pop),
@@ -52,6 +58,10 @@ module tb_dispatch_queue;
   // REFERENCE LIST
   job_t model_q[$];
   int unsigned next_seq;
+  re_seq_t last_seq;
+  int seq_step_max;  // largest seq step between arrivals
+  bit restart_ok;  // no arrival since a live cut
+  re_seq_t restart_seq;
   int cycle_count;
   int checks;
   int errors;
@@ -68,6 +78,30 @@ module tb_dispatch_queue;
   int pass_throughs;
   int depth_cycles;
 
+  // Cut events reached
+  int cuts_live;
+  int cuts_into_ram;
+  int cuts_into_pending;
+  int cuts_into_prefetch;
+  int cuts_of_all;
+  int cuts_of_all_on_departure;
+  int cuts_in_a_row;
+  int cuts_on_drain;
+  int cuts_wide;
+  int cuts_cancelled;
+  int departures_in_cut;
+  int jobs_cut;
+  int restarts;
+  int arrivals_held;
+  bit cut_before;
+
+  // Cuts in flight, oldest last
+  bit stage_valid[CUT_STAGES];
+  bit stage_held[CUT_STAGES];
+  bit stage_wide[CUT_STAGES];
+  re_seq_t stage_point[CUT_STAGES];
+  re_seq_t stage_newest[CUT_STAGES];
+
   logic last_drain_valid;
   logic [PTR_W-1:0] last_drain_ptr;
 
@@ -80,14 +114,34 @@ module tb_dispatch_queue;
     checks++;
   endtask
 
+  // Seqs rise by one or more per job, with the jobs in the queue spanning less than the map.
+  // After a live cut the next job may take the cut point, as a cutting symbol does.
   function automatic job_t new_job();
     job_t job;
+    int unsigned span;
     for (int word = 0; word < ($bits(job_t) + 31) / 32; word++) begin
       job[word*32+:32] = $urandom;
     end
+    if (restart_ok && $urandom_range(1) == 0) begin
+      next_seq = 32'(restart_seq);
+      restarts++;
+    end else if (seq_step_max > 1 && $urandom_range(3) == 0) begin
+      next_seq += $urandom_range(seq_step_max - 1, 1);
+    end
+    if (model_q.size() != 0) begin
+      span = int'(re_seq_t'(re_seq_t'(next_seq) - model_q[0].seq));
+      if (span >= MAP_ENTRIES - 1) next_seq = 32'(model_q[0].seq) + model_q.size();
+    end
     job.seq = re_seq_t'(next_seq);
     next_seq++;
+    restart_ok = 1'b0;
     return job;
+  endfunction
+
+  function automatic bit in_cut(re_seq_t seq, re_seq_t point, re_seq_t newest);
+    re_seq_t span;
+    span = newest - point;
+    return !span[SEQ_W-1] && (re_seq_t'(seq - point) <= span);
   endfunction
 
   // STORAGE WATCH
@@ -116,16 +170,44 @@ module tb_dispatch_queue;
 
   // ONE CYCLE
   // Inputs go in after the falling edge, the outputs are checked against the list, and the
-  // list then takes the cycle's push, pop and clear.
+  // list then takes the cycle's push, pop and clear. A cut covers the jobs presented before its
+  // cycle and is applied on its third cycle after it, after that cycle's push and pop, when it
+  // removes every job in range. A push or a clear cancels every cut in flight. While a cut whose
+  // range held a queued job is in flight no job is pushed, as the timing unit guarantees.
   task automatic step(input bit push, input bit want_pop, input clear_rule_e rule);
+    step_cut(push, want_pop, rule, 1'b0, '0);
+  endtask
+
+  function automatic bit range_holds_job(re_seq_t point);
+    foreach (model_q[index]) begin
+      if (in_cut(model_q[index].seq, point, last_seq)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic step_cut(input bit push, input bit want_pop, input clear_rule_e rule,
+                          input bit cut, input re_seq_t point);
     int   visible;
     bit   clearing;
+    bit   held;
+    bit   cancel;
+    bit   applying;
+    bit   cut_held;
     job_t head;
+    cut_held = cut && range_holds_job(point);
+    held = cut_held;
+    foreach (stage_held[stage]) held |= stage_valid[stage] && stage_held[stage];
+    if (held && push) begin
+      push = 1'b0;
+      arrivals_held++;
+    end
     in_valid = push;
     if (push) in_job = new_job();
     visible = model_q.size() + int'(push);
     out_pop = want_pop && (visible != 0);
     clear   = 1'b0;
+    cut_valid = cut;
+    cut_seq = point;
     #1;
     case (rule)
       CLEAR_NOW: clearing = 1'b1;
@@ -145,21 +227,83 @@ module tb_dispatch_queue;
     check(int'(count) == model_q.size(), $sformatf("count %0d, expected %0d", count, model_q.size()
           ));
     watch_storage(clearing);
+    if (cut && u_dut.write_buffer_valid_q) cuts_on_drain++;
+
+    cancel = clearing || push;
+    applying = stage_valid[CUT_STAGES-1] && !cancel;
+    check(u_dut.cut_live == applying, $sformatf("cut applied %b, expected %b", u_dut.cut_live,
+                                                applying));
+    watch_cut(applying, stage_wide[CUT_STAGES-1]);
+    if (cancel) begin
+      foreach (stage_valid[stage]) if (stage_valid[stage]) cuts_cancelled++;
+    end else begin
+      foreach (stage_valid[stage]) if (stage_valid[stage] && out_pop) departures_in_cut++;
+    end
 
     if (clearing) begin
       model_q.delete();
     end else begin
       if (push) model_q.push_back(in_job);
       if (out_pop) void'(model_q.pop_front());
+      if (applying) begin
+        for (int index = model_q.size() - 1; index >= 0; index--) begin
+          if (in_cut(model_q[index].seq, stage_point[CUT_STAGES-1],
+                     stage_newest[CUT_STAGES-1])) begin
+            model_q.delete(index);
+            jobs_cut++;
+          end
+        end
+        restart_ok  = 1'b1;
+        restart_seq = stage_point[CUT_STAGES-1];
+      end
     end
+
+    for (int stage = CUT_STAGES - 1; stage > 0; stage--) begin
+      stage_valid[stage]  = stage_valid[stage-1] && !cancel;
+      stage_held[stage]   = stage_held[stage-1];
+      stage_wide[stage]   = stage_wide[stage-1];
+      stage_point[stage]  = stage_point[stage-1];
+      stage_newest[stage] = stage_newest[stage-1];
+    end
+    stage_valid[0]  = cut && in_cut(last_seq, point, last_seq) && !cancel;
+    stage_held[0]   = cut_held;
+    stage_wide[0]   = 32'(re_seq_t'(last_seq - point)) >= MAP_ENTRIES;
+    stage_point[0]  = point;
+    stage_newest[0] = last_seq;
+    if (push) last_seq = in_job.seq;
     @(negedge clk);
     cycle_count++;
   endtask
 
+  // Where on the tail an applied cut takes its jobs from
+  task automatic watch_cut(input bit live, input bit wide);
+    if (live) begin
+      cuts_live++;
+      if (u_dut.cut_all) begin
+        cuts_of_all++;
+        if (out_pop) cuts_of_all_on_departure++;
+      end else begin
+        if (u_dut.cut_ram != '0) cuts_into_ram++;
+        if (u_dut.cut_pending) cuts_into_pending++;
+        if (u_dut.cut_prefetch != '0) cuts_into_prefetch++;
+      end
+      if (cut_before) cuts_in_a_row++;
+      if (wide) cuts_wide++;
+    end
+    cut_before = live;
+  endtask
+
+  // Idle cycles until no cut is in flight
+  task automatic settle();
+    repeat (CUT_STAGES) step(1'b0, 1'b0, CLEAR_NEVER);
+  endtask
+
   task automatic idle();
-    in_valid = 1'b0;
-    out_pop  = 1'b0;
-    clear    = 1'b0;
+    in_valid  = 1'b0;
+    out_pop   = 1'b0;
+    clear     = 1'b0;
+    cut_valid = 1'b0;
+    foreach (stage_valid[stage]) stage_valid[stage] = 1'b0;
   endtask
 
   // Reset is asserted between edges, so a write buffer filled on the last edge never drains.
@@ -169,6 +313,7 @@ module tb_dispatch_queue;
     if (u_dut.write_buffer_valid_q) resets_on_drain++;
     rst_n = 1'b0;
     model_q.delete();
+    last_seq = '0;
     last_drain_valid = 1'b0;
     #1;
     check(!out_valid && count == '0, "queue empty in reset");
@@ -308,18 +453,105 @@ module tb_dispatch_queue;
     expect_reached(full_meets, "read and write of one entry");
   endtask
 
+  // CUT CASES
+  // A cut point at the seq of the job offset places from the newest one in the list, or
+  // before every job when offset reaches past the oldest.
+  function automatic re_seq_t point_back(int offset);
+    if (model_q.size() == 0) return last_seq + 1'b1;
+    if (offset >= model_q.size()) return model_q[0].seq - re_seq_t'(offset - model_q.size() + 1);
+    return model_q[model_q.size()-1-offset].seq;
+  endfunction
+
+  // Every backlog from empty to past the prefetch buffer, cut at every depth, with and without
+  // arrivals offered and departures taken until the cut is applied, then traffic from what is
+  // left.
+  task automatic case_cut_depths();
+    for (int backlog = 0; backlog <= 12; backlog++) begin
+      for (int offset = 0; offset <= backlog + 1; offset++) begin
+        for (int mode = 0; mode < 4; mode++) begin
+          fill(backlog);
+          if (mode >= 2) step(1'b0, 1'b1, CLEAR_NEVER);
+          step_cut(1'(mode % 2), 1'(mode >= 2), CLEAR_NEVER, 1'b1, point_back(offset));
+          repeat (CUT_STAGES) step(1'(mode % 2), 1'(mode >= 2), CLEAR_NEVER);
+          stream($urandom_range(4));
+          drain();
+        end
+      end
+    end
+    expect_reached(cuts_into_ram, "cut reaches into the RAM");
+    expect_reached(cuts_into_pending, "cut takes the word being read");
+    expect_reached(cuts_into_prefetch, "cut reaches into the prefetch buffer");
+    expect_reached(cuts_of_all, "cut empties the queue");
+    expect_reached(cuts_of_all_on_departure, "cut empties the queue on a departure");
+    expect_reached(departures_in_cut, "departure while a cut is in flight");
+    expect_reached(arrivals_held, "arrival held back while a cut is in flight");
+  endtask
+
+  // Four cuts on consecutive cycles as one decision gives them, with pushes and pops on every
+  // cycle, the points in every order.
+  task automatic case_cut_burst();
+    for (int round = 0; round < 200; round++) begin
+      fill($urandom_range(60));
+      stream($urandom_range(8));
+      for (int index = 0; index < 4; index++) begin
+        step_cut(1'($urandom_range(1)), 1'($urandom_range(1)), CLEAR_NEVER, 1'b1,
+                 point_back($urandom_range(model_q.size() + 2)));
+      end
+      repeat ($urandom_range(6)) step(1'b1, 1'b1, CLEAR_NEVER);
+      drain();
+    end
+    expect_reached(cuts_in_a_row, "cuts on consecutive cycles");
+  endtask
+
+  // A long queue cut deep into the RAM, a point more than the map below the newest job, and a
+  // point ahead of the newest job, which cuts nothing.
+  task automatic case_cut_long();
+    fill(400);
+    step_cut(1'b1, 1'b1, CLEAR_NEVER, 1'b1, point_back(355));
+    stream(30);
+    step_cut(1'b1, 1'b1, CLEAR_NEVER, 1'b1, last_seq + 16'd5);
+    step_cut(1'b1, 1'b1, CLEAR_NEVER, 1'b1, last_seq - 16'd600);
+    fill(300);
+    step_cut(1'b0, 1'b0, CLEAR_NEVER, 1'b1, last_seq - 16'd40000);
+    stream(20);
+    drain();
+    expect_reached(cuts_wide, "cut point more than the map below the newest job");
+  endtask
+
+  // A cut on the cycle the write buffer drains, whose buffered job is in range
+  task automatic case_cut_drain();
+    int seen;
+    seen = cuts_on_drain;
+    for (int backlog = 6; backlog <= 12 && cuts_on_drain == seen; backlog++) begin
+      fill(backlog);
+      for (int index = 0; index < 40 && cuts_on_drain == seen; index++) begin
+        if (u_dut.write_buffer_valid_q) begin
+          step_cut(1'b0, 1'b1, CLEAR_NEVER, 1'b1, point_back($urandom_range(3)));
+        end else begin
+          step(1'b1, 1'b1, CLEAR_NEVER);
+        end
+      end
+      stream(20);
+      drain();
+    end
+    expect_reached(cuts_on_drain - seen, "cut on the cycle the write buffer drains");
+  endtask
+
   // RANDOM TRAFFIC
   task automatic random_traffic();
     int push_percent;
     int pop_percent;
+    int cut_burst;
     push_percent = 50;
     pop_percent  = 50;
+    cut_burst = 0;
     for (int index = 0; index < RANDOM_CYCLES; index++) begin
       bit push;
       clear_rule_e rule;
       if (index % 1000 == 0) begin
         push_percent = 20 * $urandom_range(5, 1);
         pop_percent  = 20 * $urandom_range(5, 1);
+        seq_step_max = (index % 3000 == 0) ? 1 : $urandom_range(6, 2);
       end
       if ($urandom_range(8999) == 0) reset_now();
       push = ($urandom_range(99) < push_percent) && (model_q.size() < DEPTH);
@@ -327,7 +559,19 @@ module tb_dispatch_queue;
       if ($urandom_range(699) == 0) begin
         rule = clear_rule_e'($urandom_range(3, 1));
       end
-      step(push, $urandom_range(99) < pop_percent, rule);
+      if (cut_burst == 0 && $urandom_range(59) == 0) cut_burst = $urandom_range(4, 1);
+      if (cut_burst != 0) begin
+        re_seq_t point;
+        case ($urandom_range(5))
+          0: point = last_seq + re_seq_t'($urandom_range(3, 1));
+          1: point = point_back(model_q.size() + $urandom_range(700));
+          default: point = point_back($urandom_range(model_q.size()));
+        endcase
+        cut_burst--;
+        step_cut(push, $urandom_range(99) < pop_percent, rule, 1'b1, point);
+      end else begin
+        step(push, $urandom_range(99) < pop_percent, rule);
+      end
     end
   endtask
 
@@ -336,6 +580,10 @@ module tb_dispatch_queue;
     checks = 0;
     errors = 0;
     next_seq = 0;
+    last_seq = '0;
+    seq_step_max = 1;
+    restart_ok = 1'b0;
+    cut_before = 1'b0;
     cycle_count = 0;
     last_drain_valid = 1'b0;
     idle();
@@ -352,8 +600,15 @@ module tb_dispatch_queue;
     case_reset();
     case_depth();
     case_ram_full();
+    case_cut_depths();
+    case_cut_burst();
+    case_cut_long();
+    seq_step_max = 4;
+    case_cut_depths();
+    case_cut_drain();
     random_traffic();
     drain();
+    expect_reached(cuts_cancelled, "cut cancelled by an arrival");
 
     $display("storage events: %0d meets, %0d chained, %0d reads after a drain, %0d on one entry",
              meets, chained_meets, reads_after_drain, full_meets);
@@ -361,6 +616,14 @@ module tb_dispatch_queue;
              clears_on_meet, clears_on_drain, resets_on_drain);
     $display("storage events: %0d words not taken, %0d pass-throughs, %0d cycles at the depth",
              stalled_words, pass_throughs, depth_cycles);
+    $display("cut events: %0d live, %0d jobs cut, %0d into the RAM, %0d into the read word",
+             cuts_live, jobs_cut, cuts_into_ram, cuts_into_pending);
+    $display("cut events: %0d into the prefetch buffer, %0d of all, %0d of all on a departure",
+             cuts_into_prefetch, cuts_of_all, cuts_of_all_on_departure);
+    $display("cut events: %0d in a row, %0d on a drain, %0d wide, %0d restarts at the cut point",
+             cuts_in_a_row, cuts_on_drain, cuts_wide, restarts);
+    $display("cut events: %0d cancelled, %0d departures and %0d arrivals held while in flight",
+             cuts_cancelled, departures_in_cut, arrivals_held);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED (%0d checks)", checks);
     $finish;

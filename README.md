@@ -105,9 +105,11 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 
 These runs were not made on the present RTL, or not at all:
 
-- Place and route of 14 of the 46 lines of `syn/pnr.list` on this
+- Place and route of 14 of the 47 lines of `syn/pnr.list` on this
   release, among them `asd_chan_store` and `asd_dispatch` on their
-  floorplans (see place and route).
+  floorplans (see place and route). `asd_dispatch` now synthesizes to
+  45,157 cells, so its line has to be split into its modules before it
+  is laid out.
 - `make synth`, whose figures are of release 1.0.
 - The accuracy figures in RTL. `make accuracy` runs the bit-exact model,
   which matches the RTL word for word in the top-level tests.
@@ -223,7 +225,7 @@ release but `asd_dispatch` (`make synth-unit`).
 | `asd_qr_rot` (24-bit R rotation cell of the QR array, `FILES=rtl/asd_qr_level.f`) | +0.64 ns | 28,364 | |
 | `asd_rotate` (before its products were split into rows) | +0.83 ns | 79,665 | 100,000 |
 | `asd_rotate_mac_row` (one row of the rotation products, `FILES=syn/sub/asd_rotate_mac_row.f`) | +0.20 ns | 26,243 | |
-| `asd_dispatch` | +0.66 ns | 37,249 and 14 RAM macros | |
+| `asd_dispatch` (with the cut of the ready queue, past the 40,000 cells of a whole layout) | +0.56 ns | 45,157 and 14 RAM macros | |
 | `asd_pe` (one PE, with K-best and the leaf set, `FILES=rtl/asd_pe.f`) | +0.29 ns | 172,536 and 4 RAM macros (missed) | 160,000 |
 | `asd_pe_leaf` (leaf set, merge and soft-output state, `FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1`) | +0.90 ns | 128,389, of which 61,741 in `asd_pe_leafset`, in modules of at most 26,984 cells | |
 | `asd_pe_s1` (loop stage S1 of the PE with its output registers, `FILES=syn/sub/asd_pe_s1.f`) | +0.70 ns (0.9 ns input delay) | 11,182 | |
