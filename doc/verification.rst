@@ -738,8 +738,17 @@ tag.
        on every port after the release. The testbench's reset check
        (``asd_tb_reset_out_chk``, in every top-level test) samples every
        output 2.5 ns after the edge before each fall of ``rst_n`` and at each
-       edge while it is low, and requires 0 on each but the tied fields of
-       the read address, which keep their constants, and the LLR payload
+       edge until the synchronized reset is released, and requires 0 on each
+       but the tied fields of the read address, which keep their constants,
+       and the LLR payload
+     -
+     - passes
+   * - ``top_reset_outputs_low_sync_hold``
+     - the case of ``top_reset_outputs_low`` with the synchronized reset
+       forced high from the edge before each fall of ``rst_n`` to the 2.5 ns
+       sample, so that only the gates on the ``rst_n`` pin can take the
+       ports low. The check fails unless the force was in effect at the
+       sample of every fall
      -
      - passes
    * - ``top_reset_apb_held``

@@ -101,7 +101,7 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | Channel fetch rate at the block's ports with 256 cycles from each address handshake to the first beat | 0.5 beat per cycle | 0.460 from the 500th beat of a load of 819 groups, 0.446 from the first address handshake, on both builds | `python3 dv/tb/run_top.py top_fetch_rate` |
 | One PE with K-best and the leaf set | at most 160,000 cells | 172,536 cells | `make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f` |
 | `.ci/run` on a clean clone | about half an hour | 28.9 minutes (1,735 s) on four cores beside one layout at commit 77035fd, 18.5 minutes (1,109 s) on five cores beside one layout at commit 64ec3ef, 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check, 46 minutes (2,756 s) at commit 0f5bca0 beside two to four layouts, 45 minutes (2,710 s) at commit 97dd619 beside three layouts and a gate-level check | `.ci/run` |
-| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 27 of 46 lines have passed `make pnr-report` on this release, 5 more passed in earlier layouts that it no longer counts, and the other 14 are not finished | `make pnr-unit UNIT=<run>` |
+| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 28 of 47 lines have passed `make pnr-report` on this release, 5 more passed in earlier layouts that it no longer counts, and the other 14 are not finished | `make pnr-unit UNIT=<run>` |
 
 These runs were not made on the present RTL, or not at all:
 
@@ -593,8 +593,11 @@ The 16 ports of `asd_chan_fetch` that the reset does not reach are the
 tied fields of the read address (`arsize`, `arburst`, `arid`, `arcache`
 and `arprot`). `asd_regs` was laid out again on this release with the same
 figures as its earlier layout, and `make pnr-retime` wrote its reset
-assertion figures. It was laid out once more after the comment of a
-package field changed, again with the same figures.
+assertion figures. `asd_regs` and `asd_chan_fetch` were laid out once more
+after the comment of a field of `asd_pkg` changed, each again with the
+same figures. The other runs of the table were laid out before that
+comment changed, and were not laid out again, because a comment does not
+change a netlist.
 
 `asd_port_gate` holds the 79 AND gates of the gated port bits on a die of
 25 um, because a die sized from the gates alone left no room for the
@@ -1013,7 +1016,7 @@ layout and 23.5 minutes beside three).
 | `asd_chan_fetch` | current | defaults | 33,374 | 1.8 min | 0.22 GB | pass | 8 |
 | `asd_chan_store` | current | defaults | 35,623 | 1.2 min | 0.26 GB | pass | 3 |
 | `asd_rotate` | current | defaults | 79,551 | 12.1 min | 0.39 GB | pass | 6 |
-| `asd_dispatch` | current | `NUM_PE` = 1 | 35,488 | 2.4 min | 0.24 GB | pass | 3 |
+| `asd_dispatch` | current | `NUM_PE` = 1 | 43,319 | 4.2 min | 0.28 GB | pass | 3 |
 | `asd_llr` | current | defaults | 79,410 | 23.5 min | 0.35 GB | pass | 3 |
 | `asd_egress` | current | defaults | 31,638 | 1.0 min | 0.24 GB | pass | 6 |
 | `asd_pe_array` | current | `NUM_PE` = 1, with its PE | 186,106 | 15.8 min | 1.18 GB | pass | 2 |
@@ -1042,7 +1045,11 @@ library of `asd_dispatch` took 1.3 minutes and 0.41 GB, and that of
 
 `top_one_pe` passed with the netlists of all eleven units in place of their
 RTL at once, every LLR word, cycle and `tuser` as the model gives (1,063
-checks). The model's case, the top-level build and the run took 6.6
+checks). After the cut of the ready queue, the netlist of `asd_dispatch`
+was built again and checked alone with `make gate GATE_ONLY=asd_dispatch
+BUILD_JOBS=2` (its row above): the reset check from X and `top_one_pe` with
+that netlist in place of its RTL passed (1,063 checks), and the command
+exits with status 2 because the other ten units were not run. The model's case, the top-level build and the run took 6.6
 minutes together, of which the simulation took 367 s.
 
 Two units changed after that run: the RE ingest took the delayed reset of
