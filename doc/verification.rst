@@ -537,6 +537,12 @@ tag.
      - one symbol
      -
      - passes
+   * - ``top_apb_unmapped``
+     - one symbol, then a read of the unmapped address 0x800, which must
+       complete with ``pslverr`` and a read of 0 (cover point
+       ``c_apb_error``)
+     -
+     - passes
    * - ``top_back_to_back``
      - two symbols, no flush and no deadline miss
      -

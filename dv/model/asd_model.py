@@ -31,6 +31,8 @@ QR_LATENCY = 150
 IRQ_RAW, IRQ_ENABLE, IRQ_STATUS = 0x010, 0x014, 0x018
 IRQ_ENABLE_ALL = 0x1FFF
 AFTER_ROTATION = 11  # DEADLINE_MISS pulse range of RE k, R_k + 11 to O_k - 157
+MAPPED_TOP = 0x140  # last register of the map
+APB_ADDRESS_BITS = 12
 BEFORE_OUTPUT = 157
 STRAY_SYMBOL = 15  # a symbol index that no definition strobes
 MAX_GROUPS = 819  # groups per bank of the channel store
@@ -1321,6 +1323,13 @@ class TopModel:
             interrupts = [(IRQ_ENABLE, enabled), (IRQ_RAW, raw), (IRQ_STATUS, raw & enabled)]
         for address, value in interrupts:
             records.append((cycle, 5, f"rd {cycle} {address:x} {value:x} ffffffff 0"))
+            cycle += 2
+        # An unmapped address answers with pslverr and a read of 0
+        if "unmapped_read" in self.definition:
+            address = int(str(self.definition["unmapped_read"]), 0)
+            if address <= MAPPED_TOP or address >= 1 << APB_ADDRESS_BITS:
+                raise Unsupported(f"address {address:#x} is not an unmapped register address")
+            records.append((cycle, 5, f"rd {cycle} {address:x} 0 ffffffff 1"))
             cycle += 2
         end = cycle + 20
         records.append((end, 6, f"end {end}"))

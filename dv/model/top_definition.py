@@ -162,6 +162,7 @@ EVENTS = Events({
 # model_counts_zero takes only the names the model reports at 0 as well.
 DEFINITION = Record({
     "description": None, "num_pe": None, "seed": None, "mem_seed": None, "input_lead": None, "irq_enable": None,
+    "unmapped_read": None,
     "llr_stall": None, "counter_reads": None, "parity_burst": None, "arrival_offsets": None,
     "tim_now_wrap": None, "compare_window": None, "queue_pops": None, "read_bursts": None,
     "fetch_rate": Record({"from_beat": None, "target": None, "known_from_beat": None, "known_overall": None},
