@@ -41,7 +41,7 @@ Weaknesses
 - ``top_pool_15db``: with the default budget registers at 15 dB every RE uses its whole allowance of 84 visits, so no RE leaves nodes for the budget window and no budget is raised from it, against the test's 500. The test stops at this check before its simulation, and ``top_default_15db`` compares words, cycles and counters at this operating point
 - ``top_pool_20db``: as ``top_pool_15db`` at 20 dB, where every RE also uses its whole allowance
 - ``make synth`` gives the PE constraints of every unit, so the flush and start inputs of ``asd_pe`` have 0.9 ns of input delay, although they come from flops of the array. The worst path of the design (+0.197 ns) starts at such an input.
-- The top-level testbench judges nothing on the first clock edge of a run (``JUDGE_FIRST_EDGE`` off in the port checker and the LLR sink), so a port that is active on that edge alone is not caught there. A register behind the block's reset synchronizer sees no falling reset edge in simulation when the synchronizer starts at 0, and keeps its random value until that edge (``m_axi_ch_rready`` was high on it in ``top_context_burst``). The checker and the sink judge the first edge in ``unit-topchk`` and ``unit-bfm``.
+- The top-level testbench judges nothing on the first clock edge of a run (``JUDGE_FIRST_EDGE`` off in the port checker and the LLR sink), so a port that is active on that edge alone is not caught there. A register behind the block's reset synchronizer sees no falling reset edge in simulation when the synchronizer starts at 0, and keeps its random value until that edge (``m_axi_ch_rready`` was high on it in ``top_context_burst`` before the port gates). The port gates now hold every gated port low from the start of the run, and the reset check of the testbench judges them on that edge, but the port checker and the LLR sink still skip it. They judge the first edge in ``unit-topchk`` and ``unit-bfm``.
 - The sink's cycle rule under backpressure assumes no word is dropped, so random backpressure runs are kept below the rate that fills the egress FIFO, and overflow is tested only with scheduled ``ready`` levels.
 - Only ``top_ingest_error_mix_3`` makes a rotation read of an empty RE buffer entry meet an ingest write of that entry on the same cycle, and only once. The ingest registers that the entry was written on the read cycle and counts the read as a miss with a zero sample, so the RAM's undefined word for that read is not used. The test expects an erasure for the RE that is read, so a hit there would fail it.
 - Only ``top_tim_now_wrap`` crosses the wrap of ``tim_now`` at 2^32, at one place in its run (300 cycles after the first strobe, between R_0 and O_0 of that symbol) and with ``NUM_PE`` = 1. The testbench presets the counter a few cycles after reset, so the preset cannot be made when ``make gate`` replaces ``asd_timing`` by its netlist.
