@@ -20,7 +20,7 @@ Missed targets
 - The layout of ``asd_egress`` passes ``make pnr-report`` with a hold margin of 80 ps in its floorplan file (``syn/floorplan/asd_egress.mk``), where the flow's default is 20 ps, because detailed route took 33 ps of removal slack off its reset tree in the layout before. The margin took the hold buffers from 3,658 to 15,656 and the cells after layout from 40,640 to 52,641 (``make pnr-unit UNIT=asd_egress``).
 - The layout of ``asd_re_ingest`` passes ``make pnr-report`` with +0.018 ns of hold slack at BC, the worst over every path including those from the input ports into the read addresses of its RAM macros (``make pnr-unit UNIT=asd_re_ingest``). The layout before it missed there by 0.059 ns, because detailed route took up to 79 ps off paths that the repair after global route had left at +0.020 ns, so the margin of those paths depends on detailed route. A run with a hold margin of 100 ps was stopped after an hour in the incremental global route that follows the hold repair.
 - The RAM units on ring floorplans (``asd_egress``, ``asd_re_ingest``, ``asd_chan_store``, ``asd_dispatch`` and ``asd_chan_fetch``) lay out with a V1 cut every 0.54 um between the M1 and M2 rails (``syn/pdn_sparse_rail_vias.tcl``), where the platform's grid has one every 36 nm, to keep detailed route within memory. On ``asd_pe_nodes`` it gave the same routes and violations as the platform's grid in two iterations of detailed route. ``asd_chan_fetch``, ``asd_re_ingest`` and ``asd_egress`` have been laid out with it to the end, with no DRC violation and peaks of 9.0, 10.8 and 12.9 GB in detailed route, but the flow runs no IR drop analysis, so the drop along an M1 rail with fewer cuts is not checked. By the memory fit in the place and route section of the README, ``asd_chan_store`` (530 by 405 um, 114,600 um2 outside its macros) still needs about 13 GB with the sparse cuts, close to the 16 GB that one layout can take of the build machine's 24 GB, against 47 GB with the platform's grid.
-- ``.ci/run`` took 33 minutes (1,951 s) in its last clean run, at commit 4e8524a with 66 top-level tests and 107 tests in all, on all eight cores of the build machine with no other job, above the half hour that CI aims at. A run at commit 32e33ac took 29 minutes (1,714 s) with two layouts on the machine for its first 26 minutes, so the time varies by some minutes from run to run. Most of the time is the coverage run, in which the model's top-level case writer and the top-level builds and simulations take the largest part. The suite has not been timed on two cores since commit 859a834, when it took 41 minutes (2,441 s) with 39 top-level tests on a clean clone limited to two cores (``taskset -c 0,1``, so ``JOBS`` is 2). The suite at commit 6f707c3, with 71 top-level tests and 114 tests in all, took 52 minutes (3,093 s) on a clean clone while two to four layouts and a gate-level check ran on the machine (load 10 to 37 on eight cores), so it has not been timed on an idle machine since commit 4e8524a. At commit 0f5bca0, with 119 tests, it took 46 minutes (2,756 s) on a clean clone beside two to four layouts, and at commit 97dd619, with 126 tests, 45 minutes (2,710 s) beside three layouts and a gate-level check. At commit 64ec3ef, with 132 tests, it took 18.5 minutes (1,109 s) on five of the eight cores (``taskset -c 0-4``) beside one layout, the first clean run under half an hour since commit 32e33ac. At commit 77035fd, with 136 tests, it took 28.9 minutes (1,735 s) on four cores (``taskset -c 0-3``) beside one layout.
+- ``.ci/run`` took 33 minutes (1,951 s) in its last clean run, at commit 4e8524a with 66 top-level tests and 107 tests in all, on all eight cores of the build machine with no other job, above the half hour that CI aims at. A run at commit 32e33ac took 29 minutes (1,714 s) with two layouts on the machine for its first 26 minutes, so the time varies by some minutes from run to run. Most of the time is the coverage run, in which the model's top-level case writer and the top-level builds and simulations take the largest part. The suite has not been timed on two cores since commit 859a834, when it took 41 minutes (2,441 s) with 39 top-level tests on a clean clone limited to two cores (``taskset -c 0,1``, so ``JOBS`` is 2). The suite at commit 6f707c3, with 71 top-level tests and 114 tests in all, took 52 minutes (3,093 s) on a clean clone while two to four layouts and a gate-level check ran on the machine (load 10 to 37 on eight cores), so it has not been timed on an idle machine since commit 4e8524a. At commit 0f5bca0, with 119 tests, it took 46 minutes (2,756 s) on a clean clone beside two to four layouts, and at commit 97dd619, with 126 tests, 45 minutes (2,710 s) beside three layouts and a gate-level check. At commit 64ec3ef, with 132 tests, it took 18.5 minutes (1,109 s) on five of the eight cores (``taskset -c 0-4``) beside one layout, the first clean run under half an hour since commit 32e33ac. At commit 77035fd, with 136 tests, it took 28.9 minutes (1,735 s) on four cores (``taskset -c 0-3``) beside one layout. At commit b17b26f, with 146 tests, it took 37.1 minutes (2,224 s) on eight cores beside a run of top-level tests, above the half hour.
 
 Not built or not run
 --------------------
