@@ -31,7 +31,6 @@ QR_LATENCY = 150
 IRQ_RAW, IRQ_ENABLE, IRQ_STATUS = 0x010, 0x014, 0x018
 IRQ_ENABLE_ALL = 0x1FFF
 AFTER_ROTATION = 11  # DEADLINE_MISS pulse range of RE k, R_k + 11 to O_k - 157
-MAPPED_TOP = 0x140  # last register of the map
 APB_ADDRESS_BITS = 12
 BEFORE_OUTPUT = 157
 STRAY_SYMBOL = 15  # a symbol index that no definition strobes
@@ -1327,7 +1326,8 @@ class TopModel:
         # An unmapped address answers with pslverr and a read of 0
         if "unmapped_read" in self.definition:
             address = int(str(self.definition["unmapped_read"]), 0)
-            if address <= MAPPED_TOP or address >= 1 << APB_ADDRESS_BITS:
+            # The counters end the register map
+            if address <= max(plan.COUNTERS.values()) or address >= 1 << APB_ADDRESS_BITS:
                 raise Unsupported(f"address {address:#x} is not an unmapped register address")
             records.append((cycle, 5, f"rd {cycle} {address:x} 0 ffffffff 1"))
             cycle += 2
