@@ -59,18 +59,20 @@ module asd_top
 
   // RESET
   logic rst_sync_n;
+  logic gate_sync_n;
 
   asd_rst_sync u_rst_sync (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rst_sync_n(rst_sync_n)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rst_sync_n (rst_sync_n),
+      .gate_sync_n(gate_sync_n)
   );
 
   // PORT GATES
   // The ports that a reset of the block alone must drop within the cycle are gated with the
   // rst_n pin itself, so that the synchronizer and the unit reset trees are off the assertion
-  // path, and with the synchronized reset, so that they stay low until its release on a clock
-  // edge. The LLR payload comes from flops without reset and is left ungated, because it would
+  // path, and with the gates' copy of the synchronized reset, so that they stay low until its
+  // release on a clock edge. The LLR payload comes from flops without reset and is left ungated, because it would
   // change at the release between edges.
   logic              regs_pready;
   logic [      31:0] regs_prdata;
@@ -89,7 +91,7 @@ module asd_top
       .WIDTH(GATED_W)
   ) u_port_gate (
       .rst_n(rst_n),
-      .rst_sync_n(rst_sync_n),
+      .rst_sync_n(gate_sync_n),
       .in({
         regs_pready,
         regs_prdata,

@@ -115,8 +115,8 @@ module asd_tb_reset_out_chk
   out_ports_t before_fall;  // ports just after the last rising edge
 
   // SYNCHRONIZER HOLD
-  // With +reset_sync_hold the synchronized reset is forced high from before each fall of rst_n
-  // to the late sample after it. Zero-delay simulation clears the synchronizer together with the
+  // With +reset_sync_hold the synchronized reset and its copy for the port gates are forced high
+  // from before each fall of rst_n to the late sample after it. Zero-delay simulation clears the synchronizer together with the
   // pin, and the force keeps the units out of reset there, so only the gate on the rst_n pin can
   // take the ports low at that sample.
   bit hold_requested;
@@ -167,7 +167,8 @@ module asd_tb_reset_out_chk
   // precedes a fall is the one that requires the ports low within the cycle of the fall.
   logic in_reset;
 
-  assign in_reset = !rst_n || (tb_asd_top.u_dut.rst_sync_n === 1'b0);
+  assign in_reset = !rst_n || (tb_asd_top.u_dut.rst_sync_n === 1'b0) ||
+      (tb_asd_top.u_dut.gate_sync_n === 1'b0);
 
   initial begin
     forever begin
@@ -177,14 +178,15 @@ module asd_tb_reset_out_chk
       edge_seen = 1'b1;
       if (hold_requested && rst_n && !held && tb_asd_top.u_dut.rst_sync_n === 1'b1) begin
         force tb_asd_top.u_dut.rst_sync_n = 1'b1;
+        force tb_asd_top.u_dut.gate_sync_n = 1'b1;
         held = 1'b1;
       end
 
       #(SAMPLE_AFTER_EDGE - 1);
       if (!rst_n && held) begin
-        if (tb_asd_top.u_dut.rst_sync_n !== 1'b1)
-          $error("reset outputs: synchronized reset is %b on cycle %0d, not held high",
-                 tb_asd_top.u_dut.rst_sync_n, cycle);
+        if (tb_asd_top.u_dut.rst_sync_n !== 1'b1 || tb_asd_top.u_dut.gate_sync_n !== 1'b1)
+          $error("reset outputs: synchronized reset is %b (gate copy %b) on cycle %0d, not held high",
+                 tb_asd_top.u_dut.rst_sync_n, tb_asd_top.u_dut.gate_sync_n, cycle);
         else held_samples++;
       end
       if (in_reset)
@@ -193,6 +195,7 @@ module asd_tb_reset_out_chk
       // The synchronizer keeps its forced value after the release and clears on the next edge
       if (!rst_n && held) begin
         release tb_asd_top.u_dut.rst_sync_n;
+        release tb_asd_top.u_dut.gate_sync_n;
         held = 1'b0;
       end
     end
