@@ -57,7 +57,10 @@ the fall of ``rst_n`` through them to the ports at both corners. Its
 maximum input delay of ``rst_n`` is raised by 0.30 ns for the net from the
 block's pin to the gates, and 0.10 ns of each unit's output budget is given
 to the gates. The synchronizer and the reset nets from it to the units are
-off the assertion path. The layout of each unit still times its own clears
+off the assertion path. The gates take the synchronized reset from a copy of
+the synchronizer's last stage that drives nothing else, so the release
+reaches the ports without the load of the unit reset nets. The synchronizer
+is laid out alone (``make pnr-unit UNIT=asd_rst_sync``). The layout of each unit still times its own clears
 from its ``rst_n`` pin to its ports. The nets between the pins, the gates
 and the units are built in no layout, because the block is not laid out
 whole.
