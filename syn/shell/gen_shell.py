@@ -5,6 +5,10 @@ The shell has the module's ports at their widths. Every input bit reaches an out
 the XOR fold and register of asd_shell_fold, so that the parent keeps every register and gate
 that feeds the module and is driven from a register.
 
+A module that its parent places at several parameter sets is marked "parameters" in
+shells.list. Its shell sizes the fold from the $bits of its ports, so that every instance has
+the port widths of its own parameters and not those of the defaults.
+
 usage: gen_shell.py [--check]
 Writes syn/shell/<module>.sv for every line of syn/shell/shells.list, or with --check fails
 when a written shell differs from the one in the repository.
@@ -70,7 +74,7 @@ def module_header(module, files):
     sys.exit(f"gen_shell: the header of {module} has no end")
 
 
-def write_shell(module, file_list, files, ports):
+def write_shell(module, file_list, files, ports, parameters=False):
     names = [name for name, _, _ in ports]
     if any(direction not in ("input", "output") for _, direction, _ in ports):
         sys.exit(f"gen_shell: {module} has a port that is neither input nor output")
@@ -82,9 +86,26 @@ def write_shell(module, file_list, files, ports):
     outputs = [(name, width) for name, direction, width in ports if direction == "output"]
     if not inputs or not outputs:
         sys.exit(f"gen_shell: {module} needs data inputs and outputs")
-    in_w = sum(width for _, width in inputs)
-    out_w = sum(width for _, width in outputs)
     reset = RESET in names
+
+    # WIDTHS
+    if parameters:
+        in_w = "IN_W"
+        out_w = "OUT_W"
+        widths = [
+            f"  localparam int IN_W = $bits({{{', '.join(name for name, _ in inputs)}}});",
+            f"  localparam int OUT_W = $bits({{{', '.join(name for name, _ in outputs)}}});",
+            "",
+            "  logic [IN_W-1:0] in_bits;",
+            "  logic [OUT_W-1:0] out_bits;",
+        ]
+    else:
+        in_w = sum(width for _, width in inputs)
+        out_w = sum(width for _, width in outputs)
+        widths = [
+            f"  logic [{in_w - 1}:0] in_bits;",
+            f"  logic [{out_w - 1}:0] out_bits;",
+        ]
 
     lines = [
         f"// Port shell of {module}, written by syn/shell/gen_shell.py from {file_list}.",
@@ -92,8 +113,7 @@ def write_shell(module, file_list, files, ports):
         module_header(module, files),
         "  /* verilator lint_on UNUSEDPARAM */",
         "",
-        f"  logic [{in_w - 1}:0] in_bits;",
-        f"  logic [{out_w - 1}:0] out_bits;",
+        *widths,
         "",
         f"  assign in_bits = {{>>{{{', '.join(name for name, _ in inputs)}}}}};",
         f"  assign {{>>{{{', '.join(name for name, _ in outputs)}}}}} = out_bits;",
@@ -128,10 +148,13 @@ def main():
     for line in SHELLS.read_text().splitlines():
         if not line.strip() or line.startswith("#"):
             continue
-        module, file_list = line.split()
+        module, file_list, *options = line.split()
+        if options not in ([], ["parameters"]):
+            sys.exit(f"gen_shell: unknown option {' '.join(options)} for {module}")
         output = SHELLS.with_name(f"{module}.sv")
         files = list_files(file_list)
-        text = write_shell(module, file_list, files, read_ports(module, files))
+        text = write_shell(module, file_list, files, read_ports(module, files),
+                           parameters=options == ["parameters"])
         if not check:
             output.write_text(text)
             print(f"gen_shell {module}: {output}")
