@@ -3,9 +3,12 @@
 import collections
 import json
 import pathlib
+import re
 import subprocess
 import sys
 import tempfile
+
+from gen_shell import module_header
 
 USAGE = "usage: check_parents.py"
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -32,14 +35,23 @@ def synthesize(top, files, black_boxes=(), params=()):
         netlist = pathlib.Path(work) / "netlist.json"
         script = (f"read_slang {' '.join(files)} --top {top} {settings} {boxes}; "
                   f"synth -top {top} -flatten; opt_clean -purge; write_json {netlist}")
-        subprocess.run(["yosys", "-q", "-p", script], cwd=ROOT, check=True)
+        result = subprocess.run(["yosys", "-q", "-p", script], cwd=ROOT, capture_output=True,
+                                text=True)
+        # The black box of a parameterized shell has the default widths, and yosys resizes the
+        # ports of every instance at other parameters to them. Only those bits that the
+        # instance's own cones name are read.
+        for line in result.stderr.splitlines():
+            if not line.startswith("Warning: Resizing cell port"):
+                print(line, file=sys.stderr)
+        if result.returncode:
+            sys.exit(f"check_parents: yosys failed on {top}")
         return json.loads(netlist.read_text())["modules"]
 
 
 # SHELL CONES
 # Maps every output bit of the shell to the input bits in the cone of its register.
-def shell_cones(module, files):
-    design = synthesize(module, files)[module]
+def shell_cones(module, files, settings=()):
+    design = synthesize(module, files, params=settings)[module]
     port_bit = {}
     for name, port in design["ports"].items():
         if port["direction"] == "input" and name not in (CLOCK, RESET):
@@ -87,6 +99,27 @@ def shell_cones(module, files):
     return cones
 
 
+# SHELL PARAMETERS
+# A shell marked "parameters" in shells.list is placed at several parameter sets. The parent is
+# read with a single black box of it, at the default widths, so the cones of each instance are
+# taken from the shell synthesized at the instance's own parameters.
+def declared_parameters(module):
+    header = module_header(module, [ROOT / "syn" / "shell" / f"{module}.sv"])
+    return re.findall(r"\bparameter\b[^=]*?\b(\w+)\s*=", header)
+
+
+def instance_parameters(module, cell, declared):
+    settings = []
+    for name in declared:
+        value = cell["parameters"].get(name)
+        if value is None:
+            continue
+        if set(value) - {"0", "1"}:
+            sys.exit(f"check_parents: parameter {name} of {module} is not a number: {value}")
+        settings.append(f"{name}={int(value, 2)}")
+    return tuple(settings)
+
+
 # PARENT NETS
 # Two input bits that the parent drives from one net cancel when they meet in the same output
 # bit of the XOR fold, and synthesis then removes the logic behind the net. The parent is read
@@ -102,12 +135,20 @@ def check_run(run, top, file_list, params, shells, cones):
         if module not in placed:
             continue
         instances += 1
+        settings = ()
+        if shells[module]:
+            settings = instance_parameters(module, cell, shells[module])
+        if (module, settings) not in cones:
+            cones[(module, settings)] = shell_cones(module, files, settings)
         connections = cell["connections"]
         kept = set()
         inputs = set()
-        for bits in cones[module].values():
+        for bits in cones[(module, settings)].values():
             count = collections.Counter()
             for name, index in bits:
+                if index >= len(connections[name]):
+                    sys.exit(f"check_parents {run}: {cell_name}.{name} is wider than the black "
+                             f"box of {module}")
                 count[connections[name][index]] += 1
             kept.update(net for net, number in count.items() if number % 2)
             inputs.update(count)
@@ -131,18 +172,16 @@ def check_run(run, top, file_list, params, shells, cones):
 def main():
     if sys.argv[1:]:
         sys.exit(USAGE)
-    shells = {module: file_list for module, file_list in read_lines(SHELLS)}
+    shells = {}
+    for module, _, *options in read_lines(SHELLS):
+        shells[module] = declared_parameters(module) if options == ["parameters"] else []
     cones = {}
     failed = 0
     checked = 0
     for run, top, file_list, *params in read_lines(RUNS):
         files = list_files(file_list)
-        needed = [module for module in shells if f"syn/shell/{module}.sv" in files]
-        if not needed:
+        if not any(f"syn/shell/{module}.sv" in files for module in shells):
             continue
-        for module in needed:
-            if module not in cones:
-                cones[module] = shell_cones(module, files)
         failed += check_run(run, top, file_list, params, shells, cones)
         checked += 1
     if checked == 0:
