@@ -100,11 +100,11 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | Channel fetch rate at the block's ports with 256 cycles from each address handshake to the first beat | 0.5 beat per cycle | 0.460 from the 500th beat of a load of 819 groups, 0.446 from the first address handshake, on both builds | `python3 dv/tb/run_top.py top_fetch_rate` |
 | One PE with K-best and the leaf set | at most 160,000 cells | 172,536 cells | `make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f` |
 | `.ci/run` on a clean clone | about half an hour | 37.1 minutes (2,224 s) on eight cores beside top-level tests at commit b17b26f, 28.9 minutes (1,735 s) on four cores beside one layout at commit 77035fd, 18.5 minutes (1,109 s) on five cores beside one layout at commit 64ec3ef, 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check, 46 minutes (2,756 s) at commit 0f5bca0 beside two to four layouts, 45 minutes (2,710 s) at commit 97dd619 beside three layouts and a gate-level check | `.ci/run` |
-| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 28 of 47 lines have passed `make pnr-report` on this release, 5 more passed in earlier layouts that it no longer counts, and the other 14 are not finished | `make pnr-unit UNIT=<run>` |
+| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 28 of 51 lines have passed `make pnr-report` on this release, 5 more passed in earlier layouts that it no longer counts, and the other 18 are not finished | `make pnr-unit UNIT=<run>` |
 
 These runs were not made on the present RTL, or not at all:
 
-- Place and route of 14 of the 47 lines of `syn/pnr.list` on this
+- Place and route of 18 of the 51 lines of `syn/pnr.list` on this
   release, among them `asd_chan_store` and `asd_dispatch` on their
   floorplans (see place and route). `asd_dispatch` now synthesizes to
   45,157 cells, so its line has to be split into its modules before it
@@ -517,13 +517,25 @@ parent keeps every gate that feeds the module. Every shell is written from
 its module's own header by `syn/shell/gen_shell.py`, one for each line of
 `syn/shell/shells.list`. These are the PE's clocked loop stages, leaf side,
 context state, job store, node store, K-best lists and result, the group
-values and product rows of the rotation unit, and the LLR lanes. The
-`syn-shells` test fails when a shell no longer matches its module.
+values and product rows of the rotation unit, the LLR lanes, and the
+diagonal and rotation cells of the QR array. A level of the array places
+`asd_qr_rot` at several parameter sets, some of which change its port
+widths (`W` is 24 in the R cells and 18 in the Q cells). Such a module is
+marked `parameters` in `shells.list`, and its shell sizes the fold from the
+`$bits` of its ports, so that every instance keeps the widths of its own
+parameters. The `syn-shells` test fails when a shell no longer matches its
+module.
 The fold rotates each further group of input bits by one place, because two
 ports that the parent drives from one net would otherwise cancel in the XOR
 and take the logic behind them out of the layout. The `syn-shell-parents`
 test synthesizes every line of `syn/pnr.list` that places shells, with the
-shells as black boxes, and fails when such a net would still cancel.
+shells as black boxes, and fails when such a net would still cancel. It
+takes the cones of a parameterized shell from the shell synthesized at the
+parameters of each instance. A shell keeps the logic that feeds it only
+where the parent reads the fold bits that the logic reaches. In the levels
+of the QR array, some row bits of a rotation cell reach only state bits
+below the rounding point of the level's results, so synthesis removes their
+input registers (27, 26, 17 and 9 of them at levels 0 to 3).
 S4 holds no register, and a shell of it would close a combinational loop
 through the K-best lists, so the PE top (`asd_pe_top`, 13,215 cells with the
 shells) keeps the real S4.
@@ -932,6 +944,7 @@ list of the line):
 | `asd_pe_leaf_merge`, `_metric`, `_radius` | `asd_pe` (merge and soft state) | 24,403, 26,984, 14,458 | 0 |
 | `asd_qr_fifo_l0` | `asd_qr` (deskew FIFO) | 17,969 | 0 |
 | `asd_qr_rot_l0` | `asd_qr` (level-0 rotation cell) | 29,609 | 0 |
+| `asd_qr_level_l0`, `_l1`, `_l2`, `_l3` | `asd_qr` (levels of the array, with port shells for their cells) | 4,257, 3,879, 3,594, 3,336 | 0 |
 
 The five lines of the table of earlier layouts above have not been laid
 out on this release either. The line of the level-0 unit rotator
@@ -946,7 +959,15 @@ Units past 40,000 cells are laid out by parts. What is in no run:
 | `asd_pe_array` at `NUM_PE` = 24 | 121,423 cells with port shells for the PEs | laid out at `NUM_PE` = 4 |
 | `asd_llr` | 79,410 cells (`make syn-unit UNIT=asd_llr FILES=rtl/asd_llr.f`) | one of its 32 lanes and the unit with port shells for the lanes |
 | `asd_rotate` | 79,665 cells before its products were split into rows | the group register set (`asd_rotate_group`), one row of products, and the unit top with the sample recoding and level select, with port shells for the rows and the group values (`syn/shell/asd_rotate.f`) |
-| `asd_qr` | 949,973 cells before its top level was split (`make synth-unit UNIT=asd_qr`) | every cell type of the array at levels 0 to 3, the noise unit, the column norm and rank, the feed, one bank of the input buffer, the deskew FIFOs and the output stage |
+| `asd_qr` | 949,973 cells before its top level was split (`make synth-unit UNIT=asd_qr`) | every cell type of the array at levels 0 to 3, the four levels with port shells for their cells, the noise unit, the column norm and rank, the feed, one bank of the input buffer, the deskew FIFOs and the output stage |
+
+The containers `asd_qr_array`, `asd_qr_deskew`, `asd_pe_leaf` and
+`asd_pe_leafset`, and the top of `asd_qr`, hold only instances and wiring,
+so they need no run of their own. `asd_qr_sort` also holds the four
+comparisons of the layer count that flag an inactive column (about ten
+gates), and `asd_qr_buffer` the select of the row read from its eight banks
+(128 bits, about 900 two-input multiplexers before mapping). Neither is in
+a run.
 
 ## Gate-level check
 
