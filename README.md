@@ -100,11 +100,11 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | Channel fetch rate at the block's ports with 256 cycles from each address handshake to the first beat | 0.5 beat per cycle | 0.460 from the 500th beat of a load of 819 groups, 0.446 from the first address handshake, on both builds | `python3 dv/tb/run_top.py top_fetch_rate` |
 | One PE with K-best and the leaf set | at most 160,000 cells | 172,536 cells | `make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f` |
 | `.ci/run` on a clean clone | about half an hour | 37.1 minutes (2,224 s) on eight cores beside top-level tests at commit b17b26f, 28.9 minutes (1,735 s) on four cores beside one layout at commit 77035fd, 18.5 minutes (1,109 s) on five cores beside one layout at commit 64ec3ef, 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check, 46 minutes (2,756 s) at commit 0f5bca0 beside two to four layouts, 45 minutes (2,710 s) at commit 97dd619 beside three layouts and a gate-level check | `.ci/run` |
-| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 28 of 51 lines have passed `make pnr-report` on this release, 5 more passed in earlier layouts that it no longer counts, and the other 18 are not finished | `make pnr-unit UNIT=<run>` |
+| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 28 of 54 lines have passed `make pnr-report` on this release, 5 more passed in earlier layouts that it no longer counts, and the other 21 are not finished | `make pnr-unit UNIT=<run>` |
 
 These runs were not made on the present RTL, or not at all:
 
-- Place and route of 18 of the 51 lines of `syn/pnr.list` on this
+- Place and route of 21 of the 54 lines of `syn/pnr.list` on this
   release, among them `asd_chan_store` and `asd_dispatch` on their
   floorplans (see place and route). `asd_dispatch` now synthesizes to
   45,157 cells, so its line has to be split into its modules before it
@@ -517,8 +517,9 @@ parent keeps every gate that feeds the module. Every shell is written from
 its module's own header by `syn/shell/gen_shell.py`, one for each line of
 `syn/shell/shells.list`. These are the PE's clocked loop stages, leaf side,
 context state, job store, node store, K-best lists and result, the group
-values and product rows of the rotation unit, the LLR lanes, and the
-diagonal and rotation cells of the QR array. A level of the array places
+values and product rows of the rotation unit, the LLR lanes, the
+diagonal and rotation cells of the QR array, and the column norm, rank and
+row bank of the QR engine. A level of the array places
 `asd_qr_rot` at several parameter sets, some of which change its port
 widths (`W` is 24 in the R cells and 18 in the Q cells). Such a module is
 marked `parameters` in `shells.list`, and its shell sizes the fold from the
@@ -536,6 +537,9 @@ where the parent reads the fold bits that the logic reaches. In the levels
 of the QR array, some row bits of a rotation cell reach only state bits
 below the rounding point of the level's results, so synthesis removes their
 input registers (27, 26, 17 and 9 of them at levels 0 to 3).
+Bit 0 of a row bank's shell takes `bank_read_entry[0]` alone, which the
+eight banks of the input buffer share. Synthesis merges the eight registers
+of that bit, so the buffer's row select keeps 127 of its 128 bits.
 S4 holds no register, and a shell of it would close a combinational loop
 through the K-best lists, so the PE top (`asd_pe_top`, 13,215 cells with the
 shells) keeps the real S4.
@@ -860,10 +864,11 @@ without a failed check:
 `asd_qr_out` stopped in pin placement (`PPL-0024`) on its first attempt,
 because its 2,995 ports needed about 288 um of die edge and the 40%
 utilization gave 193 um. Its die is now sized by its ports in
-`syn/floorplan/asd_qr_out.mk`, as is that of `asd_qr_feed`. Since the ports
+`syn/floorplan/asd_qr_out.mk`, as are those of `asd_qr_feed` and
+`asd_qr_sort`. Since the ports
 between the modules of the engine were narrowed, `asd_qr_out` has 2,675
-ports on a die of 90 by 90 um, and `asd_qr_feed` 2,517 ports on one of 75
-by 75 um. On the second attempt the hold repair after clock tree synthesis
+ports on a die of 90 by 90 um, `asd_qr_feed` 2,517 ports on one of 75
+by 75 um, and `asd_qr_sort` 1,036 ports on one of 35 by 35 um. On the second attempt the hold repair after clock tree synthesis
 reached the resizer's default limit of new buffers (20% of the instances)
 after 1,477 hold buffers, because most of its inputs go straight into
 flops, and stopped with -9 ps left at the reset pin of `qr_store_valid`.
@@ -945,6 +950,7 @@ list of the line):
 | `asd_qr_fifo_l0` | `asd_qr` (deskew FIFO) | 17,969 | 0 |
 | `asd_qr_rot_l0` | `asd_qr` (level-0 rotation cell) | 29,609 | 0 |
 | `asd_qr_level_l0`, `_l1`, `_l2`, `_l3` | `asd_qr` (levels of the array, with port shells for their cells) | 4,257, 3,879, 3,594, 3,336 | 0 |
+| `asd_qr_sort`, `asd_qr_buffer` | `asd_qr` (column sort and input buffer, with port shells for their norms, rank and banks) | 827, 2,667 | 0 |
 
 The five lines of the table of earlier layouts above have not been laid
 out on this release either. The line of the level-0 unit rotator
@@ -959,15 +965,17 @@ Units past 40,000 cells are laid out by parts. What is in no run:
 | `asd_pe_array` at `NUM_PE` = 24 | 121,423 cells with port shells for the PEs | laid out at `NUM_PE` = 4 |
 | `asd_llr` | 79,410 cells (`make syn-unit UNIT=asd_llr FILES=rtl/asd_llr.f`) | one of its 32 lanes and the unit with port shells for the lanes |
 | `asd_rotate` | 79,665 cells before its products were split into rows | the group register set (`asd_rotate_group`), one row of products, and the unit top with the sample recoding and level select, with port shells for the rows and the group values (`syn/shell/asd_rotate.f`) |
-| `asd_qr` | 949,973 cells before its top level was split (`make synth-unit UNIT=asd_qr`) | every cell type of the array at levels 0 to 3, the four levels with port shells for their cells, the noise unit, the column norm and rank, the feed, one bank of the input buffer, the deskew FIFOs and the output stage |
+| `asd_qr` | 949,973 cells before its top level was split (`make synth-unit UNIT=asd_qr`) | every cell type of the array at levels 0 to 3, the four levels with port shells for their cells, the noise unit, the column norm and rank, the column sort with port shells for them, the feed, one bank of the input buffer, the buffer with port shells for its banks, the deskew FIFOs and the output stage |
 
 The containers `asd_qr_array`, `asd_qr_deskew`, `asd_pe_leaf` and
 `asd_pe_leafset`, and the top of `asd_qr`, hold only instances and wiring,
-so they need no run of their own. `asd_qr_sort` also holds the four
-comparisons of the layer count that flag an inactive column (about ten
-gates), and `asd_qr_buffer` the select of the row read from its eight banks
-(128 bits, about 900 two-input multiplexers before mapping). Neither is in
-a run.
+so they need no run of their own. `asd_qr_sort` and `asd_qr_buffer` hold
+logic of their own beside their instances, the four comparisons of the
+layer count that flag an inactive column and the select of the row read
+from the eight banks (128 bits). Each is laid out by its own line with port
+shells for its modules. Synthesis keeps the comparisons as three gates and
+one fold input taken inverted, and 127 bits of the select (see the port
+shells above).
 
 ## Gate-level check
 
