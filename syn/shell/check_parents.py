@@ -49,8 +49,9 @@ def synthesize(top, files, black_boxes=(), params=()):
 
 
 # SHELL CONES
-# Maps every output bit of the shell to the input bits in the cone of its register.
-def shell_cones(module, files, settings=()):
+# Maps every output bit of the shell to the input bits in the cone of its register. An output
+# that shells.list names as unread is tied low and has no cone.
+def shell_cones(module, files, unread, settings=()):
     design = synthesize(module, files, params=settings)[module]
     port_bit = {}
     for name, port in design["ports"].items():
@@ -84,7 +85,7 @@ def shell_cones(module, files, settings=()):
 
     cones = {}
     for name, port in design["ports"].items():
-        if port["direction"] != "output":
+        if port["direction"] != "output" or name in unread:
             continue
         for index, bit in enumerate(port["bits"]):
             cell = driver.get(bit)
@@ -123,11 +124,25 @@ def instance_parameters(module, cell, declared):
 # PARENT NETS
 # Two input bits that the parent drives from one net cancel when they meet in the same output
 # bit of the XOR fold, and synthesis then removes the logic behind the net. The parent is read
-# with its shells as black boxes, so that the nets at their inputs survive.
+# with its shells as black boxes, so that the nets at their inputs survive. An output that a
+# shell ties low must not be read by the parent.
+def read_bits(module):
+    bits = set()
+    for port in module["ports"].values():
+        if port["direction"] == "output":
+            bits.update(port["bits"])
+    for cell in module["cells"].values():
+        for pin, pin_bits in cell["connections"].items():
+            if cell["port_directions"][pin] != "output":
+                bits.update(pin_bits)
+    return bits
+
+
 def check_run(run, top, file_list, params, shells, cones):
     files = list_files(file_list)
     placed = [module for module in shells if f"syn/shell/{module}.sv" in files]
     design = synthesize(top, files, placed, params)
+    read = read_bits(design[top])
     lost = 0
     instances = 0
     for cell_name, cell in design[top]["cells"].items():
@@ -136,11 +151,15 @@ def check_run(run, top, file_list, params, shells, cones):
             continue
         instances += 1
         settings = ()
-        if shells[module]:
-            settings = instance_parameters(module, cell, shells[module])
+        if shells[module][0]:
+            settings = instance_parameters(module, cell, shells[module][0])
         if (module, settings) not in cones:
-            cones[(module, settings)] = shell_cones(module, files, settings)
+            cones[(module, settings)] = shell_cones(module, files, shells[module][1], settings)
         connections = cell["connections"]
+        for name in shells[module][1]:
+            if any(bit in read for bit in connections[name]):
+                print(f"check_parents {run}: {cell_name} ties {name} low, which the parent reads")
+                lost += 1
         kept = set()
         inputs = set()
         for bits in cones[(module, settings)].values():
@@ -163,7 +182,7 @@ def check_run(run, top, file_list, params, shells, cones):
         print(f"check_parents {run}: no shell instance found in {top} FAIL")
         return 1
     if lost:
-        print(f"check_parents {run}: {lost} nets into {instances} shells cancel FAIL")
+        print(f"check_parents {run}: {lost} nets into {instances} shells lost FAIL")
         return 1
     print(f"check_parents {run}: {instances} shells, every input net kept PASS")
     return 0
@@ -174,7 +193,9 @@ def main():
         sys.exit(USAGE)
     shells = {}
     for module, _, *options in read_lines(SHELLS):
-        shells[module] = declared_parameters(module) if options == ["parameters"] else []
+        parameters = options[:1] == ["parameters"]
+        unread = options[1:] if parameters else options
+        shells[module] = (declared_parameters(module) if parameters else [], unread)
     cones = {}
     failed = 0
     checked = 0

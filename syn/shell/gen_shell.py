@@ -9,6 +9,11 @@ A module that its parent places at several parameter sets is marked "parameters"
 shells.list. Its shell sizes the fold from the $bits of its ports, so that every instance has
 the port widths of its own parameters and not those of the defaults.
 
+An output that the parent never reads is named after the file list (and the mark) in
+shells.list. It is tied low and kept out of the fold, because the parent's synthesis removes
+the register of an unread output and with it the gates behind every input bit folded into that
+register.
+
 usage: gen_shell.py [--check]
 Writes syn/shell/<module>.sv for every line of syn/shell/shells.list, or with --check fails
 when a written shell differs from the one in the repository.
@@ -74,16 +79,21 @@ def module_header(module, files):
     sys.exit(f"gen_shell: the header of {module} has no end")
 
 
-def write_shell(module, file_list, files, ports, parameters=False):
+def write_shell(module, file_list, files, ports, parameters=False, unread=()):
     names = [name for name, _, _ in ports]
     if any(direction not in ("input", "output") for _, direction, _ in ports):
         sys.exit(f"gen_shell: {module} has a port that is neither input nor output")
     if CLOCK not in names:
         sys.exit(f"gen_shell: {module} has no {CLOCK}, and a shell without a register can close "
                  "a combinational loop in its parent")
+    all_outputs = [name for name, direction, _ in ports if direction == "output"]
+    for name in unread:
+        if name not in all_outputs:
+            sys.exit(f"gen_shell: {name} is not an output of {module}")
     inputs = [(name, width) for name, direction, width in ports
               if direction == "input" and name not in (CLOCK, RESET)]
-    outputs = [(name, width) for name, direction, width in ports if direction == "output"]
+    outputs = [(name, width) for name, direction, width in ports
+               if direction == "output" and name not in unread]
     if not inputs or not outputs:
         sys.exit(f"gen_shell: {module} needs data inputs and outputs")
     reset = RESET in names
@@ -117,6 +127,7 @@ def write_shell(module, file_list, files, ports, parameters=False):
         "",
         f"  assign in_bits = {{>>{{{', '.join(name for name, _ in inputs)}}}}};",
         f"  assign {{>>{{{', '.join(name for name, _ in outputs)}}}}} = out_bits;",
+        *(f"  assign {name} = '0;  // not read by the parent" for name in unread),
         "",
         "  asd_shell_fold #(",
         f"      .IN_W ({in_w}),",
@@ -149,12 +160,12 @@ def main():
         if not line.strip() or line.startswith("#"):
             continue
         module, file_list, *options = line.split()
-        if options not in ([], ["parameters"]):
-            sys.exit(f"gen_shell: unknown option {' '.join(options)} for {module}")
+        parameters = options[:1] == ["parameters"]
+        unread = options[1:] if parameters else options
         output = SHELLS.with_name(f"{module}.sv")
         files = list_files(file_list)
         text = write_shell(module, file_list, files, read_ports(module, files),
-                           parameters=options == ["parameters"])
+                           parameters=parameters, unread=unread)
         if not check:
             output.write_text(text)
             print(f"gen_shell {module}: {output}")
