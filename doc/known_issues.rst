@@ -48,7 +48,7 @@ Weaknesses
 - The RE ingest unit test checks the RTL against a cycle model in its own testbench, written with the RTL, and its random error mix runs on one seed. The top-level reference model has its own ingest rules (``dv/model/ingest.py``), written from the specification, and every top-level test compares the take cycle of every beat, the erasures and the four ingest counters at the end with them. Only the ``top_ingest_error_mix_*`` tests (three fixed seeds) read the ingest counters during the run. The two models are not compared with each other, and no test reads the STATUS register.
 - ``make elab`` finds undriven signals from the slang analysis and the Yosys check, which see whole signals only. Partly undriven vectors are caught by the Verilator lint alone.
 - ``make syn-unit`` reports the setup slack at the end of the flow's floorplan stage, after its timing repair, and not that of the raw synthesized netlist.
-- The cut of the ready queue keeps a presence map of 512 flops, indexed by seq mod 512, with its range mask and a count over two cycles. It costs about 9,200 cells, and ``asd_dispatch`` synthesizes to 45,157 cells and 14 RAM macros with +0.561 ns (``make syn-unit UNIT=asd_dispatch FILES=rtl/asd_dispatch.f``, 36,576 before the cut and 35,993 with a map of four entries). That is past the 40,000 cells of a whole layout, so the line ``asd_dispatch`` of ``syn/pnr.list`` has to be split into the queue and the rest of the unit, each on its own floorplan, before it is laid out. It has not been laid out on this or any earlier RTL. A register file of queued seqs with a binary search for the cut point would take less area, and has not been tried.
+- The cut of the ready queue keeps a presence map of 512 flops, indexed by seq mod 512, with its range mask and a count over two cycles. It costs about 9,200 cells, and ``asd_dispatch`` synthesizes to 45,157 cells and 14 RAM macros with +0.561 ns (``make syn-unit UNIT=asd_dispatch FILES=rtl/asd_dispatch.f``, 36,576 before the cut and 35,993 with a map of four entries). That is past the 40,000 cells of a whole layout, so the unit is laid out in two lines of ``syn/pnr.list``, each on its own floorplan. ``asd_dispatch_queue`` holds the ready queue with its six RAM macros (35,388 cells, +1.00 ns), and ``asd_dispatch_top`` the rest of the unit with its eight register files and a port shell in place of the queue (11,228 cells, +0.47 ns). The unit has not been laid out on this or any earlier RTL, whole or in these parts. A register file of queued seqs with a binary search for the cut point would take less area, and has not been tried.
 - The ready queue keeps whole jobs (671 bits) in its RAM, 512 entries, instead of compact entries with a group cache, so it is large. Its two single-port banks take six 256x256 macros, 16,758 um2 against 12,364 um2 for the 44 register files of the two-port RAM it replaced, and its write buffer and bank selects took ``asd_dispatch`` from 31,667 to 34,932 cells (``make syn-unit UNIT=asd_dispatch FILES=rtl/asd_dispatch.f``).
 - The reference model stops its case when a reorder-buffer read finds its entry last written by another RE, so it predicts no word for such a read. The search-window check keeps every accepted symbol inside the bound of the timing section, so no test reaches it.
 - A source that breaks the order rule of the timing section (the last beat of a symbol before the next strobe of its index) is not detected. Beats that carry the index of a refused strobe are dropped and counted in PAST_LIMIT, even when they belong to an older symbol of that index that is still live, whose REs then leave as erasures. Beats of a refused symbol that arrive after the same index is strobed again and accepted are taken as samples of the new symbol, because the block tells the beats apart by their index alone.

@@ -100,15 +100,15 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | Channel fetch rate at the block's ports with 256 cycles from each address handshake to the first beat | 0.5 beat per cycle | 0.460 from the 500th beat of a load of 819 groups, 0.446 from the first address handshake, on both builds | `python3 dv/tb/run_top.py top_fetch_rate` |
 | One PE with K-best and the leaf set | at most 160,000 cells | 172,536 cells | `make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f` |
 | `.ci/run` on a clean clone | about half an hour | 37.1 minutes (2,224 s) on eight cores beside top-level tests at commit b17b26f, 28.9 minutes (1,735 s) on four cores beside one layout at commit 77035fd, 18.5 minutes (1,109 s) on five cores beside one layout at commit 64ec3ef, 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check, 46 minutes (2,756 s) at commit 0f5bca0 beside two to four layouts, 45 minutes (2,710 s) at commit 97dd619 beside three layouts and a gate-level check | `.ci/run` |
-| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 28 of 54 lines have passed `make pnr-report` on this release, 5 more passed in earlier layouts that it no longer counts, and the other 21 are not finished | `make pnr-unit UNIT=<run>` |
+| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 28 of 48 lines have passed `make pnr-report` on this release, 5 more passed in earlier layouts that it no longer counts, and the other 15 are not finished | `make pnr-unit UNIT=<run>` |
 
 These runs were not made on the present RTL, or not at all:
 
-- Place and route of 21 of the 54 lines of `syn/pnr.list` on this
-  release, among them `asd_chan_store` and `asd_dispatch` on their
-  floorplans (see place and route). `asd_dispatch` now synthesizes to
-  45,157 cells, so its line has to be split into its modules before it
-  is laid out.
+- Place and route of 15 of the 48 lines of `syn/pnr.list` on this
+  release, among them `asd_chan_store` and the two lines of the
+  dispatcher on their floorplans (see place and route). `asd_dispatch`
+  synthesizes to 45,157 cells, so it is laid out as its ready queue and
+  the rest of the unit with a port shell for the queue.
 - `make synth`, whose figures are of release 1.0.
 - The accuracy figures in RTL. `make accuracy` runs the bit-exact model,
   which matches the RTL word for word in the top-level tests.
@@ -380,16 +380,17 @@ and the flow's final report:
   1 um of rows, the first layout of `asd_egress` on its floorplan stopped in
   detailed placement (`DPL-0036`, 3 buffers without a legal site). A
   floorplan can take the tallest macros first and fill both columns before
-  the rows (`FLOORPLAN_TALL_FIRST`), as the dispatcher's does for the six
-  macros of its ready queue. The pins of the unit
+  the rows (`FLOORPLAN_TALL_FIRST`), as the floorplan of the dispatcher's
+  ready queue does for its six macros. The pins of the unit
   are kept off the left and right edges, which the columns cover. These
   ring settings (the macro placement script, 10 um channels, a spacing of
   1.08 and the pins) are kept in `syn/floorplan/macro_ring.mk`, which the
   floorplan file of every ring includes, and each file sets its own die,
   row depth and order. The flow places the macros of the other runs with a
   2 um halo. The floorplan files of `asd_egress`, `asd_re_ingest`,
-  `asd_chan_store`, `asd_dispatch` and `asd_chan_fetch` also name a power
-  grid of their own (`syn/pdn_sparse_rail_vias.tcl`, see below).
+  `asd_chan_store`, `asd_dispatch_queue`, `asd_dispatch_top` and
+  `asd_chan_fetch` also name a power grid of their own
+  (`syn/pdn_sparse_rail_vias.tcl`, see below).
 - The reset is timed from placement on. The false paths of the reset are
   kept for the floorplan-stage runs of `make syn-unit` and `make synth`
   only, and a layout checks recovery and removal on every async reset pin.
@@ -518,8 +519,8 @@ its module's own header by `syn/shell/gen_shell.py`, one for each line of
 `syn/shell/shells.list`. These are the PE's clocked loop stages, leaf side,
 context state, job store, node store, K-best lists and result, the group
 values and product rows of the rotation unit, the LLR lanes, the
-diagonal and rotation cells of the QR array, and the column norm, rank and
-row bank of the QR engine. A level of the array places
+diagonal and rotation cells of the QR array, the column norm, rank and
+row bank of the QR engine, and the dispatcher's ready queue. A level of the array places
 `asd_qr_rot` at several parameter sets, some of which change its port
 widths (`W` is 24 in the R cells and 18 in the Q cells). Such a module is
 marked `parameters` in `shells.list`, and its shell sizes the fold from the
@@ -528,9 +529,16 @@ parameters. The `syn-shells` test fails when a shell no longer matches its
 module.
 The fold rotates each further group of input bits by one place, because two
 ports that the parent drives from one net would otherwise cancel in the XOR
-and take the logic behind them out of the layout. The `syn-shell-parents`
-test synthesizes every line of `syn/pnr.list` that places shells, with the
-shells as black boxes, and fails when such a net would still cancel. It
+and take the logic behind them out of the layout. An output that the
+parent never reads loses its register in the parent's synthesis, together
+with the gates behind every input bit folded into it. Such an output is
+therefore named in `syn/shell/shells.list`, and the shell ties it low and
+leaves it out of the fold. The dispatcher reads no queue count (only its
+checker does), so the count of the queue's shell is tied low. The
+`syn-shell-parents` test synthesizes every line of `syn/pnr.list` that
+places shells, with the shells as black boxes, and fails when such a net
+would still cancel or when the parent reads an output that a shell ties
+low. It
 takes the cones of a parameterized shell from the shell synthesized at the
 parameters of each instance. A shell keeps the logic that feeds it only
 where the parent reads the fold bits that the logic reaches. In the levels
@@ -748,9 +756,23 @@ floorplans, and we list their best figures here:
 The four units with many RAM macros have floorplans of their own, with the
 macros in a ring and the cells in the middle: `asd_egress` (33 macros, a
 280 by 150 um die), `asd_re_ingest` (35, 170 by 195 um), `asd_chan_store`
-(48, 530 by 405 um) and `asd_dispatch` (14, 165 by 260 um, with the
-ready queue's six tall macros in the two columns). Each was
-checked through tap cells with `make pnr-floorplan`. On them:
+(48, 530 by 405 um) and the dispatcher in two lines. Its ready queue
+(`asd_dispatch_queue`) has its six tall macros in the two columns of a 116
+by 260 um die, and the rest of the unit (`asd_dispatch_top`) its eight
+register files on a die of 158 by 55 um, one in each column and six in the
+bottom row. The width of that die is set by its 2,539 ports on the top and
+bottom edges. In `make syn-unit` with the file list of its line, the queue
+has 35,388 cells and +1.00 ns of setup slack, and the rest of the unit
+11,228 cells and +0.47 ns. Each floorplan was checked through tap cells with
+`make pnr-floorplan`:
+
+| Run | Die (um) | Macros | Rows (um2) | Standard cells (um2) | Share of the rows | Rail cuts per um2 of rows |
+|---|---|---|---|---|---|---|
+| `asd_dispatch_queue` | 116 by 260 | 6, three in each column | 10,576 | 4,464 | 42.2% | 6.9 |
+| `asd_dispatch_top` | 158 by 55 | 8, one in each column and six in the bottom row | 4,410 | 1,867 | 42.3% | 7.0 |
+
+The pin placer fitted every port of both lines on copies of these
+floorplans, with the left and right edges excluded. On the floorplans:
 
 - `asd_egress` stopped in detailed placement on the first run (`DPL-0036`,
   3 buffers without a legal site in a pin channel of 5 um, which left 1 um
@@ -798,7 +820,8 @@ checked through tap cells with `make pnr-floorplan`. On them:
   left no violation, and the run failed on hold and on the reset assertion
   check. The layout after the reset change passes, as given under the
   results (`make pnr-unit UNIT=asd_re_ingest`).
-- `asd_chan_store` and `asd_dispatch` have not been run on theirs.
+- `asd_chan_store`, `asd_dispatch_queue` and `asd_dispatch_top` have not
+  been run on theirs.
 
 Detailed route of these units takes its time and memory from their net count
 and die area, not from the macros. Every macro pin lies on the M4 track grid
@@ -816,7 +839,7 @@ M2 rails with a V1 cut every 36 nm, which makes 2.29 million cuts in
 `asd_re_ingest` and 2.80 million in `asd_egress`, three quarters of the
 fixed shapes the router reads. Each worker of the router copies the shapes
 of its region and is kept until a quarter of the die has been routed, at
-about 4 kB a cut. The five runs with floorplans of their own around RAM
+about 4 kB a cut. The six runs with floorplans of their own around RAM
 macros therefore take `syn/pdn_sparse_rail_vias.tcl`, the platform's grid
 with a rail cut every 0.54 um. We measured it on copies of two routed
 designs, with two threads:
@@ -837,8 +860,8 @@ the machine to the layouts beside it, with 62% less growth than its layout
 at the same mark. On the present RTL,
 `make pnr-floorplan UNIT=asd_re_ingest` counts 151,271 rail cuts (6.9 per
 um2 of rows), where the platform's grid of its last layout has 2,256,967
-(103 per um2). The five floorplans pass `make pnr-floorplan` with the sparse
-grid, at 6.9 cuts per um2 of rows (183,029 in `asd_egress`).
+(103 per um2). The six floorplans pass `make pnr-floorplan` with the sparse
+grid, at 6.9 to 7.0 cuts per um2 of rows (183,029 in `asd_egress`).
 `asd_chan_store`, whose cells take 4.3% of its rows, gets 666,264 cuts on
 96,741 um2 of rows, where the platform's grid would put about ten million.
 With the cuts removed from the fit above, we expect about 8 GB for
@@ -939,7 +962,8 @@ list of the line):
 | Run | Part of | Cells | RAM macros |
 |---|---|---|---|
 | `asd_chan_store` | | 35,623 | 48 |
-| `asd_dispatch` | | 36,576 | 14 |
+| `asd_dispatch_queue` | `asd_dispatch` (ready queue) | 35,388 | 6 |
+| `asd_dispatch_top` | `asd_dispatch` (with a port shell for its queue) | 11,228 | 8 |
 | `asd_timing` | | 38,866 | 0 |
 | `asd_rotate_mac_row` | `asd_rotate` (one of two rows) | 26,243 | 0 |
 | `asd_llr_top` | `asd_llr` (with port shells for its lanes) | 21,665 | 0 |
@@ -963,6 +987,7 @@ Units past 40,000 cells are laid out by parts. What is in no run:
 |---|---|---|
 | `asd_pe` | 172,536 cells and 4 RAM macros (`make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f`) | the four loop stages, the six leaf-side modules, the context state, K-best lists, job store, node store and result, and the PE top with port shells for its modules (`syn/shell/asd_pe_top.f`) |
 | `asd_pe_array` at `NUM_PE` = 24 | 121,423 cells with port shells for the PEs | laid out at `NUM_PE` = 4 |
+| `asd_dispatch` | 45,157 cells and 14 RAM macros (`make syn-unit UNIT=asd_dispatch FILES=rtl/asd_dispatch.f`) | the ready queue, and the rest of the unit with a port shell for the queue (`syn/shell/asd_dispatch.f`) |
 | `asd_llr` | 79,410 cells (`make syn-unit UNIT=asd_llr FILES=rtl/asd_llr.f`) | one of its 32 lanes and the unit with port shells for the lanes |
 | `asd_rotate` | 79,665 cells before its products were split into rows | the group register set (`asd_rotate_group`), one row of products, and the unit top with the sample recoding and level select, with port shells for the rows and the group values (`syn/shell/asd_rotate.f`) |
 | `asd_qr` | 949,973 cells before its top level was split (`make synth-unit UNIT=asd_qr`) | every cell type of the array at levels 0 to 3, the four levels with port shells for their cells, the noise unit, the column norm and rank, the column sort with port shells for them, the feed, one bank of the input buffer, the buffer with port shells for its banks, the deskew FIFOs and the output stage |
