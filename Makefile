@@ -317,17 +317,30 @@ gate-netlist:
 
 # PLACE AND ROUTE
 # Every line of syn/pnr.list is one layout through detailed route and the final report, from
-# the config and SDC of synthesis with SYN_STAGE=pnr. Layouts are run one at a time, and make
-# pnr goes on past a failed run so that the report lists every run.
+# the config and SDC of synthesis with SYN_STAGE=pnr. make pnr goes on past a failed run so that
+# the report lists every run.
 PNR_HOME = $(abspath $(BUILD))/pnr
 PNR_RUNS := syn/pnr.list
 PNR_CORES ?= 4
 
+# make pnr starts the lines in list order through syn/pnr_queue.py, up to PNR_JOBS layouts at
+# once on PNR_CORES cores each, while the peaks in syn/pnr_memory.list of the running layouts add
+# up to at most PNR_MEMORY GB. A line above that budget runs alone, and PNR_JOBS=1 runs one
+# layout at a time. PNR_ONLY="<run> ..." lays out only the named lines, and the report still
+# covers every line. Each layout logs to build/pnr/<run>.log. The report is skipped when the
+# queue did not get through the list (a table that does not match the list, or Ctrl-C).
+PNR_JOBS ?= 2
+PNR_MEMORY ?= 20
+PNR_ONLY ?=
+PNR_PEAKS := syn/pnr_memory.list
+
 pnr:
-	@for run in $$(awk '$$1 !~ /^#/ {print $$1}' $(PNR_RUNS)); do \
-	  $(MAKE) --no-print-directory pnr-unit UNIT=$$run || true; \
-	done
-	@$(MAKE) --no-print-directory pnr-report
+	@queue=0; report=0; \
+	$(PYTHON) syn/pnr_queue.py --make "$(MAKE)" --jobs $(PNR_JOBS) --cores $(PNR_CORES) \
+	  --memory $(PNR_MEMORY) --logs $(PNR_HOME) $(PNR_RUNS) $(PNR_PEAKS) $(PNR_ONLY) || queue=$$?; \
+	test $$queue -le 1 || exit $$queue; \
+	$(MAKE) --no-print-directory pnr-report || report=1; \
+	test $$queue -eq 0 -a $$report -eq 0
 
 pnr-unit:
 	@test -n "$$FLOW_HOME" -a -d "$$FLOW_HOME" || { echo "pnr-unit: FLOW_HOME is not set FAIL"; exit 1; }
