@@ -457,9 +457,33 @@ counts as a warning as well, because it takes paths out of the worst slack
 without one. OpenSTA gives a check with no timed path an infinite slack, and
 such a corner fails too.
 
-`make pnr` runs every line in order, one layout at a time on four cores
-(`PNR_CORES`), and then `make pnr-report`. `make pnr-unit UNIT=<run>` runs
-one line. `make pnr-report` reads the flow's reports of every run and prints
+`make pnr` lays out every line through a queue (`syn/pnr_queue.py`) and
+then runs `make pnr-report`. The whole-run times in the table below add up
+to 26 hours for 28 of the 47 lines, and the build machine has eight cores
+and 24 GiB. The queue therefore runs up to `PNR_JOBS` layouts at once (2 by
+default) on `PNR_CORES` cores each (4). Most layouts peak at 1 to 7 GB and
+the largest at about 15 GB, and a layout is started only while the expected
+peaks of the running layouts, its own included, add up to at most
+`PNR_MEMORY` GB (20 by default), which leaves the rest of the memory to the
+system and the tests. The lines start in list order, a line whose peak alone
+is above the budget runs alone, and `PNR_JOBS=1` runs one layout at a time
+as before.
+
+The expected peaks are kept in `syn/pnr_memory.list`, one line per run. A
+run with a figure in the times table below is given its peak rounded up to
+the next GB plus 1 GB, and the others an estimate from their cells, as the
+head of the file explains. The queue stops before it starts a layout when a
+line of `syn/pnr.list` has no figure or the table names a run that is not in
+the list, and a new line needs its figure there. Each layout writes its output to
+`build/pnr/<run>.log`, and the queue prints a line when a run starts and
+when it ends, with its result and minutes. A failed run does not stop the
+queue, and `make pnr` fails when a run or the report fails. Ctrl-C stops
+the running layouts with their tools and skips the report. To lay out some
+lines again, for example after a failure, name them in `PNR_ONLY`
+(`make pnr PNR_ONLY="asd_timing asd_dispatch"`). The report still covers
+every line. `make pnr-unit UNIT=<run>` runs one line in the foreground.
+
+`make pnr-report` reads the flow's reports of every run and prints
 cells, area, utilization, worst and total setup and hold slack per corner,
 DRC violations, unrouted nets and the result. It fails on a missing report
 or section, an unparsed line or a failing run. The router's DRC report is
@@ -510,6 +534,18 @@ as the layout's `run.txt` lists. The open net count is read from the
 annotation report of a finished layout of `asd_llr_lane`, as it is and with
 one instance moved off its wires. The self-test needs make and tclsh but no
 flow tools.
+
+The queue has a self-test as well (`syn-pnr-queue`). It runs the queue on a
+synthetic list against a stand-in for make that sleeps and logs when each
+run starts and ends, and checks the start order, that no more than
+`PNR_JOBS` runs and no more than `PNR_MEMORY` GB of expected peaks are up at
+once, that a run above the budget runs alone, that a run with a non-zero
+exit or killed by a signal is reported while the rest still run and the
+queue fails, and that a table that does not match the list, a run named
+twice in it or an unknown run in `PNR_ONLY` stops the queue before any run.
+After Ctrl-C no layout or child of one may be left running. It then runs
+`make pnr` on the repository's own list and table with the stand-in, which
+also fails the test when the two no longer match.
 
 A unit laid out without its large modules takes port shells in their place
 (`syn/shell`). A shell has the module's ports, and every input bit reaches
