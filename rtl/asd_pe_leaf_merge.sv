@@ -68,26 +68,26 @@ module asd_pe_leaf_merge
   end
 
   // L5 MERGE
+  // Both outcomes of the label compare are formed for every bit and the differing bit selects
+  // between them last, because the compare is the latest input of a bit's merge.
   always_comb begin
     for (int b = 0; b < MAX_BITS; b++) begin
-      logic [PED_W-1:0] start;
-      logic signed [COMPARE_W-1:0] bound;
-      logic [PED_W-1:0] limit;
-      start = (l5_set.new_ml && l5_differs[b]) ? '0 : l5_offset_old[b];
-      if (b < 8) begin
-        bound = l5_bound_flip[b%8][l5_differs[b]];
-        limit = l5_limit_flip[b%8][l5_differs[b]];
-      end else begin
-        bound = l5_bound_upper[l5_differs[b]];
-        limit = l5_limit_upper[l5_differs[b]];
+      logic [1:0][PED_W-1:0] merged;
+      for (int d = 0; d < 2; d++) begin
+        logic [PED_W-1:0] start;
+        logic signed [COMPARE_W-1:0] bound;
+        logic [PED_W-1:0] limit;
+        start = (l5_set.new_ml && d == 1) ? '0 : l5_offset_old[b];
+        if (b < 8) begin
+          bound = l5_bound_flip[b%8][d];
+          limit = l5_limit_flip[b%8][d];
+        end else begin
+          bound = l5_bound_upper[d];
+          limit = l5_limit_upper[d];
+        end
+        merged[d] = ($signed({2'b00, start}) <= bound) ? start + l5_shift : limit;
       end
-      if (!l5_set.used[b]) begin
-        l5_offset[b] = l5_offset_old[b];
-      end else if ($signed({2'b00, start}) <= bound) begin
-        l5_offset[b] = start + l5_shift;
-      end else begin
-        l5_offset[b] = limit;
-      end
+      l5_offset[b] = !l5_set.used[b] ? l5_offset_old[b] : merged[l5_differs[b]];
     end
   end
 
