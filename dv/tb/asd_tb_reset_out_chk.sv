@@ -176,6 +176,9 @@ module asd_tb_reset_out_chk
       if (in_reset) judge("at the rising edge that ends it");
       #1 before_fall = ports;
       edge_seen = 1'b1;
+      if (!held && tb_asd_top.u_dut.gate_sync_n !== tb_asd_top.u_dut.rst_sync_n)
+        $error("reset outputs: gate copy of the synchronized reset is %b and the reset %b on cycle %0d",
+               tb_asd_top.u_dut.gate_sync_n, tb_asd_top.u_dut.rst_sync_n, cycle);
       if (hold_requested && rst_n && !held && tb_asd_top.u_dut.rst_sync_n === 1'b1) begin
         force tb_asd_top.u_dut.rst_sync_n = 1'b1;
         force tb_asd_top.u_dut.gate_sync_n = 1'b1;
