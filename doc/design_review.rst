@@ -2095,3 +2095,98 @@ and rows 143 and 145 are open for the chip team.
        bypass of the synchronizer so that the gates can be tested.
      - ``make lint`` (clean, and blind to both). Nothing checks reset
        crossings or test coverage, because the flow has no scan insertion
+
+Review of the layout flow changes
+---------------------------------
+
+The port gates now take the synchronized reset from a flop of their own in
+the synchronizer (``gate_hold_q``, set by ``rst_n`` and loaded with the
+inverse of the first stage), because in the top-level synthesis the gates
+shared the net of the last stage with the reset pins of the eleven units and
+their path to the ports carried that load. The dispatcher, the levels of the
+QR array, the column sort and the input buffer of the QR engine and the
+reset synchronizer got lines of their own in the run list, a port shell can
+tie an output that its parent never reads, and ``make pnr`` runs its
+layouts through a queue with a memory budget. The leaf merge forms both
+outcomes of the label compare and selects last.
+
+We tried to break these changes with reset releases at any time, netlist
+effects of the shells, killed and partial layout runs and a module by module
+walk of the run list. A proof with ``sat -tempinduct`` after ``async2sync``
+holds ``gate_sync_n`` equal to ``rst_sync_n`` on every cycle from any state,
+the miter of the old and new leaf merge is unsatisfiable in ABC, and no path
+was found by which a failed or killed layout counts as passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 146
+     - ``sync_q[1]`` and ``gate_hold_q`` both sample the first stage. When
+       that stage is still settling at the next edge, the two can capture
+       different values, and the port gates then open one edge before or
+       after the units leave reset. A single last stage would capture one
+       value for both.
+     - minor
+     - Open. The event is the one that the synchronizer's MTBF counts, so
+       it is as rare as a failure of the synchronizer itself. A single last
+       stage with a kept buffer for the gates would remove it, once the
+       flow can keep such a buffer through synthesis.
+     - Not testable in zero-delay simulation. The reset output check
+       requires the two equal at every edge outside the forced hold
+   * - 147
+     - The reset output check took either reset low as reset and forced
+       both high under ``+reset_sync_hold``, so a gate copy released an
+       edge late or early went unseen.
+     - moderate
+     - Fixed. The check compares the gate copy with the reset at every
+       edge outside the hold. With the copy loaded from the last stage (one
+       edge late), ``top_reset_outputs_low_one_pe`` fails on cycle 17.
+     - every top-level test (``asd_tb_reset_out_chk``)
+   * - 148
+     - A run's stamp covers its file list, sources and floorplan files but
+       not ``syn/config.mk``, the SDC or the layout scripts. After a change
+       of the SDC, ``make pnr PNR_ONLY=<run>`` passes with every other line
+       still timed under the old SDC.
+     - moderate
+     - Open. Listed in the known issues. The stamp should also hash the
+       flow files that every run reads.
+     - ``syn-pnr-report`` (sources, file list and floorplan cases only)
+   * - 149
+     - Each layout of the queue runs in its own process group. A hard kill
+       of ``make pnr`` (SIGKILL) leaves the layouts running, and a rerun
+       then removes a folder that an orphaned layout still writes.
+     - minor
+     - Open. Listed in the known issues. Ctrl-C and SIGTERM stop the
+       layouts.
+     - ``syn-pnr-queue`` (Ctrl-C cases)
+   * - 150
+     - ``asd_top`` holds one AND gate of its own
+       (``pe_llr_result_fire``), and the QR containers hold sign
+       extensions and constant selects. No layout line contains them.
+     - minor
+     - Open. Listed in the known issues. The nets between units are built
+       in no layout either, because the block is not laid out whole.
+     - none
+   * - 151
+     - The shell check filters the port-resizing warning for every shell,
+       reads only parameters declared with the ``parameter`` keyword, and
+       does not see a tied output bit on an instance wider than the black
+       box. No present file meets any of the three.
+     - minor
+     - Open. Listed in the known issues.
+     - ``syn-shell-parents``
+   * - 152
+     - The new leaf merge combines both outcomes with ternaries, so an X
+       on ``used`` or on a compare gives X where the old ``if`` chain
+       picked a branch. Verilator and the miter are two-state and cannot
+       see it.
+     - minor
+     - Holds. The gate-level check runs netlists, whose X behaviour does
+       not follow the RTL statements, and the RTL tests are two-state.
+     - none

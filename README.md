@@ -98,7 +98,7 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 |---|---|---|---|
 | Default-budget LLRs within 2 LSB of clipped max-log, 15 to 35 dB pooled | at least 95% of bits | 93.7% (78.5% at 15 dB, 90.4% at 20 dB) | `make accuracy` |
 | Channel fetch rate at the block's ports with 256 cycles from each address handshake to the first beat | 0.5 beat per cycle | 0.460 from the 500th beat of a load of 819 groups, 0.446 from the first address handshake, on both builds | `python3 dv/tb/run_top.py top_fetch_rate` |
-| One PE with K-best and the leaf set | at most 160,000 cells | 172,536 cells | `make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f` |
+| One PE with K-best and the leaf set | at most 160,000 cells | 172,248 cells | `make synth-unit UNIT=asd_pe` |
 | `.ci/run` on a clean clone | about half an hour | 37.1 minutes (2,224 s) on eight cores beside top-level tests at commit b17b26f, 28.9 minutes (1,735 s) on four cores beside one layout at commit 77035fd, 18.5 minutes (1,109 s) on five cores beside one layout at commit 64ec3ef, 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check, 46 minutes (2,756 s) at commit 0f5bca0 beside two to four layouts, 45 minutes (2,710 s) at commit 97dd619 beside three layouts and a gate-level check | `.ci/run` |
 | Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 28 of 48 lines have passed `make pnr-report` on this release, 5 more passed in earlier layouts that it no longer counts, and the other 15 are not finished | `make pnr-unit UNIT=<run>` |
 
@@ -109,7 +109,8 @@ These runs were not made on the present RTL, or not at all:
   dispatcher on their floorplans (see place and route). `asd_dispatch`
   synthesizes to 45,157 cells, so it is laid out as its ready queue and
   the rest of the unit with a port shell for the queue.
-- `make synth`, whose figures are of release 1.0.
+- A whole `make synth` on the present commit (see full-size synthesis
+  for what was run).
 - The accuracy figures in RTL. `make accuracy` runs the bit-exact model,
   which matches the RTL word for word in the top-level tests.
 - `.ci/run` on a machine of two cores. It was last timed with two cores
@@ -227,7 +228,7 @@ release but `asd_dispatch` (`make synth-unit`).
 | `asd_rotate` (before its products were split into rows) | +0.83 ns | 79,665 | 100,000 |
 | `asd_rotate_mac_row` (one row of the rotation products, `FILES=syn/sub/asd_rotate_mac_row.f`) | +0.20 ns | 26,243 | |
 | `asd_dispatch` (with the cut of the ready queue, past the 40,000 cells of a whole layout) | +0.56 ns | 45,157 and 14 RAM macros | |
-| `asd_pe` (one PE, with K-best and the leaf set, `FILES=rtl/asd_pe.f`) | +0.29 ns | 172,536 and 4 RAM macros (missed) | 160,000 |
+| `asd_pe` (one PE, with K-best and the leaf set, `FILES=rtl/asd_pe.f`, before the leaf merge of this release) | +0.29 ns | 172,536 and 4 RAM macros (missed) | 160,000 |
 | `asd_pe_leaf` (leaf set, merge and soft-output state, `FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1`) | +0.90 ns | 128,389, of which 61,741 in `asd_pe_leafset`, in modules of at most 26,984 cells | |
 | `asd_pe_s1` (loop stage S1 of the PE with its output registers, `FILES=syn/sub/asd_pe_s1.f`) | +0.70 ns (0.9 ns input delay) | 11,182 | |
 | `asd_pe_s2` (loop stage S2, `FILES=syn/sub/asd_pe_s2.f`) | +0.20 ns | 10,192 | |
@@ -248,10 +249,9 @@ below).
 
 ## Full-size synthesis
 
-The figures of this section were measured on release 1.0, before the
-budget window, the new tilings of the ready queue, the channel store and
-the RE buffer's records and the module splits for layout, and `make synth`
-has not been run since.
+`make synth` passes on this release with a worst setup slack of +0.291 ns,
+in `asd_pe`. The figures of this section are of that run (see the notes
+under the table for how it was made).
 
 We synthesize the full design bottom-up, because the flat netlist at
 `NUM_PE` = 24 projects to several million cells and does not fit in the
@@ -317,33 +317,37 @@ The whole-design row adds up every unit times its instance count.
 
 | Unit | Instances | Cells | Cell area (um2) | RAM macros | Worst setup slack | Synthesis | Floorplan | Model | Peak memory |
 |---|---|---|---|---|---|---|---|---|---|
-| `asd_regs` | 1 | 7,645 | 1,046 | 0 | +1.428 ns | 0.8 | 0.3 | 0.2 | 0.24 GB |
-| `asd_timing` (before the delayed reset of its state) | 1 | 39,018 | 5,208 | 0 | +0.703 ns | 10.6 | 7.1 | 1.3 | 0.37 GB |
-| `asd_dispatch` (before the fix of its abort credit) | 1 | 31,441 | 4,077 | 48 | +0.335 ns | 13.7 | 1.9 | 14.6 | 0.36 GB |
-| `asd_chan_fetch` | 1 | 33,370 | 4,837 | 4 | +0.448 ns | 1.1 | 0.2 | 1.4 | 0.35 GB |
-| `asd_chan_store` | 1 | 27,556 | 3,491 | 54 | +0.382 ns | 1.5 | 0.7 | 0.3 | 0.35 GB |
-| `asd_re_ingest` | 1 | 21,875 | 2,580 | 35 | +0.610 ns | 2.0 | 0.2 | 0.3 | 0.30 GB |
-| `asd_egress` | 1 | 31,605 | 4,123 | 33 | +1.177 ns | 1.0 | 0.3 | 0.4 | 0.36 GB |
-| `asd_llr` | 1 | 77,206 | 9,128 | 0 | +0.677 ns | 10.3 | 1.3 | 0.4 | 0.51 GB |
-| `asd_rotate` | 1 | 79,665 | 10,918 | 0 | +0.832 ns | 24.5 | 2.4 | 0.8 | 0.51 GB |
-| `asd_pe` | 24 | 169,819 | 21,768 | 4 | +0.197 ns | 26.5 | 4.3 | 2.0 | 1.09 GB |
-| `asd_pe_array` (PEs as black boxes) | 1 | 58,737 | 8,671 | 0 | +0.197 ns | 3.7 | 2.4 | 0.5 | 0.53 GB |
-| `asd_qr` | 1 | 949,973 | 119,897 | 0 | +1.045 ns | 87.1 | 20.5 | 2.6 | 4.35 GB |
-| `asd_top` (units as black boxes) | 1 | 6 | 1 | 0 | +0.906 ns | 0.3 | 0.2 | 0.0 | 0.30 GB |
-| Whole design | | 5,433,753 | 696,401 | 270 | +0.197 ns | 183.1 | 41.7 | 24.9 | 4.35 GB |
+| `asd_regs` | 1 | 7,645 | 1,046 | 0 | +1.428 ns | 0.5 | 0.1 | 0.1 | 0.24 GB |
+| `asd_timing` | 1 | 38,866 | 5,200 | 0 | +0.676 ns | 2.8 | 0.7 | 0.3 | 0.38 GB |
+| `asd_dispatch` | 1 | 45,143 | 5,844 | 14 | +0.561 ns | 3.3 | 0.6 | 7.8 | 0.41 GB |
+| `asd_chan_fetch` | 1 | 33,370 | 4,837 | 4 | +0.448 ns | 1.5 | 0.4 | 1.7 | 0.35 GB |
+| `asd_chan_store` | 1 | 35,575 | 4,110 | 48 | +0.962 ns | 1.1 | 0.4 | 0.2 | 0.39 GB |
+| `asd_re_ingest` | 1 | 21,875 | 2,580 | 35 | +0.610 ns | 2.9 | 0.3 | 0.4 | 0.30 GB |
+| `asd_egress` | 1 | 31,605 | 4,123 | 33 | +1.177 ns | 1.8 | 0.4 | 0.5 | 0.36 GB |
+| `asd_llr` | 1 | 79,410 | 9,350 | 0 | +1.006 ns | 7.6 | 0.8 | 0.2 | 0.52 GB |
+| `asd_rotate` | 1 | 79,551 | 10,899 | 0 | +0.814 ns | 7.7 | 0.7 | 0.3 | 0.51 GB |
+| `asd_pe` | 24 | 172,248 | 21,955 | 4 | +0.291 ns | 16.5 | 2.4 | 1.7 | 1.14 GB |
+| `asd_pe_array` (PEs as black boxes) | 1 | 58,737 | 8,671 | 0 | +0.291 ns | 3.1 | 1.6 | 0.3 | 0.53 GB |
+| `asd_qr` | 1 | 947,586 | 120,018 | 0 | +1.077 ns | 19.0 | 12.6 | 1.5 | 4.33 GB |
+| `asd_top` (units as black boxes) | 1 | 102 | 10 | 0 | +0.928 ns | 0.2 | 0.1 | 0.0 | 0.30 GB |
+| Whole design | | 5,513,417 | 703,602 | 230 | +0.291 ns | 68.2 | 21.2 | 15.0 | 4.33 GB |
 
-This table was measured on the RTL of this release, with `JOBS=2` on a
-machine shared with tests and layouts, so the times are only a guide. The
-rows of `asd_chan_fetch`, `asd_re_ingest` and `asd_egress` were measured
-again after their last RTL changes, each with `make synth-unit` alone, and
-the whole-design row adds them in. The `asd_top` run, which reads their
-timing models, was not repeated on those models. The
-synthesized `asd_pe_leafset` differs from the released one only in the name
-of one function variable. The worst path of the design is inside `asd_pe`,
+This table was measured with `make synth JOBS=3` in a clean clone on a
+machine shared with layouts, so the times are only a guide. That run was
+made on a commit whose units are those of this release but for the leaf
+merge of `asd_pe`, and it failed in `asd_top` with -8.255 ns. The gates of
+the block's outputs then shared the last flop of the reset synchronizer
+with the reset pins of the eleven units, whose timing models carry the
+unbuffered load of each unit's reset net (26.7 pF on the net), so the path
+from that flop to the ports took 8.1 ns in one buffer. The gates now have a
+flop of their own. `asd_pe`, `asd_pe_array` and `asd_top` were then
+synthesized again on the present RTL with `make synth-unit`, and `make
+synth-report` passes on the result. A whole `make synth` has not been run
+on the present commit. The worst path of the design is inside `asd_pe`,
 from its start port (0.9 ns of input delay) into the job store, and the
 array's worst path is that same path through the PE's model. The worst path
-between units, in the `asd_top` run, goes from `asd_timing` into
-`asd_dispatch` with +0.906 ns. `asd_qr` is synthesized with its large modules
+between units, in the `asd_top` run, goes from `asd_egress` into
+`asd_timing` with +0.928 ns. `asd_qr` is synthesized with its large modules
 kept and equal copies merged.
 
 The black-box path was checked with `syn/units_check.list`, in which
@@ -458,9 +462,8 @@ without one. OpenSTA gives a check with no timed path an infinite slack, and
 such a corner fails too.
 
 `make pnr` lays out every line through a queue (`syn/pnr_queue.py`) and
-then runs `make pnr-report`. The whole-run times in the table below add up
-to 26 hours for 28 of the 47 lines, and the build machine has eight cores
-and 24 GiB. The queue therefore runs up to `PNR_JOBS` layouts at once (2 by
+then runs `make pnr-report`. The whole-run times in the tables below add up
+to more than a day, and the build machine has eight cores and 24 GiB. The queue therefore runs up to `PNR_JOBS` layouts at once (2 by
 default) on `PNR_CORES` cores each (4). Most layouts peak at 1 to 7 GB and
 the largest at about 15 GB, and a layout is started only while the expected
 peaks of the running layouts, its own included, add up to at most
@@ -593,13 +596,23 @@ detailed route (see the times below).
 
 ### Results
 
-The table holds every run of `syn/pnr.list` that `make pnr-report` passes on
-this release, with the figures it printed. The folder of each run holds the
-`run.txt` of its layout, and the line, file list, sources and floorplan
-named there are those of the repository. Slack is the worst at each corner,
-and the total negative slack of every run is zero at both. Cells are counted
-after layout, with buffers and tie cells and without fill, tap cells and RAM
-macros.
+The whole list has not been run by one `make pnr`. Its lines were laid out
+one by one with `make pnr-unit UNIT=<run>`, each in a clean clone of the
+repository, and `make pnr-report` was run on their folders.
+
+These lines were laid out on the present sources, so `make pnr-report`
+passes them with the `run.txt` of their layouts. Slack is the worst at each
+corner, and the total negative slack of every passing run is zero at both.
+Cells are counted after layout, with buffers and tie cells and without
+fill, tap cells and RAM macros.
+
+@@PRESENT@@
+
+The lines below passed on earlier builds of this release. Their folders are
+not on the build machine now, and all but `asd_regs`, `asd_chan_fetch` and
+`asd_port_gate` were laid out before the comment of a field of `asd_pkg`
+changed, so `make pnr-report` does not count them. No source they read has
+changed since but that comment.
 
 | Run | Cells | RAM macros | Cell area (um2) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted nets | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
