@@ -19,8 +19,9 @@ Missed targets
 - ``asd_pe`` synthesizes to 172,248 cells and 4 RAM macros with +0.291 ns of setup slack (``make synth-unit UNIT=asd_pe``), above its cell budget of 160,000 (the unit synthesis table of the README). The first version of the leaf set gave 191,576 cells and +0.232 ns (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``). Its arithmetic (``asd_pe_leafset``) was then redesigned, down to 54,034 cells, with +0.872 ns for the leaf set, the merge and the soft-output state together (``make syn-unit UNIT=asd_pe_leaf FILES=syn/sub/asd_pe_leaf.f HIERARCHICAL=1``, 119,401 cells). What is left in the leaf set is mostly its pipeline registers (about 3,400 flops), the two products R_00 b and the two squares b^2, the multiples of c and eleven 54-bit sums. Further cuts need a binary search for the best point and one subtraction per flip point that gives both the choice and the cost. Without the leaf set the PE was 118,908 cells (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``) against the earlier budget of 80,000. With its loop split into the stage modules ``asd_pe_s1`` to ``asd_pe_s4`` the flat PE comes to 174,154 cells and 4 RAM macros with +0.164 ns (``make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f``), against 169,819 and +0.197 ns for the same target on the RTL before the split. The elaborated designs have the same 11,878 flop bits and differ by twelve 4-bit multiplexers before mapping, so the growth comes from the mapping of a netlist in another order. With its leaf side split into modules as well, the same target gave 172,536 cells and +0.290 ns. The leaf merge that forms both outcomes of its label compare and selects last adds 3,399 cells (168,849 to 172,248 in ``make synth-unit UNIT=asd_pe``).
 - The layout of ``asd_egress`` passes ``make pnr-report`` with a hold margin of 80 ps in its floorplan file (``syn/floorplan/asd_egress.mk``), where the flow's default is 20 ps, because detailed route took 33 ps of removal slack off its reset tree in the layout before. The margin took the hold buffers from 3,658 to 15,656 and the cells after layout from 40,640 to 52,641 (``make pnr-unit UNIT=asd_egress``).
 - The layout of ``asd_re_ingest`` passes ``make pnr-report`` with +0.018 ns of hold slack at BC, the worst over every path including those from the input ports into the read addresses of its RAM macros (``make pnr-unit UNIT=asd_re_ingest``). The layout before it missed there by 0.059 ns, because detailed route took up to 79 ps off paths that the repair after global route had left at +0.020 ns, so the margin of those paths depends on detailed route. A run with a hold margin of 100 ps was stopped after an hour in the incremental global route that follows the hold repair.
-- The RAM units on ring floorplans (``asd_egress``, ``asd_re_ingest``, ``asd_chan_store``, ``asd_dispatch`` and ``asd_chan_fetch``) lay out with a V1 cut every 0.54 um between the M1 and M2 rails (``syn/pdn_sparse_rail_vias.tcl``), where the platform's grid has one every 36 nm, to keep detailed route within memory. On ``asd_pe_nodes`` it gave the same routes and violations as the platform's grid in two iterations of detailed route. ``asd_chan_fetch``, ``asd_re_ingest`` and ``asd_egress`` have been laid out with it to the end, with no DRC violation and peaks of 9.0, 10.8 and 12.9 GB in detailed route, but the flow runs no IR drop analysis, so the drop along an M1 rail with fewer cuts is not checked. By the memory fit in the place and route section of the README, ``asd_chan_store`` (530 by 405 um, 114,600 um2 outside its macros) still needs about 13 GB with the sparse cuts, close to the 16 GB that one layout can take of the build machine's 24 GB, against 47 GB with the platform's grid.
+- The RAM units on ring floorplans (``asd_egress``, ``asd_re_ingest``, ``asd_chan_store``, ``asd_dispatch_queue``, ``asd_dispatch_top`` and ``asd_chan_fetch``) lay out with a V1 cut every 0.54 um between the M1 and M2 rails (``syn/pdn_sparse_rail_vias.tcl``), where the platform's grid has one every 36 nm, to keep detailed route within memory. On ``asd_pe_nodes`` it gave the same routes and violations as the platform's grid in two iterations of detailed route. ``asd_chan_fetch``, ``asd_re_ingest`` and ``asd_egress`` have been laid out with it to the end, with no DRC violation and peaks of 9.0, 10.8 and 12.9 GB in detailed route, but the flow runs no IR drop analysis, so the drop along an M1 rail with fewer cuts is not checked. By the memory fit in the place and route section of the README, ``asd_chan_store`` (530 by 405 um, 114,600 um2 outside its macros) still needs about 13 GB with the sparse cuts, close to the 16 GB that one layout can take of the build machine's 24 GB, against 47 GB with the platform's grid.
 - ``.ci/run`` took 33 minutes (1,951 s) in its last clean run, at commit 4e8524a with 66 top-level tests and 107 tests in all, on all eight cores of the build machine with no other job, above the half hour that CI aims at. A run at commit 32e33ac took 29 minutes (1,714 s) with two layouts on the machine for its first 26 minutes, so the time varies by some minutes from run to run. Most of the time is the coverage run, in which the model's top-level case writer and the top-level builds and simulations take the largest part. The suite has not been timed on two cores since commit 859a834, when it took 41 minutes (2,441 s) with 39 top-level tests on a clean clone limited to two cores (``taskset -c 0,1``, so ``JOBS`` is 2). The suite at commit 6f707c3, with 71 top-level tests and 114 tests in all, took 52 minutes (3,093 s) on a clean clone while two to four layouts and a gate-level check ran on the machine (load 10 to 37 on eight cores), so it has not been timed on an idle machine since commit 4e8524a. At commit 0f5bca0, with 119 tests, it took 46 minutes (2,756 s) on a clean clone beside two to four layouts, and at commit 97dd619, with 126 tests, 45 minutes (2,710 s) beside three layouts and a gate-level check. At commit 64ec3ef, with 132 tests, it took 18.5 minutes (1,109 s) on five of the eight cores (``taskset -c 0-4``) beside one layout, the first clean run under half an hour since commit 32e33ac. At commit 77035fd, with 136 tests, it took 28.9 minutes (1,735 s) on four cores (``taskset -c 0-3``) beside one layout. At commit b17b26f, with 146 tests, it took 37.1 minutes (2,224 s) on eight cores beside a run of top-level tests, above the half hour.
+- The layout of ``asd_chan_store`` fails in clock tree synthesis (``make pnr-unit UNIT=asd_chan_store``, its first run on its floorplan of 48 macros and 530 by 405 um). The repair after the tree left -50 ps of setup at the write data pins of the Q^H tiles and inserted hold buffers on 2,762 endpoints, and detailed placement then found no legal site for 387 cells (``DPL-0036``), 373 of them hold buffers meant for the 10 um pin channels at the foot of the bottom-edge input pins. Two causes were found in the layout. The macros are clocked at 859 to 1,186 ps and the flops at 955 to 1,305 ps at WC, and the inputs are referred to the earliest clock pin with a minimum delay of 0, so every input into a late flop needs up to 466 ps of hold delay (24,454 hold buffers in a rerun of the step, which took the cells from 57,978 to 82,442 and left -186 ps at ``store_fetch_bank_busy[1]``). The write data select of each tile is decided from ``qh_level_tile``, which comes from the read or write address, so the setup paths start at the ports ``rot_store_rd_valid`` and ``rot_store_rd_bank`` and run 1.66 ns to a tile in the far corner. Taking the select from the write buffer's own group would start those paths at a flop, and the clock spread needs a floorplan that keeps the flops near the macros they feed. Neither has been made.
 
 Not built or not run
 --------------------
@@ -28,11 +29,11 @@ Not built or not run
 - Of the 54 lines of ``syn/pnr.list``, 28 have passed ``make pnr-report`` on this release (``make pnr-unit UNIT=<run>``, listed in the README). Five more passed in earlier layouts that the report no longer counts, because their folders are gone or their sources have changed (``asd_qr_diag``, ``asd_qr_rot``, ``asd_qr_rot_q``, ``asd_rotate_group`` and ``asd_rotate_top``, whose port shells have changed since). The other 21 have not been finished for machine time: ``asd_rst_sync``, ``asd_chan_store`` and ``asd_dispatch`` on their floorplans, ``asd_timing``, ``asd_pe_array_pe4``, the LLR unit with port shells for its lanes, one row of the rotation products, the five leaf-side modules other than ``asd_pe_leafset_shared``, the job store of the PE, the level-0 deskew FIFO and level-0 rotation cell of the QR engine, the four levels of its array with port shells for their cells, and its column sort and input buffer with port shells for their modules. ``asd_pe_array_pe4`` was stopped in detailed route on release 1.0 with no failed check (the README gives its stage). A layout of 10,000 to 20,000 cells takes one to two and a half hours here on two cores, and one of about 30,000 cells takes about an hour on four cores (``asd_chan_fetch`` 57 minutes, ``asd_re_ingest`` 71 to 75 minutes). The README lists every line with its cells and macros.
 - ``asd_pe_s4`` failed its first layout after clock tree synthesis, because it holds no register and its port delays had no clock pin to be referred to, and passed on its second attempt with the port delays on the ideal edge. ``asd_qr_out`` passed on its second attempt once the hold repair after clock tree synthesis could add more buffers than 20% of the instances (``syn/pnr_cts.tcl``). ``asd_pe_nodes`` reached even that limit of one buffer per instance after 2,513 hold buffers on its first attempt. The flow's macro placement had left the clock pins of its four RAM tiles in gaps that the halos filled, and detailed placement moved their clock buffers far enough that the tiles were clocked up to 84 ps after the flops. It passed on a ring floorplan of its own on the second attempt. ``asd_pe_result`` stopped in pin placement (1,762 ports) on its first attempt and passed on a die sized by its ports.
 - The top of ``asd_pe`` is laid out by its modules as well: the context state, K-best lists, job store, node store and result each have a line, and the PE's own logic with port shells for all its modules but S4 has ``asd_pe_top`` (13,215 cells). With shells for the loop stages and the leaf side alone it came to 45,301 cells (``make syn-unit UNIT=asd_pe``), past the 40,000 of a layout here, and that run was stopped after three minutes. The sample recoding and level select of ``asd_rotate_mac`` and the rest of the ``asd_rotate`` top have a line of their own (``asd_rotate_top``, with port shells for the product rows and the group values). The level-0 unit rotator of the QR array is laid out with its row at ports, because no parameter of ``asd_qr_rot`` ties it to the constant of the array.
-- ``make synth`` has not been run since the budget window, the new tilings of the ready queue and the channel store, and the module splits, so the full-design figures in the README are of release 1.0, with the capped-surplus pool.
+- ``make synth`` was run whole in a clean clone on a commit whose units equal those of this release but for the leaf merge of ``asd_pe``, and ``asd_pe``, ``asd_pe_array`` and ``asd_top`` were then synthesized again on the present RTL (``make synth-unit``). ``make synth-report`` passes on the result. A whole ``make synth`` has not been run on the present commit.
 - ``asd_pe`` is not laid out whole (``make pnr``), because it is past 40,000 cells. The four stages of its loop (``asd_pe_s1`` to ``asd_pe_s4``, 4,362 to 11,182 cells) and the six modules of its leaf side are each under 40,000 cells in ``make syn-unit`` and have lines in ``syn/pnr.list``. The merge (``asd_pe_leaf_merge``) holds no register, so its own run times a path from input port to output port, which kept +0.053 ns of setup slack in synthesis. The split costs 8,988 cells in the hierarchical run of ``asd_pe_leaf`` (128,389 against 119,401), 7,707 of them in the leaf set, because logic no longer folds across the ports between its modules.
 - ``asd_pe_array`` is not laid out at ``NUM_PE`` = 24, because with port shells for the PEs it is past the 40,000 cells of a layout here. ``syn/pnr.list`` runs it at ``NUM_PE`` = 4 instead (``asd_pe_array_pe4``).
-- The hierarchical synthesis of ``asd_qr`` (``make synth-unit UNIT=asd_qr``) has not been run since its top level and column sort were split into modules, so its setup slack is of the run before the split. Its gate-level netlist has been built on the split RTL with the same synthesis set-up (947,586 cells), and its reset check and ``top_one_pe`` with the netlists of all eleven units in place pass (``make gate``).
-- The full design has 5,433,753 cells and 270 RAM macros (``make synth``), 4.08 million of them in the 24 PEs and 0.95 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` lays out units and cells of up to about 40,000 cells instead.
+- The hierarchical synthesis of ``asd_qr`` (``make synth-unit UNIT=asd_qr``) gives 947,586 cells with +1.077 ns on the RTL split into modules, the same cell count as its gate-level netlist, whose reset check and ``top_one_pe`` with the netlists of all eleven units in place pass (``make gate``).
+- The full design has 5,513,417 cells and 230 RAM macros (``make synth``), 4.13 million of them in the 24 PEs and 0.95 million in the QR engine, so it is synthesized bottom-up, and place and route at full size is out of reach of the flow here. ``make pnr`` lays out units and cells of up to about 40,000 cells instead.
 
 Weaknesses
 ----------
@@ -98,3 +99,10 @@ Weaknesses
 - The channel section does not say which of two held loads with the same key answers a bind. This happens when software pushes its own descriptor of slot 0, symbol 0 while the load of a DESC_PUSH held through a reset (all fields at their reset values) is still held, so ``top_reset_desc_push_held`` avoids it. Nor does the section say when a load of zero groups stops being fetched, which sets when the next descriptor can take a bank. The reference model accepts any time from 0 to 900 cycles there.
 - The edge clears of ``read_valid_q``, ``table_valid_q``, ``occupant_fresh_q`` and ``era_q`` in the RE ingest can each be removed from a copy of the RTL without ``unit-re_ingest`` failing (design review row 127). Their inputs are low on every edge in reset, so the clears only set the power-on state, which the two-state unit simulation does not show. The gate-level reset check from X covers the ingest's control outputs only.
 - The comment of the ``group_count`` field in ``rtl/asd_pkg.sv`` changed after most layouts of this release were made, and every layout hashes the package. A comment does not change a netlist, so those layouts were not made again. ``make pnr-report`` counts their sources as changed, and the README lists which runs were laid out after the change.
+- The port gates take the synchronized reset from a second copy of the synchronizer's last stage (``gate_hold_q``), so that their path to the ports does not carry the reset load of the units in the top-level synthesis. The copy and ``sync_q[1]`` both sample the first stage, and when that stage is still settling at the next edge they can capture different values, so the gates can open one edge before or after the units leave reset. It is the event that the synchronizer's MTBF counts, and zero-delay simulation cannot show it (design review row 146). The reset output check requires the two equal at every edge.
+- A run's ``run.txt`` covers its line, file list, sources and floorplan files, but not ``syn/config.mk``, ``syn/constraints.sdc`` or the layout scripts. After a change of those, ``make pnr PNR_ONLY=<run>`` passes with the other lines still timed under the old files (design review row 148).
+- ``make pnr`` runs each layout in a process group of its own. Ctrl-C and SIGTERM stop them, but a SIGKILL of the queue leaves them running, and a rerun of the same line then removes a folder that an orphaned layout still writes (design review row 149).
+- ``asd_top`` holds one gate of its own (``pe_llr_result_fire``), and ``asd_qr``, ``asd_qr_array`` and ``asd_qr_deskew`` hold sign extensions and constant selects. No layout line contains them, and the nets between the units are built in no layout either (design review row 150).
+- The shell check (``syn-shell-parents``) filters the port-resizing warning of Yosys for every shell, not only those marked ``parameters``, reads only parameters declared with the ``parameter`` keyword, and does not see a tied output bit on an instance wider than the black box. No present file meets any of the three (design review row 151).
+- The port shells keep the logic that feeds them only where the parent reads the fold bits it reaches. In the levels of the QR array, 27, 26, 17 and 9 input registers of the rotation cells at levels 0 to 3 reach only state bits below the rounding point and are removed, and fold registers fed only by nets that every Q cell of a level shares (``diag_rot_*``, ``first_g0``) are merged across the cells, so those nets drive fewer loads in the layout than in the array. In ``asd_pe_top`` the bits ``s3_own_base_q[27:20]`` of the S3 shell fold only into ``s4_open_q[7:0]``, which the PE top does not read, so those bits and the S2 shell registers behind them are not laid out. The shell check looks for nets that cancel in the fold, not for these.
+- The layout of ``asd_pe_leaf_merge`` on the merge before this release's change missed setup at WC by 42 ps, on a path from ``l5_set`` through the label compare to ``l5_offset``. The merge holds no register, so its run gives the logic 1.2 ns between the 0.9 ns input and output delays of the unit split, where inside the PE it sits between registers.
