@@ -1030,20 +1030,23 @@ out on this release either. The line of the level-0 unit rotator
 (`asd_qr_phase_l0`) leaves its row at ports, where the array ties it to a
 constant, so its figures are an upper bound.
 
-Units past 40,000 cells are laid out by parts. What is in no run:
+Units past 40,000 cells are laid out by parts, and every other unit by a
+line of its own. The parts and what is in no run:
 
 | Unit | Size | Parts |
 |---|---|---|
-| `asd_pe` | 172,536 cells and 4 RAM macros (`make syn-unit UNIT=asd_pe FILES=rtl/asd_pe.f`) | the four loop stages, the six leaf-side modules, the context state, K-best lists, job store, node store and result, and the PE top with port shells for its modules (`syn/shell/asd_pe_top.f`) |
+| `asd_pe` | 172,248 cells and 4 RAM macros (`make synth-unit UNIT=asd_pe`) | the four loop stages, the six leaf-side modules, the context state, K-best lists, job store, node store and result, and the PE top with port shells for its modules (`syn/shell/asd_pe_top.f`) |
 | `asd_pe_array` at `NUM_PE` = 24 | 121,423 cells with port shells for the PEs | laid out at `NUM_PE` = 4 |
 | `asd_dispatch` | 45,157 cells and 14 RAM macros (`make syn-unit UNIT=asd_dispatch FILES=rtl/asd_dispatch.f`) | the ready queue, and the rest of the unit with a port shell for the queue (`syn/shell/asd_dispatch.f`) |
 | `asd_llr` | 79,410 cells (`make syn-unit UNIT=asd_llr FILES=rtl/asd_llr.f`) | one of its 32 lanes and the unit with port shells for the lanes |
-| `asd_rotate` | 79,665 cells before its products were split into rows | the group register set (`asd_rotate_group`), one row of products, and the unit top with the sample recoding and level select, with port shells for the rows and the group values (`syn/shell/asd_rotate.f`) |
-| `asd_qr` | 949,973 cells before its top level was split (`make synth-unit UNIT=asd_qr`) | every cell type of the array at levels 0 to 3, the four levels with port shells for their cells, the noise unit, the column norm and rank, the column sort with port shells for them, the feed, one bank of the input buffer, the buffer with port shells for its banks, the deskew FIFOs and the output stage |
+| `asd_rotate` | 79,551 cells (`make synth-unit UNIT=asd_rotate`) | the group register set (`asd_rotate_group`), one row of products, and the unit top with the sample recoding and level select, with port shells for the rows and the group values (`syn/shell/asd_rotate.f`) |
+| `asd_qr` | 947,586 cells (`make synth-unit UNIT=asd_qr`) | every cell type of the array at levels 0 to 3, the four levels with port shells for their cells, the noise unit, the column norm and rank, the column sort with port shells for them, the feed, one bank of the input buffer, the buffer with port shells for its banks, the deskew FIFOs and the output stage |
+| `asd_top` | 102 cells with the units as black boxes (`make synth-unit UNIT=asd_top`) | the reset synchronizer (`asd_rst_sync`) and the 79 port gates (`asd_port_gate`), each laid out alone; its one AND gate (`pe_llr_result_fire`) and the nets between the units are in no run |
 
 The containers `asd_qr_array`, `asd_qr_deskew`, `asd_pe_leaf` and
-`asd_pe_leafset`, and the top of `asd_qr`, hold only instances and wiring,
-so they need no run of their own. `asd_qr_sort` and `asd_qr_buffer` hold
+`asd_pe_leafset`, and the top of `asd_qr`, hold only instances and wiring
+(with sign extensions and constant selects), so they have no run of their
+own. `asd_qr_sort` and `asd_qr_buffer` hold
 logic of their own beside their instances, the four comparisons of the
 layer count that flag an inactive column and the select of the row read
 from the eight banks (128 bits). Each is laid out by its own line with port
