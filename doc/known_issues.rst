@@ -20,8 +20,9 @@ Missed targets
 - The layout of ``asd_egress`` passes ``make pnr-report`` with a hold margin of 80 ps in its floorplan file (``syn/floorplan/asd_egress.mk``), where the flow's default is 20 ps, because detailed route took 33 ps of removal slack off its reset tree in the layout before. The margin took the hold buffers from 3,658 to 15,656 and the cells after layout from 40,640 to 52,641 (``make pnr-unit UNIT=asd_egress``).
 - The layout of ``asd_re_ingest`` passes ``make pnr-report`` with +0.018 ns of hold slack at BC, the worst over every path including those from the input ports into the read addresses of its RAM macros (``make pnr-unit UNIT=asd_re_ingest``). The layout before it missed there by 0.059 ns, because detailed route took up to 79 ps off paths that the repair after global route had left at +0.020 ns, so the margin of those paths depends on detailed route. A run with a hold margin of 100 ps was stopped after an hour in the incremental global route that follows the hold repair.
 - The RAM units on ring floorplans (``asd_egress``, ``asd_re_ingest``, ``asd_chan_store``, ``asd_dispatch_queue``, ``asd_dispatch_top`` and ``asd_chan_fetch``) lay out with a V1 cut every 0.54 um between the M1 and M2 rails (``syn/pdn_sparse_rail_vias.tcl``), where the platform's grid has one every 36 nm, to keep detailed route within memory. On ``asd_pe_nodes`` it gave the same routes and violations as the platform's grid in two iterations of detailed route. ``asd_chan_fetch``, ``asd_re_ingest`` and ``asd_egress`` have been laid out with it to the end, with no DRC violation and peaks of 9.0, 10.8 and 12.9 GB in detailed route, but the flow runs no IR drop analysis, so the drop along an M1 rail with fewer cuts is not checked. By the memory fit in the place and route section of the README, ``asd_chan_store`` (530 by 405 um, 114,600 um2 outside its macros) still needs about 13 GB with the sparse cuts, close to the 16 GB that one layout can take of the build machine's 24 GB, against 47 GB with the platform's grid.
-- ``.ci/run`` took 33 minutes (1,951 s) in its last clean run, at commit 4e8524a with 66 top-level tests and 107 tests in all, on all eight cores of the build machine with no other job, above the half hour that CI aims at. A run at commit 32e33ac took 29 minutes (1,714 s) with two layouts on the machine for its first 26 minutes, so the time varies by some minutes from run to run. Most of the time is the coverage run, in which the model's top-level case writer and the top-level builds and simulations take the largest part. The suite has not been timed on two cores since commit 859a834, when it took 41 minutes (2,441 s) with 39 top-level tests on a clean clone limited to two cores (``taskset -c 0,1``, so ``JOBS`` is 2). The suite at commit 6f707c3, with 71 top-level tests and 114 tests in all, took 52 minutes (3,093 s) on a clean clone while two to four layouts and a gate-level check ran on the machine (load 10 to 37 on eight cores), so it has not been timed on an idle machine since commit 4e8524a. At commit 0f5bca0, with 119 tests, it took 46 minutes (2,756 s) on a clean clone beside two to four layouts, and at commit 97dd619, with 126 tests, 45 minutes (2,710 s) beside three layouts and a gate-level check. At commit 64ec3ef, with 132 tests, it took 18.5 minutes (1,109 s) on five of the eight cores (``taskset -c 0-4``) beside one layout, the first clean run under half an hour since commit 32e33ac. At commit 77035fd, with 136 tests, it took 28.9 minutes (1,735 s) on four cores (``taskset -c 0-3``) beside one layout. At commit b17b26f, with 146 tests, it took 37.1 minutes (2,224 s) on eight cores beside a run of top-level tests, above the half hour.
+- ``.ci/run`` took 33 minutes (1,951 s) in its last clean run, at commit 4e8524a with 66 top-level tests and 107 tests in all, on all eight cores of the build machine with no other job, above the half hour that CI aims at. A run at commit 32e33ac took 29 minutes (1,714 s) with two layouts on the machine for its first 26 minutes, so the time varies by some minutes from run to run. Most of the time is the coverage run, in which the model's top-level case writer and the top-level builds and simulations take the largest part. The suite has not been timed on two cores since commit 859a834, when it took 41 minutes (2,441 s) with 39 top-level tests on a clean clone limited to two cores (``taskset -c 0,1``, so ``JOBS`` is 2). The suite at commit 6f707c3, with 71 top-level tests and 114 tests in all, took 52 minutes (3,093 s) on a clean clone while two to four layouts and a gate-level check ran on the machine (load 10 to 37 on eight cores), so it has not been timed on an idle machine since commit 4e8524a. At commit 0f5bca0, with 119 tests, it took 46 minutes (2,756 s) on a clean clone beside two to four layouts, and at commit 97dd619, with 126 tests, 45 minutes (2,710 s) beside three layouts and a gate-level check. At commit 64ec3ef, with 132 tests, it took 18.5 minutes (1,109 s) on five of the eight cores (``taskset -c 0-4``) beside one layout, the first clean run under half an hour since commit 32e33ac. At commit 77035fd, with 136 tests, it took 28.9 minutes (1,735 s) on four cores (``taskset -c 0-3``) beside one layout. At commit b17b26f, with 146 tests, it took 37.1 minutes (2,224 s) on eight cores beside a run of top-level tests, above the half hour. At commit 7086dad, with 147 tests, it took 40.3 minutes (2,416 s) on eight cores beside four layouts.
 - The layout of ``asd_chan_store`` fails in clock tree synthesis (``make pnr-unit UNIT=asd_chan_store``, its first run on its floorplan of 48 macros and 530 by 405 um). The repair after the tree left -50 ps of setup at the write data pins of the Q^H tiles and inserted hold buffers on 2,762 endpoints, and detailed placement then found no legal site for 387 cells (``DPL-0036``), 373 of them hold buffers meant for the 10 um pin channels at the foot of the bottom-edge input pins. Two causes were found in the layout. The macros are clocked at 859 to 1,186 ps and the flops at 955 to 1,305 ps at WC, and the inputs are referred to the earliest clock pin with a minimum delay of 0, so every input into a late flop needs up to 466 ps of hold delay (24,454 hold buffers in a rerun of the step, which took the cells from 57,978 to 82,442 and left -186 ps at ``store_fetch_bank_busy[1]``). The write data select of each tile is decided from ``qh_level_tile``, which comes from the read or write address, so the setup paths start at the ports ``rot_store_rd_valid`` and ``rot_store_rd_bank`` and run 1.66 ns to a tile in the far corner. Taking the select from the write buffer's own group would start those paths at a flop, and the clock spread needs a floorplan that keeps the flops near the macros they feed. Neither has been made.
+- The layout of ``asd_pe_leaf_merge`` fails setup at WC by 30 ps (``make pnr-unit UNIT=asd_pe_leaf_merge``), on paths from ``l5_set`` to ``l5_offset``. The merge holds no register, so its run gives the logic 1.2 ns between the 0.9 ns input and output delays of the unit split, where inside the PE it sits between registers. The first layout, on the merge before it formed both outcomes of the label compare and selected last, missed by 42 ps from the labels through the compare. The second, on the present merge, missed by 30 ps from the other fields of the set, so the next mend has to shorten the bound and limit selects or move a register of the PE into the merge.
 
 Not built or not run
 --------------------
@@ -105,4 +106,3 @@ Weaknesses
 - ``asd_top`` holds one gate of its own (``pe_llr_result_fire``), and ``asd_qr``, ``asd_qr_array`` and ``asd_qr_deskew`` hold sign extensions and constant selects. No layout line contains them, and the nets between the units are built in no layout either (design review row 150).
 - The shell check (``syn-shell-parents``) filters the port-resizing warning of Yosys for every shell, not only those marked ``parameters``, reads only parameters declared with the ``parameter`` keyword, and does not see a tied output bit on an instance wider than the black box. No present file meets any of the three (design review row 151).
 - The port shells keep the logic that feeds them only where the parent reads the fold bits it reaches. In the levels of the QR array, 27, 26, 17 and 9 input registers of the rotation cells at levels 0 to 3 reach only state bits below the rounding point and are removed, and fold registers fed only by nets that every Q cell of a level shares (``diag_rot_*``, ``first_g0``) are merged across the cells, so those nets drive fewer loads in the layout than in the array. In ``asd_pe_top`` the bits ``s3_own_base_q[27:20]`` of the S3 shell fold only into ``s4_open_q[7:0]``, which the PE top does not read, so those bits and the S2 shell registers behind them are not laid out. The shell check looks for nets that cancel in the fold, not for these.
-- The layout of ``asd_pe_leaf_merge`` on the merge before this release's change missed setup at WC by 42 ps, on a path from ``l5_set`` through the label compare to ``l5_offset``. The merge holds no register, so its run gives the logic 1.2 ns between the 0.9 ns input and output delays of the unit split, where inside the PE it sits between registers.

@@ -82,13 +82,14 @@ layout and gate-level scripts of this repository, with every feature listed
 above. No line of `doc/known_issues.rst` describes a wrong word or a lost
 RE in operation within the interface rules of the specification, or a hang.
 
-In the last run of `.ci/run` on a clean clone (commit b17b26f, with later
-commits changing documents only), 141 of its 146 tests passed, and
+In the last run of `.ci/run` on a clean clone (commit 7086dad, with later
+commits changing documents and the layout memory table only), 142 of its
+147 tests passed, and
 `accuracy`, `top_pool_15db`, `top_pool_20db`, `top_fetch_rate` and
 `top_fetch_rate_one_pe` were reported as known failures. Coverage, the
 cover points, the proofs and the mutants met their targets, with the
 figures given under measured results. That run shared the machine's
-eight cores with a top-level test run, so its time is only a guide.
+eight cores with four layouts, so its time is only a guide.
 
 ### What 1.0 does not meet
 
@@ -99,7 +100,7 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | Default-budget LLRs within 2 LSB of clipped max-log, 15 to 35 dB pooled | at least 95% of bits | 93.7% (78.5% at 15 dB, 90.4% at 20 dB) | `make accuracy` |
 | Channel fetch rate at the block's ports with 256 cycles from each address handshake to the first beat | 0.5 beat per cycle | 0.460 from the 500th beat of a load of 819 groups, 0.446 from the first address handshake, on both builds | `python3 dv/tb/run_top.py top_fetch_rate` |
 | One PE with K-best and the leaf set | at most 160,000 cells | 172,248 cells | `make synth-unit UNIT=asd_pe` |
-| `.ci/run` on a clean clone | about half an hour | 37.1 minutes (2,224 s) on eight cores beside top-level tests at commit b17b26f, 28.9 minutes (1,735 s) on four cores beside one layout at commit 77035fd, 18.5 minutes (1,109 s) on five cores beside one layout at commit 64ec3ef, 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check, 46 minutes (2,756 s) at commit 0f5bca0 beside two to four layouts, 45 minutes (2,710 s) at commit 97dd619 beside three layouts and a gate-level check | `.ci/run` |
+| `.ci/run` on a clean clone | about half an hour | 40.3 minutes (2,416 s) on eight cores beside four layouts at commit 7086dad, 37.1 minutes (2,224 s) on eight cores beside top-level tests at commit b17b26f, 28.9 minutes (1,735 s) on four cores beside one layout at commit 77035fd, 18.5 minutes (1,109 s) on five cores beside one layout at commit 64ec3ef, 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check, 46 minutes (2,756 s) at commit 0f5bca0 beside two to four layouts, 45 minutes (2,710 s) at commit 97dd619 beside three layouts and a gate-level check | `.ci/run` |
 | Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 28 of 48 lines have passed `make pnr-report` on this release, 5 more passed in earlier layouts that it no longer counts, and the other 15 are not finished | `make pnr-unit UNIT=<run>` |
 
 These runs were not made on the present RTL, or not at all:
@@ -196,7 +197,7 @@ as does `make pnr` (place and route, described below).
 | Default-budget LLRs within 2 LSB of clipped max-log, 15 to 35 dB pooled | >= 95% of bits | 93.7% (missed) | `make accuracy` |
 | Channel fetch rate at the block's ports, one load of 819 groups, 256 cycles from each address handshake to the first beat, with the block's own QR | 0.5 beat per cycle | 0.460 from the 500th beat and 0.446 from the first address handshake, on both builds (missed) | `python3 dv/tb/run_top.py top_fetch_rate` and `top_fetch_rate_one_pe` |
 | Channel fetch unit alone, with each burst outstanding 256 cycles and a QR side that takes every group at once | 0.5 beat per cycle | 0.500 | `make unit-chan_fetch` |
-| Line and branch coverage of `rtl/` over the whole suite | 90% each | 96.0% of 2,378 lines, 97.3% of 1,118 branches | `make coverage` |
+| Line and branch coverage of `rtl/` over the whole suite | 90% each | 96.0% of 2,377 lines, 97.3% of 1,124 branches | `make coverage` |
 | Cover points of the test plan | every one hit | 8 of 8 | `make coverage` |
 | Dispatcher and egress proofs | every property | all pass, to 16 (dispatcher, 12 for its five budget window properties) and 20 (egress) cycles from reset, three properties of the dispatcher and four of the egress without a bound | `make formal` |
 | Whole QR engine at 3.0 ns, ASAP7 slow corner, floorplan stage | at most 1,000,000 cells, positive setup slack | 949,973 cells, no RAM macro, +1.05 ns | `make synth-unit UNIT=asd_qr` |
