@@ -72,8 +72,8 @@ module asd_top
   // The ports that a reset of the block alone must drop within the cycle are gated with the
   // rst_n pin itself, so that the synchronizer and the unit reset trees are off the assertion
   // path, and with the gates' copy of the synchronized reset, so that they stay low until its
-  // release on a clock edge. The LLR payload comes from flops without reset and is left ungated, because it would
-  // change at the release between edges.
+  // release on a clock edge. The LLR payload comes from flops without reset and is left
+  // ungated, because it would change at the release between edges.
   logic              regs_pready;
   logic [      31:0] regs_prdata;
   logic              regs_pslverr;
