@@ -27,7 +27,7 @@ Missed targets
 Not built or not run
 --------------------
 
-- Of the 54 lines of ``syn/pnr.list``, 28 have passed ``make pnr-report`` on this release (``make pnr-unit UNIT=<run>``, listed in the README). Five more passed in earlier layouts that the report no longer counts, because their folders are gone or their sources have changed (``asd_qr_diag``, ``asd_qr_rot``, ``asd_qr_rot_q``, ``asd_rotate_group`` and ``asd_rotate_top``, whose port shells have changed since). The other 21 have not been finished for machine time: ``asd_rst_sync``, ``asd_chan_store`` and ``asd_dispatch`` on their floorplans, ``asd_timing``, ``asd_pe_array_pe4``, the LLR unit with port shells for its lanes, one row of the rotation products, the five leaf-side modules other than ``asd_pe_leafset_shared``, the job store of the PE, the level-0 deskew FIFO and level-0 rotation cell of the QR engine, the four levels of its array with port shells for their cells, and its column sort and input buffer with port shells for their modules. ``asd_pe_array_pe4`` was stopped in detailed route on release 1.0 with no failed check (the README gives its stage). A layout of 10,000 to 20,000 cells takes one to two and a half hours here on two cores, and one of about 30,000 cells takes about an hour on four cores (``asd_chan_fetch`` 57 minutes, ``asd_re_ingest`` 71 to 75 minutes). The README lists every line with its cells and macros.
+- Of the 55 lines of ``syn/pnr.list``, 13 pass ``make pnr-report`` on the present sources, each laid out in a clean clone with ``make pnr-unit UNIT=<run>``: ``asd_rst_sync``, ``asd_dispatch_top``, ``asd_timing``, ``asd_pe_leafset_axis``, ``asd_pe_leafset_sum``, ``asd_pe_leaf_metric``, ``asd_pe_leaf_radius``, ``asd_qr_level_l0``, ``asd_qr_level_l1``, ``asd_qr_level_l2``, ``asd_qr_level_l3``, ``asd_qr_sort``, ``asd_qr_buffer``. 28 more passed on earlier builds of this release, all but ``asd_regs``, ``asd_chan_fetch`` and ``asd_port_gate`` before the comment of a field of ``asd_pkg`` changed, and 5 on older builds (``asd_qr_diag``, ``asd_qr_rot``, ``asd_qr_rot_q``, ``asd_rotate_group`` and ``asd_rotate_top``). Their folders are not on the build machine, so the report does not count them, and the README lists them with their figures. 9 lines have not passed on any build: ``asd_chan_store`` and ``asd_pe_leaf_merge`` fail (see missed targets), and ``asd_rotate_mac_row``, ``asd_dispatch_queue``, ``asd_llr_top``, ``asd_pe_array_pe4``, ``asd_pe_job_store``, ``asd_qr_fifo_l0``, ``asd_qr_rot_l0`` were not run to the end for machine time (``asd_dispatch_queue`` was killed by the out-of-memory handler in its first layout and was in detailed route in its second when the work ended). A whole ``make pnr`` has not been run. The layouts of this build took 2 to 105 minutes each on one to four cores of a shared machine, and the times tables of the README add up to more than a day of layouts.
 - ``asd_pe_s4`` failed its first layout after clock tree synthesis, because it holds no register and its port delays had no clock pin to be referred to, and passed on its second attempt with the port delays on the ideal edge. ``asd_qr_out`` passed on its second attempt once the hold repair after clock tree synthesis could add more buffers than 20% of the instances (``syn/pnr_cts.tcl``). ``asd_pe_nodes`` reached even that limit of one buffer per instance after 2,513 hold buffers on its first attempt. The flow's macro placement had left the clock pins of its four RAM tiles in gaps that the halos filled, and detailed placement moved their clock buffers far enough that the tiles were clocked up to 84 ps after the flops. It passed on a ring floorplan of its own on the second attempt. ``asd_pe_result`` stopped in pin placement (1,762 ports) on its first attempt and passed on a die sized by its ports.
 - The top of ``asd_pe`` is laid out by its modules as well: the context state, K-best lists, job store, node store and result each have a line, and the PE's own logic with port shells for all its modules but S4 has ``asd_pe_top`` (13,215 cells). With shells for the loop stages and the leaf side alone it came to 45,301 cells (``make syn-unit UNIT=asd_pe``), past the 40,000 of a layout here, and that run was stopped after three minutes. The sample recoding and level select of ``asd_rotate_mac`` and the rest of the ``asd_rotate`` top have a line of their own (``asd_rotate_top``, with port shells for the product rows and the group values). The level-0 unit rotator of the QR array is laid out with its row at ports, because no parameter of ``asd_qr_rot`` ties it to the constant of the array.
 - ``make synth`` was run whole in a clean clone on a commit whose units equal those of this release but for the leaf merge of ``asd_pe``, and ``asd_pe``, ``asd_pe_array`` and ``asd_top`` were then synthesized again on the present RTL (``make synth-unit``). ``make synth-report`` passes on the result. A whole ``make synth`` has not been run on the present commit.

@@ -101,15 +101,12 @@ These targets are missed. The reasons are in `doc/known_issues.rst`.
 | Channel fetch rate at the block's ports with 256 cycles from each address handshake to the first beat | 0.5 beat per cycle | 0.460 from the 500th beat of a load of 819 groups, 0.446 from the first address handshake, on both builds | `python3 dv/tb/run_top.py top_fetch_rate` |
 | One PE with K-best and the leaf set | at most 160,000 cells | 172,248 cells | `make synth-unit UNIT=asd_pe` |
 | `.ci/run` on a clean clone | about half an hour | 40.3 minutes (2,416 s) on eight cores beside four layouts at commit 7086dad, 37.1 minutes (2,224 s) on eight cores beside top-level tests at commit b17b26f, 28.9 minutes (1,735 s) on four cores beside one layout at commit 77035fd, 18.5 minutes (1,109 s) on five cores beside one layout at commit 64ec3ef, 33 minutes (1,951 s) on eight idle cores at commit 4e8524a, 52 minutes (3,093 s) at commit 6f707c3 beside two to four layouts and a gate-level check, 46 minutes (2,756 s) at commit 0f5bca0 beside two to four layouts, 45 minutes (2,710 s) at commit 97dd619 beside three layouts and a gate-level check | `.ci/run` |
-| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 28 of 48 lines have passed `make pnr-report` on this release, 5 more passed in earlier layouts that it no longer counts, and the other 15 are not finished | `make pnr-unit UNIT=<run>` |
+| Place and route of every line of `syn/pnr.list` | no DRC, no unrouted net, no negative slack | 13 of 55 lines pass `make pnr-report` on the present sources, 28 more passed on earlier builds of this release and 5 on older ones, and 9 have not passed (`asd_chan_store` and `asd_pe_leaf_merge` fail, and the others were not run to the end) | `make pnr-unit UNIT=<run>` |
 
 These runs were not made on the present RTL, or not at all:
 
-- Place and route of 15 of the 48 lines of `syn/pnr.list` on this
-  release, among them `asd_chan_store` and the two lines of the
-  dispatcher on their floorplans (see place and route). `asd_dispatch`
-  synthesizes to 45,157 cells, so it is laid out as its ready queue and
-  the rest of the unit with a port shell for the queue.
+- A whole `make pnr`. Of its 55 lines, 33 passed only on earlier
+  builds and 9 have not passed (see place and route).
 - A whole `make synth` on the present commit (see full-size synthesis
   for what was run).
 - The accuracy figures in RTL. `make accuracy` runs the bit-exact model,
@@ -601,13 +598,72 @@ The whole list has not been run by one `make pnr`. Its lines were laid out
 one by one with `make pnr-unit UNIT=<run>`, each in a clean clone of the
 repository, and `make pnr-report` was run on their folders.
 
-These lines were laid out on the present sources, so `make pnr-report`
-passes them with the `run.txt` of their layouts. Slack is the worst at each
+These lines were laid out on the present sources, and `make pnr-report`
+gives these figures for them with the `run.txt` of their layouts. Slack is the worst at each
 corner, and the total negative slack of every passing run is zero at both.
 Cells are counted after layout, with buffers and tie cells and without
 fill, tap cells and RAM macros.
 
-@@PRESENT@@
+| Run | Cells | RAM macros | Cell area (um2) | Utilization | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted nets | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `asd_rst_sync` | 19 | 0 | 2 | 2.3% | +1.961 ns | +0.053 ns | +2.037 ns | +0.026 ns | 0 | 0 | PASS |
+| `asd_dispatch_top` | 18,853 | 8 | 2,349 | 59.6% | +0.098 ns | +0.059 ns | +1.156 ns | +0.008 ns | 0 | 0 | PASS |
+| `asd_timing` | 43,902 | 0 | 5,579 | 43.5% | +0.339 ns | +0.058 ns | +0.919 ns | +0.027 ns | 0 | 0 | PASS |
+| `asd_pe_leafset_axis` | 17,646 | 0 | 1,943 | 41.7% | +0.058 ns | +0.059 ns | +0.680 ns | +0.021 ns | 0 | 0 | PASS |
+| `asd_pe_leafset_sum` | 25,226 | 0 | 3,223 | 46.9% | +0.566 ns | +0.042 ns | +1.099 ns | +0.019 ns | 0 | 0 | PASS |
+| `asd_pe_leaf_merge` | 24,491 | 0 | 2,611 | 42.4% | -0.030 ns | +0.082 ns | +0.609 ns | +0.039 ns | 0 | 0 | FAIL |
+| `asd_pe_leaf_metric` | 28,494 | 0 | 3,519 | 43.1% | +0.282 ns | +0.065 ns | +0.728 ns | +0.025 ns | 0 | 0 | PASS |
+| `asd_pe_leaf_radius` | 15,529 | 0 | 1,908 | 42.8% | +0.614 ns | +0.055 ns | +0.875 ns | +0.022 ns | 0 | 0 | PASS |
+| `asd_qr_level_l0` | 5,668 | 0 | 987 | 47.7% | +1.694 ns | +0.051 ns | +1.919 ns | +0.024 ns | 0 | 0 | PASS |
+| `asd_qr_level_l1` | 6,187 | 0 | 1,026 | 50.8% | +1.833 ns | +0.046 ns | +1.965 ns | +0.020 ns | 0 | 0 | PASS |
+| `asd_qr_level_l2` | 5,611 | 0 | 946 | 50.0% | +1.818 ns | +0.046 ns | +1.965 ns | +0.015 ns | 0 | 0 | PASS |
+| `asd_qr_level_l3` | 5,105 | 0 | 853 | 49.1% | +1.829 ns | +0.040 ns | +1.970 ns | +0.017 ns | 0 | 0 | PASS |
+| `asd_qr_sort` | 1,869 | 0 | 253 | 27.5% | +1.847 ns | +0.051 ns | +1.978 ns | +0.022 ns | 0 | 0 | PASS |
+| `asd_qr_buffer` | 6,722 | 0 | 851 | 64.3% | +0.443 ns | +0.038 ns | +0.801 ns | +0.019 ns | 0 | 0 | PASS |
+
+The layouts of this build took these times and peak memory (wall clock,
+summed over the steps in the flow's logs). They shared the eight cores of
+the build machine with each other, with synthesis and with `.ci/run`, on
+one to four cores each, so the times are only a guide.
+
+| Run | Whole run | Detailed route | Peak memory |
+|---|---|---|---|
+| `asd_rst_sync` | 2.2 min | 0.4 min | 1.0 GB |
+| `asd_dispatch_top` | 84.6 min | 71.5 min | 4.3 GB |
+| `asd_timing` | 74.5 min | 48.2 min | 13.3 GB |
+| `asd_pe_leafset_axis` | 46.5 min | 35.5 min | 5.5 GB |
+| `asd_pe_leafset_sum` | 72.1 min | 55.7 min | 7.7 GB |
+| `asd_pe_leaf_merge` | 91.9 min | 75.3 min | 3.9 GB |
+| `asd_pe_leaf_metric` | 105.2 min | 61.8 min | 8.5 GB |
+| `asd_pe_leaf_radius` | 61.1 min | 48.1 min | 5.2 GB |
+| `asd_qr_level_l0` | 18.3 min | 12.0 min | 2.6 GB |
+| `asd_qr_level_l1` | 20.6 min | 13.3 min | 2.6 GB |
+| `asd_qr_level_l2` | 19.4 min | 12.8 min | 2.6 GB |
+| `asd_qr_level_l3` | 16.6 min | 10.7 min | 2.2 GB |
+| `asd_qr_sort` | 11.6 min | 7.4 min | 1.2 GB |
+| `asd_qr_buffer` | 70.9 min | 39.6 min | 7.4 GB |
+
+These lines were run on the present sources and did not pass:
+
+- `asd_chan_store` failed in clock tree synthesis on its first layout on
+  its floorplan. The repair after the tree left -50 ps of setup at the
+  write data pins of the Q^H tiles and hold violations on 2,762 endpoints,
+  and detailed placement found no legal site for 387 cells (`DPL-0036`),
+  most of them hold buffers for the pin channels at the foot of the bottom
+  edge. The known issues give the two causes found in it, the spread of
+  the clock pins between the macros and the flops and a write data select
+  decided from the read address, and neither has been mended, so it was
+  not run again.
+- `asd_pe_leaf_merge` failed setup at WC on both of its layouts, by 42 ps on
+  the merge before it formed both outcomes of its label compare and
+  selected last, and by 30 ps after that change, on paths from `l5_set`
+  to `l5_offset` (figures above). The merge holds no register, so the run
+  gives its logic 1.2 ns between the port delays of the unit split.
+- `asd_dispatch_queue` was killed by the out-of-memory handler of the
+  build machine at 60% of the first iteration of detailed route (7.6 GB,
+  beside `.ci/run` and four other layouts). Its second layout had 13,010
+  violations after the first iteration of detailed route when the work
+  ended, and has no result.
 
 The lines below passed on earlier builds of this release. Their folders are
 not on the build machine now, and all but `asd_regs`, `asd_chan_fetch` and
@@ -1005,26 +1061,21 @@ test suite. `asd_pe_top` has 13,215 cells after synthesis and 20,927
 after layout, of which 2,756 are the buffers that the hold repair after
 clock tree synthesis inserted on 1,075 endpoints.
 
-These lines of `syn/pnr.list` have not been laid out on this release, or
-not at all, or not to the end (cells and macros after synthesis, `make syn-unit` with the file
-list of the line):
+These lines of `syn/pnr.list` have not passed a layout on this release or
+any earlier one (cells and macros after synthesis, `make syn-unit` with the
+file list of the line):
 
 | Run | Part of | Cells | RAM macros |
 |---|---|---|---|
-| `asd_chan_store` | | 35,623 | 48 |
-| `asd_dispatch_queue` | `asd_dispatch` (ready queue) | 35,388 | 6 |
-| `asd_dispatch_top` | `asd_dispatch` (with a port shell for its queue) | 11,228 | 8 |
-| `asd_timing` | | 38,866 | 0 |
+| `asd_chan_store` |  | 35,623 | 48 |
 | `asd_rotate_mac_row` | `asd_rotate` (one of two rows) | 26,243 | 0 |
+| `asd_dispatch_queue` | `asd_dispatch` (ready queue) | 35,388 | 6 |
 | `asd_llr_top` | `asd_llr` (with port shells for its lanes) | 21,665 | 0 |
+| `asd_pe_leaf_merge` | `asd_pe` (merge) | 24,403 before its change | 0 |
 | `asd_pe_array_pe4` | `asd_pe_array` at `NUM_PE` = 4 | 30,551 | 0 |
 | `asd_pe_job_store` | `asd_pe` (search state) | 20,573 | 0 |
-| `asd_pe_leafset_axis`, `_sum` | `asd_pe` (leaf set) | 17,141, 20,143 | 0 |
-| `asd_pe_leaf_merge`, `_metric`, `_radius` | `asd_pe` (merge and soft state) | 24,403, 26,984, 14,458 | 0 |
 | `asd_qr_fifo_l0` | `asd_qr` (deskew FIFO) | 17,969 | 0 |
 | `asd_qr_rot_l0` | `asd_qr` (level-0 rotation cell) | 29,609 | 0 |
-| `asd_qr_level_l0`, `_l1`, `_l2`, `_l3` | `asd_qr` (levels of the array, with port shells for their cells) | 4,257, 3,879, 3,594, 3,336 | 0 |
-| `asd_qr_sort`, `asd_qr_buffer` | `asd_qr` (column sort and input buffer, with port shells for their norms, rank and banks) | 827, 2,667 | 0 |
 
 The five lines of the table of earlier layouts above have not been laid
 out on this release either. The line of the level-0 unit rotator
