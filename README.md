@@ -212,7 +212,7 @@ floorplan stage, before placement). The Budget column gives the cell
 budget of each unit, besides the RAM macros. The two rows marked as
 measured before the last change to their RTL are not figures of this
 release. The full-size table below gives every unit on the RTL of this
-release but `asd_dispatch` (`make synth-unit`).
+release (`make synth-unit`).
 
 | Unit | Worst setup slack | Cells | Budget |
 |---|---|---|---|
