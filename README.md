@@ -1178,8 +1178,12 @@ layout and 23.5 minutes beside three).
 | `asd_dispatch` | current | `NUM_PE` = 1 | 43,319 | 4.2 min | 0.28 GB | pass | 3 |
 | `asd_llr` | current | defaults | 79,410 | 23.5 min | 0.35 GB | pass | 3 |
 | `asd_egress` | current | defaults | 31,638 | 1.0 min | 0.24 GB | pass | 6 |
-| `asd_pe_array` | current | `NUM_PE` = 1, with its PE | 186,106 | 15.8 min | 1.18 GB | pass | 2 |
+| `asd_pe_array` | current | `NUM_PE` = 1, with its PE | 189,940 | 14.7 min | 1.30 GB | pass | 2 |
 | `asd_qr` | current (unchanged since the run below) | hierarchical | 947,586 | 23.2 min | 1.18 GB | pass | 2 |
+
+The netlist of `asd_pe_array` was built again after the change of the leaf
+merge (`make gate GATE_ONLY=asd_pe_array`), and its reset check and
+`top_one_pe` with that netlist in place pass.
 
 The netlist of `asd_qr` was built on this RTL with `make gate-netlist
 UNIT=asd_qr BUILD_JOBS=2` alone on the machine beside several layouts, and
